@@ -1,0 +1,144 @@
+Microarchitecture
+=================
+
+This page describes how the units inside ``cmr_top`` talk to each other. The
+types named here live in ``cmr_pkg``. What is visible at the instance ports is
+specified in the interface specification (``doc/interface.rst``), and the
+decoding algorithm in the decoding specification (``doc/decoding.rst``).
+
+Job pipeline
+------------
+
+Every (candidate, DCI size) pair of a slot becomes a job. The scheduler
+(``cmr_sched``) expands the active descriptors into a job list per slot context
+and hands out job tokens (``job_t``) strictly in order. A token carries the
+context, the job and descriptor index, the candidate (first CCE, aggregation
+level), the payload size A, K = A + 24, E = 108 x AL, log2 N (``n_log_of`` in
+the package), the scrambling ``c_init`` of the descriptor's seed, the RNTI mask,
+list size, early-termination enable and ``buf_sel``.
+
+``buf_sel`` alternates with every token issued, so job i uses buffer i mod 2 in
+both the channel LLR buffers of rate recovery and the tables of the code
+constructor.
+
+1. Preparation. The sequencer pulses ``o_prep_start`` with ``o_prep_job`` when
+   rate recovery and the code constructor both show ``o_ready`` and the buffer
+   ``buf_sel`` is free in both. Both units take the same token in the same
+   cycle. A job counts as started from this cycle on (deadline rule). Each unit
+   pulses ``o_done`` once per token, in token order, when the buffer is
+   complete. A token of an aborted context may be finished early with any
+   buffer contents, but ``o_done`` is still pulsed.
+2. Decoding. The sequencer pulses ``o_core_start`` with ``o_core_job`` when the
+   core shows ``o_ready``, both preparation units have finished that token, and
+   the token's context has finished expansion. ``o_core_job`` carries the final
+   merged RNTI mask, read from the job list in that cycle. The core reads the
+   channel LLR buffer ``buf_sel`` and the code tables ``buf_sel``.
+3. The core pulses ``o_llr_release`` once it will no longer read the channel LLR
+   buffer of its job. The sequencer then marks that LLR buffer free.
+4. The core presents ``core_res_t`` on ``o_res_valid``/``i_res_ready``. The
+   result unit takes it in one cycle. It then reads the constructor's ``pi``
+   table of the job's buffer to place the payload bits, and pulses
+   ``o_cc_release`` when done. The sequencer then marks the code-table buffer
+   free.
+
+A job of an aborted context still passes every step, so the token accounting
+stays simple. The core ends such a job within a few cycles with ``aborted`` set,
+and the result unit records it as ABORTED.
+
+Close tokens
+------------
+
+The result unit writes records in the order of the close tokens (``close_t``)
+from the sequencer:
+
+* ``CLOSE_DECODE`` is issued when a job starts preparation. The result unit
+  waits for the core result of that job, which arrives in the same order.
+* ``CLOSE_RETIRE`` is issued for a job that never started, with status DEADLINE
+  or ABORTED. Such jobs are always after the started jobs of their slot.
+* ``CLOSE_SUMMARY`` is issued once every job of the slot has its close token, the
+  slot's expansion has finished and its packet is frozen. It carries the slot
+  sequence number, generation, job count, skipped pairs, dropped beats and the
+  short flag. The result unit adds the DCI, deadline and aborted counts that it
+  wrote for the slot, and the aborted flag from ``i_ctx_aborted`` in the cycle
+  the summary enters the FIFO.
+
+After a summary has entered the FIFO, the result unit posts the context's
+overrun entry (``i_overrun[ctx]``) if it is pending, and then pulses
+``o_ctx_free[ctx]``.
+
+Configuration and strobe
+------------------------
+
+``cmr_regs`` owns the shadow and active banks. In the strobe cycle the scheduler
+drives ``o_slot_accept`` combinationally (the strobe opens a slot: the needed
+context is free and no expansion is running). The register file applies a
+commit in that cycle if commit-pending was set before it and ``i_slot_accept``
+is high, so the active bank and generation change at the end of the strobe
+cycle. The scheduler takes its context snapshot (``slot_cfg_t``) and starts
+expansion one cycle later, from the updated active bank. Expansion reads the
+descriptors of the active bank directly. They cannot change while it runs,
+because only an accepted strobe applies a commit.
+
+Soft-bit read stream
+--------------------
+
+Rate recovery asks the soft-bit buffer for a job's soft bits with one pulse of
+``i_rd_start`` (context, first soft-bit index, a multiple of 4, and count E)
+while ``o_rd_idle`` is high. The buffer returns ceil(E/8) beats of eight soft
+bits on ``o_rd_valid``/``i_rd_ready`` with ``o_rd_last`` on the final beat.
+Lanes past E in the final beat are zero. A soft bit that has not been written
+yet holds the stream back until it is, or until the packet is frozen, after
+which unwritten soft bits read as zero. ``i_rd_cancel`` ends a request at once.
+
+Channel LLR buffers
+-------------------
+
+Rate recovery owns two buffers of 512 internal LLRs, as 64 words of eight LLRs.
+Word w holds LLRs 8w to 8w+7 of the mother codeword in natural (deinterleaved)
+order, lane j in element j. The core reads two words per cycle through
+``i_llr_buf``, ``i_llr_addr0`` and ``i_llr_addr1``. The read data is
+combinational from flops, and the core registers it.
+
+Code tables
+-----------
+
+The constructor exposes both of its buffers whole, as flop arrays:
+
+* ``o_frozen``: one bit per u index, 1 = frozen (pre-frozen included).
+* ``o_nodes``, ``o_node_count``: the node list in decoding order (``node_t``:
+  kind, log2 size, first u index, index k0 of the node's first information bit
+  in decoding order).
+* ``o_pi``: for each decoding index k (the k-th information bit in ascending u
+  order), the index of that bit in the CRC-interleaver input c (0 to K-1).
+  Payload bit a_i is c_i for i < A, and CRC bit p_j is c_(A+j).
+* ``o_crc_col``: for each decoding index k, the 24-bit syndrome column of bit k.
+  For a payload bit it is the bit's contribution to the CRC remainder, and for
+  CRC bit p_j it is the unit vector of row j.
+* ``o_crc_init``: the syndrome contribution of the 24 leading ones.
+
+Syndrome bit j (row j) of a path is the XOR of ``o_crc_init`` and the columns
+of its information bits that are 1. Row j is zero for a correct codeword when
+j < 8, and equals bit 23-j of the RNTI register (so j = 8 is the RNTI's most
+significant bit) for j of 8 to 23.
+
+Inside the SCL core
+-------------------
+
+The core holds the path sorter (``cmr_path_sorter``) and the CRC tracker
+(``cmr_crc_tracker``).
+
+The sorter takes, per path slot s (0 to L-1), the stored metric and an occupied
+flag, and per candidate c = 2s + choice a valid flag and a 16-bit penalty. It
+ranks the valid candidates on (parent metric + penalty, c), smaller first, and
+two cycles later gives survivor r (r below the smaller of L and the number of
+valid candidates) as its candidate index. Survivor r takes path slot r. Every
+survivor's new metric is its candidate metric minus the best candidate metric,
+saturated to 12 bits, and the best candidate metric is given out so that the
+core can add it to the job's metric offset.
+
+The tracker keeps per path slot a 24-bit syndrome, an alive flag and an 8-bit
+RNTI hypothesis mask. It is loaded at job start and takes one event per node,
+after the node's last sort: the parent slot of each new slot (composed over the
+node's rounds), the occupied flags, k0, the number of information bits n (0 to
+32) and the n decided bits of each new slot. It may lag the core by a few
+events, and the core waits for it at the end of a job.

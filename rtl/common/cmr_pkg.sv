@@ -1,0 +1,268 @@
+// Shared widths, tokens, records and configuration types of the decoder
+package cmr_pkg;
+
+  // Register tables
+  localparam int unsigned NUM_DESC = 48;
+  localparam int unsigned NUM_RNTI = 8;
+  localparam int unsigned NUM_SIZE = 4;
+  localparam int unsigned NUM_SEED = 2;
+  localparam int unsigned RNTI_W = 16;
+  localparam int unsigned CINIT_W = 31;
+  localparam int unsigned GUARD_W = 16;
+  localparam int unsigned CPMS_W = 20;
+
+  // Slots, soft bits and jobs
+  localparam int unsigned MAX_JOBS = 40;
+  localparam int unsigned MAX_CCE = 96;
+  localparam int unsigned SB_PER_CCE = 108;
+  localparam int unsigned SB_PER_BEAT = 8;
+  localparam int unsigned MAX_BEATS = 1296;
+  localparam int unsigned MAX_SB = 10368;
+  localparam int unsigned SB_IDX_W = 14;
+  localparam int unsigned TUSER_W = 5;
+  localparam int unsigned TAG_W = 4;
+  localparam int unsigned SEQ_W = 16;
+  localparam int unsigned GEN_W = 16;
+  localparam int unsigned BEAT_CNT_W = 16;
+  localparam int unsigned SKIP_CNT_W = 10;
+  localparam int unsigned CYC_W = 16;
+
+  // Code
+  localparam int unsigned CH_W = 6;
+  localparam int unsigned LLR_W = 8;
+  localparam int unsigned LLR_MAX = 127;
+  localparam int unsigned NMAX = 512;
+  localparam int unsigned NLOG_MAX = 9;
+  localparam int unsigned NLOG_MIN = 5;
+  localparam int unsigned A_MIN = 12;
+  localparam int unsigned A_MAX = 140;
+  localparam int unsigned CRC_W = 24;
+  localparam int unsigned CRC_PLAIN = 8;
+  localparam int unsigned K_MAX = A_MAX + CRC_W;
+  localparam int unsigned E_MAX = SB_PER_CCE * 16;
+  localparam int unsigned E_W = 11;
+  localparam int unsigned NODE_MAX = 256;
+  localparam int unsigned NODE_IDX_W = 9;
+  localparam int unsigned SPECIAL_MAX = 32;
+
+  // List decoding
+  localparam int unsigned LMAX = 8;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned CAND_W = 4;
+  localparam int unsigned PM_W = 12;
+  localparam int unsigned PEN_W = 16;
+  localparam int unsigned CMET_W = 17;
+  localparam int unsigned OFFSET_W = 24;
+  localparam int unsigned METRIC_OUT_W = 20;
+
+  // Channel LLR buffer words
+  localparam int unsigned LLR_WORD = 8;
+  localparam int unsigned LLR_WORDS = NMAX / LLR_WORD;
+  localparam int unsigned LLR_ADDR_W = 6;
+
+  // Result stream
+  localparam int unsigned RES_W = 64;
+  localparam int unsigned REC_MAX_BEATS = 2 + (A_MAX + RES_W - 1) / RES_W;
+  localparam int unsigned RES_FIFO_DEPTH = 64;
+
+  typedef logic [5:0] job_idx_t;
+  typedef logic [5:0] desc_idx_t;
+  typedef logic [6:0] cce_t;
+  typedef logic [2:0] al_code_t;
+  typedef logic [1:0] size_idx_t;
+  typedef logic [7:0] pay_len_t;
+  typedef logic [7:0] k_len_t;
+  typedef logic [E_W-1:0] e_len_t;
+  typedef logic [3:0] n_log_t;
+  typedef logic [RNTI_W-1:0] rnti_t;
+  typedef logic [NUM_RNTI-1:0] rnti_mask_t;
+  typedef logic [SEQ_W-1:0] slot_seq_t;
+  typedef logic [GEN_W-1:0] gen_t;
+  typedef logic signed [CH_W-1:0] ch_sb_t;
+  typedef logic signed [LLR_W-1:0] llr_t;
+
+  // List size as written in the register field
+  typedef enum logic [1:0] {
+    LIST_RSVD = 2'd0,
+    LIST_2    = 2'd1,
+    LIST_4    = 2'd2,
+    LIST_8    = 2'd3
+  } list_code_e;
+
+  typedef enum logic [1:0] {
+    ST_DCI      = 2'd0,
+    ST_NO_DCI   = 2'd1,
+    ST_DEADLINE = 2'd2,
+    ST_ABORTED  = 2'd3
+  } status_e;
+
+  typedef enum logic [3:0] {
+    REC_JOB     = 4'h1,
+    REC_SUMMARY = 4'h2
+  } rec_type_e;
+
+  typedef enum logic [1:0] {
+    NODE_R0  = 2'd0,
+    NODE_R1  = 2'd1,
+    NODE_REP = 2'd2,
+    NODE_SPC = 2'd3
+  } node_type_e;
+
+  // Register banks
+  typedef struct packed {
+    logic        valid;
+    logic        css;
+    logic        seed_sel;
+    cce_t        cce;
+    al_code_t    al;
+    logic [NUM_SIZE-1:0] size_mask;
+    rnti_mask_t  rnti_mask;
+  } desc_t;
+
+  typedef struct packed {
+    list_code_e          list_code;
+    logic [1:0]          mu;
+    logic                et_en;
+    logic [GUARD_W-1:0]  deadline_guard;
+    logic [CPMS_W-1:0]   cycles_per_ms;
+  } glob_cfg_t;
+
+  typedef struct packed {
+    desc_t     [NUM_DESC-1:0]          desc;
+    rnti_t     [NUM_RNTI-1:0]          rnti;
+    pay_len_t  [NUM_SIZE-1:0]          size;
+    logic      [NUM_SEED-1:0][CINIT_W-1:0] cinit;
+    glob_cfg_t                         glob;
+  } bank_t;
+
+  // Per-context snapshot taken when a slot opens
+  typedef struct packed {
+    gen_t      generation;
+    slot_seq_t slot_seq;
+    glob_cfg_t glob;
+    rnti_t     [NUM_RNTI-1:0] rnti;
+  } slot_cfg_t;
+
+  // Job token, carried by every unit of the job pipeline
+  typedef struct packed {
+    logic       ctx;
+    job_idx_t   job;
+    desc_idx_t  desc;
+    logic       css;
+    cce_t       cce;
+    al_code_t   al;
+    size_idx_t  size_idx;
+    pay_len_t   a;
+    k_len_t     k;
+    e_len_t     e;
+    n_log_t     n_log;
+    logic [CINIT_W-1:0] cinit;
+    rnti_mask_t rnti_mask;
+    list_code_e list_code;
+    logic       et_en;
+    logic       buf_sel;
+  } job_t;
+
+  // Node list entry written by the code constructor
+  typedef struct packed {
+    node_type_e kind;
+    logic [3:0] size_log;
+    logic [NLOG_MAX-1:0] start;
+    k_len_t     k0;
+  } node_t;
+
+  // SCL core to result unit, one per decoded job
+  typedef struct packed {
+    job_t job;
+    logic aborted;
+    logic early_term;
+    logic [CYC_W-1:0] cycles;
+    logic [OFFSET_W-1:0] offset;
+    logic [LMAX-1:0] occupied;
+    logic [LMAX-1:0] alive;
+    rnti_mask_t [LMAX-1:0] rnti_mask;
+    logic [LMAX-1:0][PM_W-1:0] metric;
+    logic [LMAX-1:0][K_MAX-1:0] info;
+  } core_res_t;
+
+  // Sequencer to result unit, in record order
+  typedef enum logic [1:0] {
+    CLOSE_DECODE  = 2'd0,
+    CLOSE_RETIRE  = 2'd1,
+    CLOSE_SUMMARY = 2'd2
+  } close_kind_e;
+
+  typedef struct packed {
+    close_kind_e kind;
+    status_e     status;
+    job_t        job;
+    logic        ctx;
+    slot_seq_t   slot_seq;
+    gen_t        generation;
+    job_idx_t    jobs;
+    logic [SKIP_CNT_W-1:0] skipped;
+    logic [BEAT_CNT_W-1:0] beats;
+    logic        short_slot;
+  } close_t;
+
+  // Dropped-slot entry kept per context
+  typedef struct packed {
+    logic      pending;
+    slot_seq_t first_seq;
+    logic [SEQ_W-1:0] count;
+    logic [BEAT_CNT_W-1:0] beats;
+  } overrun_t;
+
+  // One-cycle event pulses counted by the register file
+  typedef struct packed {
+    logic slot_open;
+    logic slot_drop;
+    logic summary;
+    logic record;
+    logic dci;
+    logic abort_done;
+    logic err_beats;
+    logic err_skip;
+    logic err_overrun;
+    logic err_deadline;
+  } event_t;
+
+  // Aggregation level from its code
+  function automatic logic [4:0] al_from_code(al_code_t code);
+    return 5'd1 << code;
+  endfunction
+
+  function automatic int unsigned list_size(list_code_e code);
+    return (code == LIST_2) ? 2 : (code == LIST_4) ? 4 : 8;
+  endfunction
+
+  // Mother code length by the NR rule for downlink control, n_max = 9
+  function automatic n_log_t n_log_of(k_len_t k, e_len_t e);
+    logic [3:0] ceil_log_e;
+    logic [3:0] n1;
+    logic [3:0] n2;
+    logic [3:0] n;
+    logic [14:0] e_x8;
+    logic [14:0] nine_half;
+    logic [12:0] k_x8;
+    ceil_log_e = 4'd0;
+    for (int m = 11; m >= 0; m--) begin
+      if ({1'b0, e} <= (12'd1 << m)) ceil_log_e = 4'(m);
+    end
+    e_x8 = 15'(e) << 3;
+    nine_half = 15'(9) << (ceil_log_e - 4'd1);
+    if ((e_x8 <= nine_half) && ((16 * 32'(k)) < (9 * 32'(e)))) n1 = ceil_log_e - 4'd1;
+    else n1 = ceil_log_e;
+    k_x8 = 13'(k) << 3;
+    n2 = 4'd0;
+    for (int m = 13; m >= 0; m--) begin
+      if ({1'b0, k_x8} <= (14'd1 << m)) n2 = 4'(m);
+    end
+    n = n1;
+    if (n2 < n) n = n2;
+    if (n > 4'(NLOG_MAX)) n = 4'(NLOG_MAX);
+    if (n < 4'(NLOG_MIN)) n = 4'(NLOG_MIN);
+    return n;
+  endfunction
+
+endpackage

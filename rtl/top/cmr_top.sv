@@ -1,0 +1,297 @@
+// Cormorant-SCL instance. Jobs flow in order from the scheduler through rate
+// recovery and code construction (one job ahead, double-buffered) into the SCL
+// core, and the result unit turns every job and slot into records on the
+// output stream. The whole instance is one clock and one synchronous reset.
+module cmr_top
+  import cmr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4 registers
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    input  logic [11:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic [31:0] o_prdata,
+    output logic        o_pready,
+    output logic        o_pslverr,
+
+    input logic i_slot_strobe,
+
+    // Soft-bit input stream
+    input  logic               i_sb_tvalid,
+    output logic               o_sb_tready,
+    input  logic [       63:0] i_sb_tdata,
+    input  logic [TUSER_W-1:0] i_sb_tuser,
+    input  logic               i_sb_tlast,
+
+    // Result output stream
+    output logic             o_res_tvalid,
+    input  logic             i_res_tready,
+    output logic [RES_W-1:0] o_res_tdata,
+    output logic             o_res_tlast,
+
+    output logic o_irq
+);
+
+  // Configuration and slot control
+  bank_t active_bank;
+  gen_t active_generation;
+  logic abort_req;
+  logic slot_accept;
+  logic open_ctx;
+  slot_seq_t strobe_seq;
+  slot_seq_t slot_seq;
+  slot_cfg_t [1:0] ctx_cfg;
+  logic [1:0] ctx_aborted;
+  logic [1:0] ctx_busy;
+  logic abort_busy;
+  logic [1:0] ctx_free;
+  overrun_t [1:0] overrun;
+
+  // Soft-bit buffer status and read stream
+  logic [1:0] sb_frozen;
+  logic [1:0] sb_short;
+  logic disc_open;
+  logic disc_drop;
+  logic sb_rd_start;
+  logic sb_rd_ctx;
+  logic [SB_IDX_W-1:0] sb_rd_first;
+  e_len_t sb_rd_count;
+  logic sb_rd_cancel;
+  logic sb_rd_idle;
+  logic sb_rd_valid;
+  logic sb_rd_ready;
+  ch_sb_t [SB_PER_BEAT-1:0] sb_rd_data;
+  logic sb_rd_last;
+
+  // Job pipeline
+  logic prep_start;
+  job_t prep_job;
+  logic rr_ready;
+  logic rr_done;
+  logic cc_ready;
+  logic cc_done;
+  logic core_start;
+  job_t core_job;
+  logic core_ready;
+  logic core_llr_release;
+
+  // Channel LLR buffers
+  logic llr_buf;
+  logic [LLR_ADDR_W-1:0] llr_addr0;
+  logic [LLR_ADDR_W-1:0] llr_addr1;
+  llr_t [LLR_WORD-1:0] llr_data0;
+  llr_t [LLR_WORD-1:0] llr_data1;
+
+  // Code tables
+  logic [1:0][NMAX-1:0] cc_frozen;
+  node_t [1:0][NODE_MAX-1:0] cc_nodes;
+  logic [1:0][NODE_IDX_W-1:0] cc_node_count;
+  logic [1:0][K_MAX-1:0][CRC_W-1:0] cc_crc_col;
+  logic [1:0][K_MAX-1:0][7:0] cc_pi;
+  logic [1:0][CRC_W-1:0] cc_crc_init;
+
+  // Results
+  logic core_res_valid;
+  logic core_res_ready;
+  core_res_t core_res;
+  logic close_valid;
+  logic close_ready;
+  close_t close_token;
+  logic res_cc_release;
+
+  // Events
+  event_t sched_events;
+  event_t result_events;
+  event_t all_events;
+
+  assign all_events = sched_events | result_events;
+
+  cmr_regs u_regs (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pwrite       (i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .i_pstrb        (i_pstrb),
+      .i_pprot        (i_pprot),
+      .o_prdata       (o_prdata),
+      .o_pready       (o_pready),
+      .o_pslverr      (o_pslverr),
+      .i_slot_strobe  (i_slot_strobe),
+      .i_slot_accept  (slot_accept),
+      .o_active       (active_bank),
+      .o_generation   (active_generation),
+      .o_abort_req    (abort_req),
+      .i_abort_busy   (abort_busy),
+      .i_ctx_busy     (ctx_busy),
+      .i_slot_seq     (slot_seq),
+      .i_events       (all_events),
+      .o_irq          (o_irq)
+  );
+
+  cmr_sched u_sched (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_slot_strobe      (i_slot_strobe),
+      .o_slot_accept      (slot_accept),
+      .o_open_ctx         (open_ctx),
+      .o_strobe_seq       (strobe_seq),
+      .o_slot_seq         (slot_seq),
+      .i_active           (active_bank),
+      .i_generation       (active_generation),
+      .i_abort_req        (abort_req),
+      .o_ctx_cfg          (ctx_cfg),
+      .o_ctx_aborted      (ctx_aborted),
+      .o_ctx_busy         (ctx_busy),
+      .o_abort_busy       (abort_busy),
+      .i_sb_frozen        (sb_frozen),
+      .i_sb_short         (sb_short),
+      .i_disc_open        (disc_open),
+      .i_disc_drop        (disc_drop),
+      .o_prep_start       (prep_start),
+      .o_prep_job         (prep_job),
+      .i_rr_ready         (rr_ready),
+      .i_rr_done          (rr_done),
+      .i_cc_ready         (cc_ready),
+      .i_cc_done          (cc_done),
+      .o_core_start       (core_start),
+      .o_core_job         (core_job),
+      .i_core_ready       (core_ready),
+      .i_core_llr_release (core_llr_release),
+      .o_close_valid      (close_valid),
+      .i_close_ready      (close_ready),
+      .o_close            (close_token),
+      .i_res_cc_release   (res_cc_release),
+      .i_ctx_free         (ctx_free),
+      .o_overrun          (overrun),
+      .o_events           (sched_events)
+  );
+
+  cmr_softbit_buf u_softbit_buf (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sb_tvalid   (i_sb_tvalid),
+      .o_sb_tready   (o_sb_tready),
+      .i_sb_tdata    (i_sb_tdata),
+      .i_sb_tuser    (i_sb_tuser),
+      .i_sb_tlast    (i_sb_tlast),
+      .i_slot_strobe (i_slot_strobe),
+      .i_slot_accept (slot_accept),
+      .i_open_ctx    (open_ctx),
+      .i_strobe_seq  (strobe_seq),
+      .o_frozen      (sb_frozen),
+      .o_short       (sb_short),
+      .o_disc_open   (disc_open),
+      .o_disc_drop   (disc_drop),
+      .i_rd_start    (sb_rd_start),
+      .i_rd_ctx      (sb_rd_ctx),
+      .i_rd_first    (sb_rd_first),
+      .i_rd_count    (sb_rd_count),
+      .i_rd_cancel   (sb_rd_cancel),
+      .o_rd_idle     (sb_rd_idle),
+      .o_rd_valid    (sb_rd_valid),
+      .i_rd_ready    (sb_rd_ready),
+      .o_rd_data     (sb_rd_data),
+      .o_rd_last     (sb_rd_last)
+  );
+
+  cmr_rate_recovery u_rate_recovery (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (prep_start),
+      .i_job          (prep_job),
+      .o_ready        (rr_ready),
+      .o_done         (rr_done),
+      .i_ctx_aborted  (ctx_aborted),
+      .o_sb_rd_start  (sb_rd_start),
+      .o_sb_rd_ctx    (sb_rd_ctx),
+      .o_sb_rd_first  (sb_rd_first),
+      .o_sb_rd_count  (sb_rd_count),
+      .o_sb_rd_cancel (sb_rd_cancel),
+      .i_sb_rd_idle   (sb_rd_idle),
+      .i_sb_rd_valid  (sb_rd_valid),
+      .o_sb_rd_ready  (sb_rd_ready),
+      .i_sb_rd_data   (sb_rd_data),
+      .i_sb_rd_last   (sb_rd_last),
+      .i_llr_buf      (llr_buf),
+      .i_llr_addr0    (llr_addr0),
+      .i_llr_addr1    (llr_addr1),
+      .o_llr_data0    (llr_data0),
+      .o_llr_data1    (llr_data1)
+  );
+
+  cmr_code_constructor u_code_constructor (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (prep_start),
+      .i_job         (prep_job),
+      .o_ready       (cc_ready),
+      .o_done        (cc_done),
+      .i_ctx_aborted (ctx_aborted),
+      .o_frozen      (cc_frozen),
+      .o_nodes       (cc_nodes),
+      .o_node_count  (cc_node_count),
+      .o_crc_col     (cc_crc_col),
+      .o_pi          (cc_pi),
+      .o_crc_init    (cc_crc_init)
+  );
+
+  cmr_scl_core u_scl_core (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (core_start),
+      .i_job         (core_job),
+      .o_ready       (core_ready),
+      .i_ctx_cfg     (ctx_cfg),
+      .i_ctx_aborted (ctx_aborted),
+      .o_llr_buf     (llr_buf),
+      .o_llr_addr0   (llr_addr0),
+      .o_llr_addr1   (llr_addr1),
+      .i_llr_data0   (llr_data0),
+      .i_llr_data1   (llr_data1),
+      .o_llr_release (core_llr_release),
+      .i_nodes       (cc_nodes),
+      .i_node_count  (cc_node_count),
+      .i_crc_col     (cc_crc_col),
+      .i_pi          (cc_pi),
+      .i_crc_init    (cc_crc_init),
+      .o_res_valid   (core_res_valid),
+      .i_res_ready   (core_res_ready),
+      .o_res         (core_res)
+  );
+
+  cmr_result u_result (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_close_valid (close_valid),
+      .o_close_ready (close_ready),
+      .i_close       (close_token),
+      .i_core_valid  (core_res_valid),
+      .o_core_ready  (core_res_ready),
+      .i_core_res    (core_res),
+      .i_pi          (cc_pi),
+      .o_cc_release  (res_cc_release),
+      .i_ctx_aborted (ctx_aborted),
+      .i_ctx_cfg     (ctx_cfg),
+      .i_overrun     (overrun),
+      .o_ctx_free    (ctx_free),
+      .o_res_tvalid  (o_res_tvalid),
+      .i_res_tready  (i_res_tready),
+      .o_res_tdata   (o_res_tdata),
+      .o_res_tlast   (o_res_tlast),
+      .o_events      (result_events)
+  );
+
+  // cc_frozen is kept on the constructor's ports for its unit tests
+  logic unused_frozen;
+  assign unused_frozen = ^cc_frozen;
+
+endmodule
