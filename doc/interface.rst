@@ -1,0 +1,377 @@
+Interface specification
+=======================
+
+Cormorant-SCL decodes the PDCCH candidates of one serving cell. Firmware
+configures candidates, RNTIs and DCI sizes through APB registers, upstream
+logic streams the soft bits of each slot, and the instance writes one record per
+decoded job and one summary per slot on the result stream. This page specifies
+everything that is visible at the ports, which is what the testbench and the
+reference model are written from.
+
+Ports
+-----
+
+The instance has one clock and one synchronous active-low reset.
+
+============== ===== ===== ===========================================================
+Port           Dir   Width Meaning
+============== ===== ===== ===========================================================
+i_clk          in    1     clock, also the APB clock
+i_rst_n        in    1     synchronous reset, active low
+i_psel         in    1     APB4 select
+i_penable      in    1     APB4 enable
+i_pwrite       in    1     APB4 write
+i_paddr        in    12    APB4 byte address
+i_pwdata       in    32    APB4 write data
+i_pstrb        in    4     APB4 write strobes
+i_pprot        in    3     APB4 protection (ignored)
+o_prdata       out   32    APB4 read data
+o_pready       out   1     APB4 ready
+o_pslverr      out   1     APB4 error
+i_slot_strobe  in    1     one-cycle pulse at each slot boundary
+i_sb_tvalid    in    1     soft-bit stream valid
+o_sb_tready    out   1     soft-bit stream ready
+i_sb_tdata     in    64    eight soft bits, one per byte lane
+i_sb_tuser     in    5     bit 0 start of slot, bits 4:1 slot tag (first beat only)
+i_sb_tlast     in    1     last beat of the slot's packet
+o_res_tvalid   out   1     result stream valid
+i_res_tready   in    1     result stream ready
+o_res_tdata    out   64    result beat
+o_res_tlast    out   1     last beat of a record
+o_irq          out   1     level interrupt, active high
+============== ===== ===== ===========================================================
+
+Reset
+-----
+
+While ``i_rst_n`` is low every output is quiet: ``o_pready``, ``o_pslverr``,
+``o_sb_tready``, ``o_res_tvalid`` and ``o_irq`` are 0 and no transfer is taken on
+any port. No state survives a reset. Registers return to the reset values of the
+register map, the generation and slot sequence number restart at 0, queued jobs
+and records are lost, and the soft-bit banks are treated as empty. An APB access
+whose setup phase is the first cycle after reset is served normally, with no
+wait state and the reset values. The soft-bit input stays not ready until the
+first slot strobe after reset.
+
+Soft-bit input
+--------------
+
+A beat carries eight soft bits. Lane i (bits 8i+7 to 8i) holds a 6-bit two's
+complement value in bits 8i+5 to 8i, and bits 8i+7 and 8i+6 are ignored. A
+positive value favours bit 0. The soft bits are as received, still scrambled.
+A slot's soft bits come CCE by CCE, 108 per CCE, packed densely, so soft bit i
+of the slot is in beat i/8, lane i mod 8, and CCE c starts at soft bit 108c. A
+slot is one packet of at most 96 CCEs (1,296 beats). Its first beat has
+``TUSER[0]`` set and carries the slot tag, the low 4 bits of the slot sequence
+number, in ``TUSER[4:1]``. Its last beat has ``TLAST``.
+
+Every slot strobe starts a new slot sequence number, whether the slot opens or
+is dropped. The first strobe after reset is slot 0. Let d be the tag of a first
+beat minus the low 4 bits of the current slot number (that of the latest
+strobe), modulo 16. A first beat is handled as follows:
+
+======================================== ==========================================
+Case                                     Outcome
+======================================== ==========================================
+d = 0, slot open, no packet yet          packet is written into the slot's bank
+d = 0, slot dropped                      packet discarded through its TLAST,
+                                         counted in the overrun entry
+d = 0, slot already has had its packet   packet discarded, counted
+d from 1 to 7 (early)                    not accepted (``o_sb_tready`` low) until a
+                                         strobe makes its slot current
+d from 8 to 15 (late)                    packet discarded through its TLAST, counted
+======================================== ==========================================
+
+Further rules:
+
+* A beat without ``TUSER[0]`` where a first beat is expected is discarded and
+  counted.
+* Beats past 1,296 before ``TLAST`` are accepted, discarded and counted.
+* A strobe while a packet is being written ends the packet. Its length is frozen,
+  the slot is flagged short and the rest of the packet is discarded and counted.
+* A first beat inside a packet or inside a discard ends it. The packet being
+  written is frozen at that point and flagged short, and the new beat is handled
+  as a first beat.
+* A slot whose packet has not ended with ``TLAST`` by the next strobe is flagged
+  short, and so is a slot that received no packet.
+
+A slot's written length is frozen at its ``TLAST`` or at the first event above
+that ends it. Soft bits past the written length read as zero, so a short slot
+never decodes stale data. Discarded beats are always accepted. Each discarded
+beat is counted exactly once: in the overrun entry when the latest strobe
+dropped its slot, and otherwise in the dropped-beat count of the next slot
+summary that the instance issues.
+
+A job may start decoding before its slot's packet has ended, as soon as its own
+soft bits have been written.
+
+Slots and contexts
+------------------
+
+The instance has two slot contexts, A and B. A slot occupies a context from its
+strobe until its summary (and the overrun entry that follows it, if any) has
+entered the result FIFO. Slots are opened alternately in A and B, starting with
+A after reset. The context is free from the cycle after the one in which it was
+released.
+
+A strobe opens a slot when the context it needs is free and no expansion is
+running. Otherwise the slot is dropped, any pending commit stays pending, and
+the slot joins the overrun entry of the context of the latest opened slot. An
+overrun entry records the first dropped sequence number, the number of dropped
+slots and the beats discarded for them. It is posted as a summary with the
+OVERRUN flag right after that context's own summary, so two separate runs of
+dropped slots are reported separately.
+
+Opening a slot takes a snapshot of the active configuration (generation, RNTIs,
+list size, numerology, early-termination enable) into the context. Every job of
+the slot runs under that snapshot.
+
+Expansion
+---------
+
+Expansion starts in the cycle after the strobe and takes exactly 96 cycles. It
+reads the 48 active descriptors twice, first those with CSS set and then the
+others, each pass in descriptor order, one descriptor per cycle. For each
+descriptor with VALID set it forms one pair per size-mask bit, in size-table
+order. A pair is skipped and counted when:
+
+* the descriptor's CCE range passes CCE 95 (CCE + AL > 96) or its AL code is
+  above 4,
+* the selected size is 0 (unused),
+* the RNTI mask is empty,
+* K = A + 24 exceeds E = 108 x AL, or
+* it would be a 41st job.
+
+A pair whose first CCE, aggregation level, payload size A and scrambling
+``c_init`` value equal those of an existing job of the slot merges into it: its
+RNTI mask is ORed into the job and nothing else changes. Otherwise the pair is
+appended as a new job with the next job index (0 to 39), carrying its
+descriptor index, CSS flag, size index and RNTI mask. Jobs are decoded in job
+order. A job may be prepared while expansion runs, but its decoding starts only
+after expansion has ended, so that a later descriptor can still add RNTIs.
+
+Each job is decoded with the DCI size A, K = A + 24, E = 108 x AL soft bits
+starting at soft bit 108 x CCE, N chosen by the rule of 3GPP TS 38.212 section
+5.3.1 (n_max = 9), and the descrambling sequence of 3GPP TS 38.211 section
+7.3.2.3 with the descriptor's ``c_init`` restarted at the job's first soft bit.
+
+Deadline
+--------
+
+The deadline of slot k is loaded at strobe k+1 (opened or dropped) as
+CYCLES_PER_MS >> MU minus DEADLINE_GUARD, with the values of the active bank
+after any commit applied at that strobe, and it counts down by one per cycle.
+A result below 1 expires at once. Once it has expired, every job of slot k that
+has not started (whose soft bits have not begun to be read) is retired with
+status DEADLINE, including jobs that expansion appends later. Started jobs
+always finish.
+
+Configuration, commit and generation
+------------------------------------
+
+The register file holds a shadow bank, which firmware writes, and an active
+bank, which the hardware reads. Both hold the same fields. Writing COMMIT sets
+COMMIT_PENDING. At the next strobe that opens a slot, if COMMIT_PENDING was set
+before that cycle, the whole shadow bank is copied into the active bank at the
+end of the strobe cycle, GENERATION increments and COMMIT_PENDING clears. The
+slot opened by that strobe is the first to use the new generation. A dropped
+strobe leaves the commit pending.
+
+While COMMIT_PENDING is set every shadow write is refused with PSLVERR and has
+no effect, so the committed bank is applied whole. This includes the strobe
+cycle that applies the commit. Writing CANCEL clears COMMIT_PENDING so that
+firmware can edit again. The shadow bank keeps its contents after a commit.
+
+Requests that meet in one cycle:
+
+=============================================== ============================================
+Case                                            Outcome
+=============================================== ============================================
+COMMIT write in the cycle of an applying strobe the pending commit is applied, and
+                                                COMMIT_PENDING is set again for the
+                                                following strobe
+COMMIT write in a strobe cycle, none pending    COMMIT_PENDING is set, applied at the next
+                                                opening strobe
+CANCEL write in the cycle of an applying strobe the commit is applied, CANCEL has no effect
+COMMIT and CANCEL in one write                  PSLVERR, no effect
+shadow write in a strobe cycle, none pending    written, and needs a COMMIT to take effect
+strobe during expansion                         slot dropped, commit stays pending
+=============================================== ============================================
+
+Abort
+-----
+
+Writing ABORT marks every busy context as aborted. Jobs of an aborted context
+that have not started are retired with status ABORTED, jobs appended to it later
+too, and started jobs end within a few hundred cycles. A job record of an
+aborted context carries status ABORTED, no payload, a metric of 0, RNTI index
+15 and 0 cycles. Records enter the result FIFO whole, in one cycle, and the
+abort check is made with the context's abort flag as it stood before that
+cycle's clock edge, so a record entering at the same edge as the ABORT write is
+posted normally. A posted record is never withdrawn. Each aborted slot still
+yields its summary, with the ABORTED flag. Soft-bit input continues, a pending
+commit is kept and the next strobe opens a slot normally.
+
+=============================================== ============================================
+Case                                            Outcome
+=============================================== ============================================
+ABORT in a strobe cycle                         the contexts busy before the strobe are
+                                                aborted, the slot opened by it is not
+ABORT and deadline expiry in one cycle          the jobs are ABORTED
+ABORT as a record enters the FIFO               that record is posted unaborted
+ABORT with no context busy                      ABORT_DONE is raised in the next cycle
+=============================================== ============================================
+
+ABORT_BUSY reads 1 from the ABORT write until every context aborted by it has
+been released, and then the ABORT_DONE interrupt is raised.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned byte addresses. The slave has no
+wait states. PSLVERR is returned, with no effect and read data 0, for an
+unmapped or unaligned address, a write with PSTRB other than 4'hF, a write to a
+read-only register, a shadow write while COMMIT_PENDING is set, and a write of
+an illegal field value (LIST = 0, a DCI size other than 0 or 12 to 140, an AL
+code above 4 or a CCE above 95). PPROT is ignored. Reserved bits read 0 and
+ignore writes.
+
+The shadow bank is at 0x040 to 0x1BC and reads back what was written. The
+active bank reads at the same offsets plus 0x400 (0x440 to 0x5BC) and is read
+only.
+
+======= ================ ====== =========== =====================================================
+Address Register         Access Reset       Fields
+======= ================ ====== =========== =====================================================
+0x000   ID               RO     0x434D5253  block identifier
+0x004   VERSION          RO     0x00010000  version
+0x008   CTRL             WO     0           bit 0 COMMIT, bit 1 CANCEL, bit 2 ABORT (write 1)
+0x00C   STATUS           RO     0           bit 0 COMMIT_PENDING, bit 1 ABORT_BUSY,
+                                            bit 2 CTX_A_BUSY, bit 3 CTX_B_BUSY,
+                                            bits 31:16 GENERATION (active)
+0x010   IRQ_STATUS       W1C    0           bit 0 SUMMARY, bit 1 DCI, bit 2 COMMIT,
+                                            bit 3 ABORT_DONE, bit 4 ERROR
+0x014   IRQ_ENABLE       RW     0           bits 4:0, as IRQ_STATUS
+0x018   SLOT_SEQ         RO     0           bits 15:0 sequence number of the latest strobe
+0x01C   ERR_STATUS       W1C    0           bit 0 BEATS_DROPPED, bit 1 PAIRS_SKIPPED,
+                                            bit 2 SLOT_DROPPED, bit 3 DEADLINE
+0x020   SLOTS_OPENED     RO     0           count of opened slots
+0x024   SLOTS_DROPPED    RO     0           count of dropped slots
+0x028   RECORDS          RO     0           count of job records posted
+0x02C   DCIS             RO     0           count of DCI records posted
+0x030   BEATS_DROPPED    RO     0           count of discarded soft-bit beats
+0x034   PAIRS_SKIPPED    RO     0           count of skipped pairs
+0x038   DEADLINE_JOBS    RO     0           count of jobs retired by the deadline
+0x040   CFG              RW     0x00000003  bits 1:0 LIST (1 = 2, 2 = 4, 3 = 8 paths),
+                                            bits 5:4 MU (0 to 3 for 15 to 120 kHz),
+                                            bit 8 ET_EN (early termination)
+0x044   DEADLINE_GUARD   RW     0x00000800  bits 15:0, cycles
+0x048   CYCLES_PER_MS    RW     0x00061A80  bits 19:0, clock cycles per millisecond
+0x050   CINIT0           RW     0           bits 30:0, scrambling c_init of seed 0
+0x054   CINIT1           RW     0           bits 30:0, scrambling c_init of seed 1
+0x060   DCI_SIZE0..3     RW     0           bits 7:0 payload size A (0 = unused),
+                                            at 0x060 + 4i
+0x080   RNTI0..7         RW     0           bits 15:0, at 0x080 + 4i
+0x100   DESC0..47        RW     0           at 0x100 + 4i: bit 0 VALID, bit 1 CSS,
+                                            bit 2 SEED, bits 10:4 CCE, bits 14:12 AL code
+                                            (log2 of the aggregation level),
+                                            bits 19:16 SIZE_MASK, bits 31:24 RNTI_MASK
+======= ================ ====== =========== =====================================================
+
+The counters are 32 bits and wrap. An IRQ_STATUS or ERR_STATUS bit that is set
+by an event in the same cycle as a W1C write clears it stays set. ``o_irq`` is
+registered and high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+
+Interrupt causes:
+
+=========== ===============================================================
+Cause       Set when
+=========== ===============================================================
+SUMMARY     a slot summary (overrun summaries included) enters the FIFO
+DCI         a job record with status DCI enters the FIFO
+COMMIT      a commit is applied
+ABORT_DONE  every context aborted by an ABORT has been released
+ERROR       any ERR_STATUS bit is set by an event
+=========== ===============================================================
+
+Records
+-------
+
+Results are 64-bit beats on an AXI4-Stream with backpressure. Each record is one
+packet with ``TLAST`` on its last beat. Every job yields exactly one job record
+and every opened slot exactly one summary, written after the last job record of
+that slot. Records of a slot are in job order. Fields not listed are 0.
+
+Job record, beat 0:
+
+====== ======== ==================================================
+Bits   Field    Meaning
+====== ======== ==================================================
+63:60  TYPE     1
+59:58  STATUS   0 DCI, 1 NO_DCI, 2 DEADLINE, 3 ABORTED
+55:40  SLOT     slot sequence number
+39:24  GEN      generation of the slot's configuration
+23:18  JOB      job index
+17:12  DESC     index of the descriptor that created the job
+11:5   CCE      first CCE
+4:2    AL       aggregation level code
+1:0    SIZE     size-table index of the pair that created the job
+====== ======== ==================================================
+
+Job record, beat 1:
+
+====== ======== ==================================================
+Bits   Field    Meaning
+====== ======== ==================================================
+63:56  A        payload size
+55:52  RIDX     RNTI index of a DCI, 15 otherwise
+51:36  RNTI     RNTI value of a DCI, 0 otherwise
+35:16  METRIC   path metric of a DCI (saturating), 0 otherwise
+15:0   CYCLES   decode cycles (saturating), 0 for DEADLINE and ABORTED
+====== ======== ==================================================
+
+A DCI record has ceil(A/64) further beats holding the payload in transmission
+order: payload bit a_i is in beat 2 + i/64, bit 63 - (i mod 64). The longest
+record is five beats.
+
+Summary, beat 0:
+
+====== ========= =================================================
+Bits   Field     Meaning
+====== ========= =================================================
+63:60  TYPE      2
+58     ABORTED   the slot was aborted
+57     OVERRUN   this summary reports dropped slots
+56     SHORT     the slot's packet was short or missing
+55:40  SLOT      slot sequence number (first dropped slot for OVERRUN)
+39:24  GEN       generation of the slot (of the slot it follows for OVERRUN)
+23:18  JOBS      number of jobs
+17:12  DCIS      DCI records
+11:6   DEADLINE  DEADLINE records
+5:0    ABORTS    ABORTED records
+====== ========= =================================================
+
+Summary, beat 1:
+
+====== ============= =============================================
+Bits   Field         Meaning
+====== ============= =============================================
+63:48  BEATS         discarded soft-bit beats (saturating)
+47:38  SKIPPED       skipped pairs
+31:16  DROPPED       dropped slots (OVERRUN only)
+====== ============= =============================================
+
+A record enters the result FIFO whole, in one cycle, once the FIFO has room for
+all its beats. The FIFO holds 64 beats. While it cannot take a record the
+decoder stalls.
+
+Decoding result
+---------------
+
+A job's record reports a DCI when some live path has passed every CRC check
+under at least one RNTI of the job's mask. The path is the one with the best
+metric among those, ties going to the lower path slot. Its RNTI index is the
+lowest index left in its hypothesis mask, and the payload is read from its
+information bits. Otherwise the status is NO_DCI. With early termination on or
+off a job yields the same record except for CYCLES. The decoding algorithm,
+including the exact metric, is specified in the decoding specification.
