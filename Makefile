@@ -1,0 +1,60 @@
+# Cormorant-SCL build and test entry points
+
+SHELL := /bin/bash
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+TOP := cmr_top
+TOP_F := rtl/top/top.f
+BUILD := build
+
+# Suites that run in make test (each has tb.f and tests.txt)
+UNIT_SUITES :=
+TOP_SUITES :=
+SUITES := $(UNIT_SUITES) $(TOP_SUITES)
+
+# Units whose mutants run in make mutants
+MUTANT_UNITS :=
+
+.PHONY: all ci lint lint-verilator lint-slang test test-model test-event test-verilator elab mutants mutants-draw clean
+
+all: lint test elab
+
+# What continuous integration runs
+ci: lint test elab mutants
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f $(TOP_F) --top-module $(TOP)
+
+lint-slang:
+	$(SLANG) -q -f $(TOP_F) --top $(TOP)
+
+test: test-model test-event test-verilator
+
+test-model:
+	$(PYTHON) dv/model/tests/run_all.py
+
+test-event:
+	$(PYTHON) scripts/run_tests.py --sim event --jobs $(JOBS) $(addprefix --suite ,$(SUITES))
+
+test-verilator:
+	VERILATOR=$(VERILATOR) $(PYTHON) scripts/run_tests.py --sim verilator --jobs $(JOBS) $(addprefix --suite ,$(SUITES))
+
+elab:
+	mkdir -p $(BUILD)/elab
+	$(ELAB_CMD) -f $(TOP_F)
+
+mutants:
+	$(PYTHON) scripts/mutants.py run $(addprefix --unit ,$(MUTANT_UNITS))
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,168 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second reading of the plan later added the
+cases in the second table. Each row gives the failing case, its severity, the
+fix now in the design or the reason for none, and the test or run that covers
+it. A covering test marked *planned* does not exist yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 1
+     - Slot k's tail and TLAST arrive after strobe k+1 and land at offset 0 of
+       slot k+1's bank, so every later slot decodes the previous slot's soft
+       bits. A spurious early TLAST, a dropped slot and a reset in mid-packet do
+       the same.
+     - high
+     - TUSER marks the first beat and carries a slot tag. An open packet is
+       ended at the strobe and its rest discarded, a beat without a start marker
+       where one is expected is discarded, and late packets are discarded by tag.
+     - softbit unit tests; top-level framing tests (*planned*)
+   * - 2
+     - ABORT lands during expansion. Jobs appended afterwards decode the old
+       bandwidth part's candidates.
+     - medium
+     - Abort marks whole contexts, and jobs appended later inherit the mark.
+     - sched unit test of abort during expansion (*planned*)
+   * - 3
+     - The sink stalls for eight slots and every dropped slot owes a summary, so
+       summary storage is unbounded.
+     - medium
+     - Dropped slots are counted in one overrun entry per context and posted as
+       one summary.
+     - sched and top-level overrun tests (*planned*)
+   * - 4
+     - A multi-beat DCI record is half in a full FIFO when ABORT lands.
+     - medium
+     - Records enter the FIFO whole in one cycle, and the abort check is made in
+       that cycle.
+     - result unit test of abort as a record enters (*planned*)
+   * - 5
+     - A strobe 100 cycles after the last one applies a commit while expansion
+       still reads the descriptors, mixing generations in one slot.
+     - low
+     - Expansion takes 96 cycles and a strobe during it drops the slot with the
+       commit left pending.
+     - sched unit test with strobes 10 to 100 cycles apart (*planned*)
+   * - 6
+     - TLAST comes before expansion ends, job 0 starts, and a later UE-specific
+       descriptor ORs C-RNTI into a job that has already left.
+     - high
+     - Jobs may be prepared early, but the core starts a job only after
+       expansion and reads the merged mask then.
+     - sched unit test and top-level merge test (*planned*)
+   * - 7
+     - The early-termination target of 60 % cannot be met exactly, because for
+       A = 40 at N = 512 the first CRC rows are decided at u positions 445, 477
+       and 489.
+     - high
+     - None keeps outputs bit-identical. The target is measured as stated and a
+       miss is listed with its figure.
+     - early-termination measurement (*planned*)
+   * - 8
+     - Latency counted from the slot's TLAST with one-port banks makes a job at
+       CCE 0 wait over 1,000 cycles.
+     - high
+     - Rate recovery follows the write pointer in the same bank, and latency is
+       counted from the job's own last soft bit.
+     - latency test with the job first and last in a full slot (*planned*)
+   * - 9
+     - At K = 164 three-cycle loops need 890 to 930 cycles and miss the latency
+       target.
+     - high
+     - 800-cycle core budget with two-cycle step and decision loops and rate-1
+       and parity nodes of up to 32 bits.
+     - core cycle figures for (512, 64) and (512, 164) (*planned*)
+   * - 10
+     - py3gpp has no DCI encoder, partial rate matching and an SC decoder, so a
+       bound against it would pass a broken list decoder.
+     - high
+     - Tables and the E >= N chain come from py3gpp. The model's own encoder
+       covers the rest and is cross-checked where both work. The error-rate
+       baseline is the model's floating-point CA-SCL decoder.
+     - model cross-check tests (*planned*), error-rate run (*planned*)
+   * - 11
+     - Ten thousand decodes do not fit the per-landing test time.
+     - medium
+     - The error-rate run is its own make target, and make test runs a fixed
+       subset.
+     - error-rate target (*planned*)
+   * - 12
+     - The decode cycle count differs with early termination on and off, so
+       "every output bit-identical" cannot hold literally.
+     - low
+     - The identity covers every record field except CYCLES.
+     - early-termination comparison (*planned*)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 1
+     - Soft bits cannot be descrambled before storage. An AL 2 candidate at CCE
+       0 and an AL 1 candidate at CCE 1 need c(108) and c(0) for the same soft
+       bit, and search spaces may use different seeds.
+     - high
+     - The stream carries scrambled soft bits. Rate recovery descrambles each
+       job from c(0) at its own first soft bit with the c_init of the
+       descriptor's seed, and merging compares c_init too.
+     - rate recovery unit tests with overlapping candidates (*planned*)
+   * - 2
+     - A packet that starts after the next strobe is written as the next slot's
+       data, and every later slot shifts by one until reset.
+     - high
+     - TUSER carries the low four bits of the slot number. Late packets are
+       discarded, early ones held until their strobe, and a start marker ends
+       any discard.
+     - softbit unit tests of late and early tags (*planned*)
+   * - 3
+     - With strong soft bits and 60 inverted positions at AL 16, the penalty of
+       the first rate-0 node exceeds 4095, every later candidate ties at the
+       saturated metric, and survivors are picked by index.
+     - high
+     - Candidate metrics are exact. Survivors are stored as their distance to
+       the best candidate, and the subtracted amount accumulates in a 24-bit
+       offset that the reported metric includes.
+     - sorter unit tests of normalization (*planned*)
+   * - 4
+     - The RNTI was compared least significant bit first, which misses every
+       RNTI that is not a bit palindrome while an encoder written from the same
+       rule agrees.
+     - high
+     - CRC row j (8 to 23) is compared with RNTI bit 23-j. The model's CRC is
+       cross-checked against py3gpp's CRC with the RNTI as its mask, an
+       independent implementation, using RNTI 0x4601.
+     - model CRC cross-check and tracker unit tests (*planned*)
+   * - 5
+     - Shadow writes made while a commit is pending are copied with it, so a
+       never-committed mix of two configurations becomes active.
+     - medium
+     - Shadow writes are refused with PSLVERR while COMMIT_PENDING is set, and
+       CANCEL withdraws a pending commit.
+     - register unit tests (*planned*)
+   * - 6
+     - One overrun entry cannot hold two separate runs of dropped slots that
+       straddle an opened slot.
+     - medium
+     - One overrun entry per context, for the drops that follow its slot, posted
+       after its summary. The context is released only after both.
+     - sched unit test of two overrun runs (*planned*)

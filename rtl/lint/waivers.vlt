@@ -1,0 +1,2 @@
+`verilator_config
+// Lint waivers for verilator -Wall, each with its reason
