@@ -41,8 +41,8 @@ package cmr_pkg;
   localparam int unsigned K_MAX = A_MAX + CRC_W;
   localparam int unsigned E_MAX = SB_PER_CCE * 16;
   localparam int unsigned E_W = 11;
-  localparam int unsigned NODE_MAX = 256;
-  localparam int unsigned NODE_IDX_W = 9;
+  localparam int unsigned NODE_MAX = 64;
+  localparam int unsigned NODE_IDX_W = 7;
   localparam int unsigned SPECIAL_MAX = 32;
 
   // List decoding
