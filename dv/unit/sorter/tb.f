@@ -1,0 +1,3 @@
+rtl/common/cmr_pkg.sv
+rtl/scl/cmr_path_sorter.sv
+dv/unit/sorter/tb_path_sorter.sv

@@ -1,0 +1,3 @@
+rtl/common/cmr_pkg.sv
+rtl/scl/cmr_crc_tracker.sv
+dv/unit/tracker/tb_crc_tracker.sv

@@ -1,0 +1,268 @@
+// Path sorter: picks L survivors out of 2L candidates on (metric, candidate index).
+// Stage 1 adds each penalty to its parent metric and compares every pair of
+// candidates. Stage 2 counts the candidates ahead of each one to get its rank,
+// places rank r in survivor slot r, and subtracts the best candidate metric so
+// that stored metrics stay within 12 bits.
+module cmr_path_sorter
+  import cmr_pkg::*;
+(
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_valid,
+    input  list_code_e                          i_list_code,
+    input  logic       [  LMAX-1:0][  PM_W-1:0] i_metric,
+    input  logic       [  LMAX-1:0]             i_occupied,
+    input  logic       [2*LMAX-1:0]             i_cand_valid,
+    input  logic       [2*LMAX-1:0][ PEN_W-1:0] i_penalty,
+    output logic                                o_valid,
+    output logic       [  LMAX-1:0]             o_surv_valid,
+    output logic       [  LMAX-1:0][CAND_W-1:0] o_surv_cand,
+    output logic       [  LMAX-1:0][  PM_W-1:0] o_surv_metric,
+    output logic       [CMET_W-1:0]             o_best_metric
+);
+
+  localparam int unsigned NUM_CAND = 2 * LMAX;
+  localparam int unsigned RANK_W = CAND_W;
+  localparam logic [PM_W-1:0] PM_SAT = '1;
+
+  typedef logic [CMET_W-1:0] cmet_t;
+
+  // Stage 1: candidate metrics and compare matrix
+  logic [NUM_CAND-1:0] s1_compete_nxt;
+  cmet_t [NUM_CAND-1:0] s1_cmet_nxt;
+  logic [NUM_CAND-1:0][NUM_CAND-1:0] s1_le_nxt;
+  logic [LMAX-1:0] s1_slot_ok_nxt;
+
+  logic s1_valid_r;
+  logic [NUM_CAND-1:0] s1_compete_r;
+  cmet_t [NUM_CAND-1:0] s1_cmet_r;
+  logic [NUM_CAND-1:0][NUM_CAND-1:0] s1_le_r;
+  logic [LMAX-1:0] s1_slot_ok_r;
+
+  // Stage 2: ranks, compaction and normalization
+  logic [NUM_CAND-1:0][NUM_CAND-1:0] ahead;
+  logic [NUM_CAND-1:0][RANK_W-1:0] rank;
+  logic [NUM_CAND-1:0] is_best;
+  cmet_t best;
+  logic [NUM_CAND-1:0][PM_W-1:0] norm;
+  logic [LMAX-1:0][NUM_CAND-1:0] take;
+
+  logic [LMAX-1:0] surv_valid_nxt;
+  logic [LMAX-1:0][CAND_W-1:0] surv_cand_nxt;
+  logic [LMAX-1:0][PM_W-1:0] surv_metric_nxt;
+
+  logic o_valid_r;
+  logic [LMAX-1:0] surv_valid_r;
+  logic [LMAX-1:0][CAND_W-1:0] surv_cand_r;
+  logic [LMAX-1:0][PM_W-1:0] surv_metric_r;
+  cmet_t best_r;
+
+  // Slots inside the list size
+  always_comb begin
+    for (int s = 0; s < LMAX; s++) begin
+      s1_slot_ok_nxt[s] = (s < list_size(i_list_code));
+    end
+  end
+
+  // Candidate metrics
+  always_comb begin
+    for (int c = 0; c < NUM_CAND; c++) begin
+      s1_compete_nxt[c] = i_cand_valid[c] && i_occupied[c/2] && s1_slot_ok_nxt[c/2];
+      s1_cmet_nxt[c] = CMET_W'(i_metric[c/2]) + CMET_W'(i_penalty[c]);
+    end
+  end
+
+  // Upper triangle only: for a < b, a goes first when its metric is not larger.
+  always_comb begin
+    s1_le_nxt = '0;
+    for (int a = 0; a < NUM_CAND; a++) begin
+      for (int b = a + 1; b < NUM_CAND; b++) begin
+        s1_le_nxt[a][b] = (s1_cmet_nxt[a] <= s1_cmet_nxt[b]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      s1_compete_r <= s1_compete_nxt;
+      s1_cmet_r <= s1_cmet_nxt;
+      s1_le_r <= s1_le_nxt;
+      s1_slot_ok_r <= s1_slot_ok_nxt;
+    end
+  end
+
+  // ahead[j][c]: candidate j competes and goes before candidate c
+  always_comb begin
+    ahead = '0;
+    for (int j = 0; j < NUM_CAND; j++) begin
+      for (int c = 0; c < NUM_CAND; c++) begin
+        if (j < c) begin
+          ahead[j][c] = s1_compete_r[j] && s1_le_r[j][c];
+        end else if (j > c) begin
+          ahead[j][c] = s1_compete_r[j] && !s1_le_r[c][j];
+        end
+      end
+    end
+  end
+
+  // Ranks
+  always_comb begin
+    for (int c = 0; c < NUM_CAND; c++) begin
+      rank[c] = '0;
+      for (int j = 0; j < NUM_CAND; j++) begin
+        rank[c] = rank[c] + RANK_W'(ahead[j][c]);
+      end
+    end
+  end
+
+  // Best candidate metric
+  always_comb begin
+    best = '0;
+    for (int j = 0; j < NUM_CAND; j++) begin
+      is_best[j] = s1_compete_r[j];
+      for (int c = 0; c < NUM_CAND; c++) begin
+        if (ahead[c][j]) begin
+          is_best[j] = 1'b0;
+        end
+      end
+    end
+    for (int c = 0; c < NUM_CAND; c++) begin
+      best = best | (is_best[c] ? s1_cmet_r[c] : '0);
+    end
+  end
+
+  // Normalized metrics, saturated to 12 bits
+  always_comb begin
+    for (int c = 0; c < NUM_CAND; c++) begin
+      cmet_t diff;
+      diff = s1_cmet_r[c] - best;
+      norm[c] = (diff > cmet_t'(PM_SAT)) ? PM_SAT : diff[PM_W-1:0];
+    end
+  end
+
+  // Compaction into rank order
+  always_comb begin
+    for (int r = 0; r < LMAX; r++) begin
+      surv_cand_nxt[r]   = '0;
+      surv_metric_nxt[r] = '0;
+      for (int c = 0; c < NUM_CAND; c++) begin
+        take[r][c] = s1_compete_r[c] && (rank[c] == RANK_W'(r)) && s1_slot_ok_r[r];
+        surv_cand_nxt[r] = surv_cand_nxt[r] | (take[r][c] ? CAND_W'(c) : '0);
+        surv_metric_nxt[r] = surv_metric_nxt[r] | (take[r][c] ? norm[c] : '0);
+      end
+      surv_valid_nxt[r] = |take[r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_valid_r <= 1'b0;
+    end else begin
+      o_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      surv_valid_r <= surv_valid_nxt;
+      surv_cand_r <= surv_cand_nxt;
+      surv_metric_r <= surv_metric_nxt;
+      best_r <= best;
+    end
+  end
+
+  assign o_valid = o_valid_r;
+  assign o_surv_valid = surv_valid_r;
+  assign o_surv_cand = surv_cand_r;
+  assign o_surv_metric = surv_metric_r;
+  assign o_best_metric = best_r;
+
+`ifndef SYNTHESIS
+  // Reference copies for the checks below
+  logic [NUM_CAND-1:0] chk_compete_nxt;
+  logic [NUM_CAND-1:0] chk_compete_r;
+  cmet_t [NUM_CAND-1:0] chk_cmet_r;
+  int unsigned chk_expect_nxt;
+  int unsigned chk_expect_r;
+  logic chk_order_ok;
+  logic chk_distinct_ok;
+  logic chk_competing_ok;
+
+  always_comb begin
+    chk_compete_nxt = s1_compete_r;
+    chk_expect_nxt  = $countones(s1_compete_r);
+    if (chk_expect_nxt > $countones(s1_slot_ok_r)) begin
+      chk_expect_nxt = $countones(s1_slot_ok_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      chk_compete_r <= chk_compete_nxt;
+      chk_cmet_r <= s1_cmet_r;
+      chk_expect_r <= chk_expect_nxt;
+    end
+  end
+
+  always_comb begin
+    chk_order_ok = 1'b1;
+    chk_distinct_ok = 1'b1;
+    chk_competing_ok = 1'b1;
+    for (int r = 0; r < LMAX; r++) begin
+      if (o_surv_valid[r] && !chk_compete_r[o_surv_cand[r]]) begin
+        chk_competing_ok = 1'b0;
+      end
+      if (r > 0 && o_surv_valid[r]) begin
+        if (!o_surv_valid[r-1]) begin
+          chk_order_ok = 1'b0;
+        end else if (chk_cmet_r[o_surv_cand[r-1]] > chk_cmet_r[o_surv_cand[r]]) begin
+          chk_order_ok = 1'b0;
+        end else if ((chk_cmet_r[o_surv_cand[r-1]] == chk_cmet_r[o_surv_cand[r]]) &&
+                     (o_surv_cand[r-1] >= o_surv_cand[r])) begin
+          chk_order_ok = 1'b0;
+        end
+      end
+      for (int q = 0; q < r; q++) begin
+        if (o_surv_valid[r] && o_surv_valid[q] && (o_surv_cand[r] == o_surv_cand[q])) begin
+          chk_distinct_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Fixed two-cycle latency
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |=> o_valid);
+  a_no_spurious :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(s1_valid_r));
+
+  // Survivor set
+  a_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> ($countones(
+      o_surv_valid
+  ) == chk_expect_r));
+  a_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> chk_distinct_ok);
+  a_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> chk_order_ok);
+  a_competing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> chk_competing_ok);
+
+  // Normalization
+  a_best_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid && o_surv_valid[0] |-> (o_surv_metric[0] == '0));
+  a_best_metric :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid && o_surv_valid[0] |-> (o_best_metric == chk_cmet_r[o_surv_cand[0]]));
+`endif
+
+endmodule
