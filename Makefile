@@ -8,12 +8,14 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
+export PYTHON
+
 TOP := cmr_top
 TOP_F := rtl/top/top.f
 BUILD := build
 
 # Suites that run in make test (each has tb.f and tests.txt)
-UNIT_SUITES :=
+UNIT_SUITES := dv/unit/sorter dv/unit/tracker
 TOP_SUITES :=
 SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 
