@@ -1,0 +1,261 @@
+Code construction
+=================
+
+The code constructor (``cmr_code_constructor``) turns a job's payload size A,
+K = A + 24 and E = 108 x AL into the tables that the SCL core and the result
+unit read: the frozen mask, the node list, the CRC interleaver table ``pi``, the
+CRC column table ``crc_col`` and the initial syndrome ``crc_init``. It follows
+3GPP TS 38.212, "Multiplexing and channel coding", section 5.3.1 (polar
+coding), section 5.4.1 (rate matching for polar codes) and section 7.3.2
+(channel coding of DCI). There are no parity-check bits (n_PC = 0), no coded-bit
+interleaving and n_max = 9, so N is at most 512.
+
+The constant tables come from the installed py3gpp through
+``scripts/gen_const_pkg.py``, which writes ``rtl/common/cmr_const_pkg.sv``. The
+names below are the package's.
+
+Mother code length
+------------------
+
+N = 2^n is chosen by the rule of section 5.3.1:
+
+* n1 = ceil(log2 E) - 1 if E <= (9/8) x 2^(ceil(log2 E) - 1) and K/E < 9/16,
+  otherwise n1 = ceil(log2 E)
+* n2 = ceil(log2(8K)), from the minimum rate 1/8
+* n = max(min(n1, n2, 9), 5).
+
+The scheduler computes n with ``n_log_of`` in ``cmr_pkg`` and hands it over in
+``job_t.n_log``. The constructor uses that value and does not recompute it.
+Every comparison above is made exactly in integers (8E <= 9 x 2^(ceil(log2 E) - 1)
+and 16K < 9E).
+
+For example, A = 12 at AL 1 gives K = 36 and E = 108. Here ceil(log2 108) = 7 and
+108 > 72, so n1 = 7, n2 = ceil(log2 288) = 9, and N = 128.
+
+Rate matching mode
+------------------
+
+The mode follows from K, E and N:
+
+=============== ===================================
+mode            condition
+=============== ===================================
+repetition      E >= N
+puncturing      E < N and 16K <= 7E (K/E <= 7/16)
+shortening      E < N and 16K > 7E
+=============== ===================================
+
+Sub-block interleaver
+---------------------
+
+The sub-block interleaver of section 5.4.1.1 sends coded bit d(J(m)) to position
+m of the interleaved sequence, with
+
+    J(m) = P(i) x N/32 + (m mod N/32),   i = floor(32m/N),
+
+where P is ``CMR_SBI_PERM``. Rate matching transmits positions 0 to E-1 of the
+interleaved sequence (repeated cyclically when E > N). Under puncturing the
+first N - E positions are not sent, and under shortening the last N - E.
+
+It is convenient to go the other way. Code bit u lands at position
+
+    t(u) = P^-1(floor(32u/N)) x N/32 + (u mod N/32),
+
+where P^-1 is ``CMR_SBI_INV``. J and t are inverse permutations.
+
+Pre-frozen set
+--------------
+
+Section 5.3.1.2 freezes some positions before the information set is chosen.
+The constructor tests every u below N directly:
+
+=============== =====================================================
+mode            u is pre-frozen when
+=============== =====================================================
+repetition      never
+puncturing      t(u) < N - E, or u < T
+shortening      t(u) >= E
+=============== =====================================================
+
+The puncturing threshold T has two branches:
+
+* E >= 3N/4 (4E >= 3N): T = ceil(3N/4 - E/2) = 3N/4 - floor(E/2)
+* E < 3N/4: T = ceil(9N/16 - E/4) = 9N/16 - floor(E/4).
+
+The right-hand forms hold because 3N/4 and 9N/16 are integers for N >= 32, and
+they are what the hardware computes.
+
+Information set
+---------------
+
+``CMR_Q_REL`` holds the reliability sequence Q of section 5.3.1.2 for positions
+below 512, least reliable first. The information set is the K most reliable
+positions u of Q with u < N that are not pre-frozen. Every other position below
+N is frozen. The frozen mask (``o_frozen``) has bit u = 1 for a frozen position,
+including the pre-frozen ones and every u >= N.
+
+The hardware walks Q from index 511 downwards, eight entries per cycle, and
+takes the eligible entries (u < N and not pre-frozen) until it has K of them.
+The pass has a fixed length of 64 cycles, so no search loop is needed.
+
+Information bits are numbered by decoding index k = 0 to K-1 in ascending u
+order. Information bit k carries c'(k) of section 5.3.1.1, the output of the CRC
+interleaver.
+
+Node list
+---------
+
+The SCL core walks the code tree as a list of special nodes in decoding order.
+A subtree of size 2^s covers u indices [b, b + 2^s). Starting from the whole
+code (s = n, b = 0), a subtree is classified by the first rule that applies:
+
+1. every position frozen: rate-0 (``NODE_R0``), at any size
+2. every position information and 2^s <= 32: rate-1 (``NODE_R1``)
+3. only the last position information and 2 <= 2^s <= 32: repetition
+   (``NODE_REP``)
+4. only the first position frozen and 4 <= 2^s <= 32: single parity check
+   (``NODE_SPC``)
+5. otherwise the subtree is split into its halves [b, b + 2^(s-1)) and
+   [b + 2^(s-1), b + 2^s), left first.
+
+A single position always ends the split: it is rate-0 if frozen and rate-1 if
+information. The classified subtrees partition [0, N) and appear in the list in
+ascending order of b. Each entry is a ``node_t``:
+
+=========== ====== =========================================================
+field       width  meaning
+=========== ====== =========================================================
+kind        2      ``NODE_R0``, ``NODE_R1``, ``NODE_REP`` or ``NODE_SPC``
+size_log    4      s, log2 of the node size (0 to 9)
+start       9      b, the node's first u index
+k0          8      decoding index of the node's first information bit, which
+                   is the number of information positions below b
+=========== ====== =========================================================
+
+``o_node_count`` gives the number of entries. Entries at and above the count
+hold stale values and must not be read. The largest count over every payload
+size A from 12 to 140 at AL 1, 2, 4, 8 and 16 is 50 (A = 140 at AL 8), well
+inside NODE_MAX = 64. A sweep over every K from 36 to 164 with E from K to
+1,728 in steps of 7 gave at most 55. Both figures come from the reference
+model through ``dv/unit/code/gen_cases.py --stats``.
+
+CRC tables
+----------
+
+The DCI CRC of section 7.3.2 is CRC24C computed over 24 ones followed by the
+payload a(0) to a(A-1). The 24 CRC bits p(0) to p(23) follow the payload, and
+the RNTI scrambles p(8) to p(23). The CRC interleaver input is c(i) = a(i) for
+i < A and c(A+j) = p(j).
+
+Every CRC vector below is 24 bits wide, and its bit j is row j, the coefficient
+of x^(23-j) of a remainder modulo g(x), so that row j lines up with CRC bit
+p(j). ``CMR_CRC_POW[m]`` is x^(24+m) mod g(x) in this order, for m = 0 to 163.
+``CMR_CRC24C_POLY`` is the only exception: it holds g(x) without its x^24 term
+in natural order (bit i = coefficient of x^i, 0xB2B117).
+
+**pi.** The interleaver pattern for K is ``CMR_PI_IL_MAX`` (K_max = 164) with
+every entry below 164 - K removed and 164 - K subtracted from the rest, in
+table order. ``pi[k]`` is the k-th entry, so information bit k carries c(pi[k]).
+Entries of ``o_pi`` at and above K hold stale values.
+
+**crc_col.** Column k is the syndrome contribution of information bit k when it
+is 1:
+
+* ``pi[k] < A`` (payload bit a(pi[k])): ``CMR_CRC_POW[A - 1 - pi[k]]``
+* ``pi[k] >= A`` (CRC bit p(pi[k] - A)): the unit vector with only bit
+  pi[k] - A set.
+
+**crc_init.** The contribution of the 24 leading ones, ``CMR_CRC_INIT[A]``, which
+is the XOR of ``CMR_CRC_POW[m]`` for m = A to A + 23.
+
+The syndrome of a path is ``crc_init`` XOR the columns of its information bits
+that are 1. For a codeword sent under RNTI r, row j is 0 for j < 8 and bit 23-j
+of r for j = 8 to 23.
+
+Worked example
+--------------
+
+Take A = 12 at AL 1, so K = 36, E = 108 and N = 128 (see above). E < N and
+16K = 576 <= 7E = 756, so the code is punctured. Since 4E = 432 >= 3N = 384,
+T = 96 - 54 = 42. The punctured positions t(u) < 20 are u = 0 to 19, which
+already lie below T, so the pre-frozen set is u = 0 to 41.
+
+The 36 most reliable remaining positions are 47, 55, 59, 61, 62, 63, 79, 87, 91,
+92 to 95, 103, 105 to 111 and 113 to 127. The node list has 12 entries:
+
+===== ====== ========== ====== ====
+entry kind   size_log   start  k0
+===== ====== ========== ====== ====
+0     R0     5          0      0
+1     REP    4          32     0
+2     REP    3          48     1
+3     REP    2          56     2
+4     SPC    2          60     3
+5     REP    4          64     6
+6     REP    3          80     7
+7     REP    2          88     8
+8     R1     2          92     9
+9     REP    3          96     13
+10    SPC    3          104    14
+11    SPC    4          112    21
+===== ====== ========== ====== ====
+
+For K = 36 the interleaver keeps the entries of ``CMR_PI_IL_MAX`` from 128 up,
+which gives pi = 1, 4, 6, 10, 11, 12, 0, 2, 5, 7, 13, 3, 8, 14, 9, 15, 16, ...,
+35. Information bit 0 (u = 47) is therefore a(1), with column
+``CMR_CRC_POW[10]`` = 0x340D6F, and information bit 5 (u = 63) is c(12) = p(0),
+with column 0x000001. ``crc_init`` is ``CMR_CRC_INIT[12]`` = 0xC5AD5E.
+
+Hardware
+--------
+
+The constructor takes one job at a time. It accepts ``i_start`` while
+``o_ready`` is high, builds the tables in buffer ``i_job.buf_sel`` and pulses
+``o_done`` once that buffer is complete. The other buffer is never written, so
+the SCL core and the result unit can read it throughout.
+
+==================== ===== ==================================================
+port                 dir   meaning
+==================== ===== ==================================================
+``i_start``          in    take ``i_job``, only while ``o_ready`` is high
+``i_job``            in    job token (a, k, e, n_log, ctx, buf_sel are used)
+``o_ready``          out   idle
+``o_done``           out   one-cycle pulse, the job's buffer is complete
+``i_ctx_aborted``    in    per context abort mark
+``o_frozen``         out   frozen mask per buffer
+``o_nodes``          out   node list per buffer
+``o_node_count``     out   node count per buffer
+``o_crc_col``        out   CRC columns per buffer, by decoding index
+``o_pi``             out   interleaver table per buffer, by decoding index
+``o_crc_init``       out   initial syndrome per buffer
+==================== ===== ==================================================
+
+Four blocks run per job:
+
+* ``cmr_code_info_scan`` computes the mode and thresholds, then streams
+  ``CMR_Q_REL`` eight entries per cycle, most reliable first, through a
+  four-stage pipeline and clears the frozen bits of the information positions.
+* ``cmr_code_tree`` is combinational. It forms the all-frozen, all-information,
+  repetition and parity flags of every subtree bottom-up from the frozen mask,
+  marks the listed subtrees top-down, and gives kind and size at each node's
+  first position.
+* ``cmr_code_node_emit`` reads the tree in windows of 16 positions through a
+  fetch register. The work stage fixes each node's rank in the window when it
+  takes the window and hands up to four nodes per cycle, with their k0, to a
+  write stage. A window with more than four nodes is held for extra cycles. The
+  list is banked by index modulo four, so each bank takes at most one write per
+  cycle.
+* ``cmr_code_crc_table`` streams ``CMR_PI_IL_MAX`` two entries per cycle
+  through five stages and writes ``pi`` and ``crc_col``. It runs alongside the
+  scan and finishes first.
+
+When the job's context is marked aborted, the constructor stops the blocks,
+pulses ``o_done`` and leaves the buffer partly written, which is allowed for an
+aborted job.
+
+At N = 512 a job takes 108 cycles from ``i_start`` to ``o_done`` (2 cycles of
+setup, 64 scan cycles and 4 pipeline cycles, then 32 windows and the drain), and
+109 where one window holds more than four nodes. The specification's budget is
+120 cycles. The unit testbench measures every N = 512 job it runs and prints the
+worst one. The ``cycles`` test (``+cases=cycles +mode=cycles``) also prints each
+job and fails above 120.

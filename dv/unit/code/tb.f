@@ -1,0 +1,2 @@
+-f rtl/code/code.f
+dv/unit/code/tb_code.sv

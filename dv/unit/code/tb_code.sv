@@ -1,0 +1,258 @@
+// Unit testbench of the code constructor
+module tb_code;
+  import cmr_pkg::*;
+
+  localparam int unsigned MAX_CASES = 128;
+  localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned CYCLE_BUDGET = 120;
+
+  logic                                   clk;
+  logic                                   rst_n;
+  logic                                   start;
+  job_t                                   job;
+  logic                                   ready;
+  logic                                   done;
+  logic  [1:0]                            ctx_aborted;
+  logic  [1:0][      NMAX-1:0]            frozen;
+  node_t [1:0][  NODE_MAX-1:0]            nodes;
+  logic  [1:0][NODE_IDX_W-1:0]            node_count;
+  logic  [1:0][     K_MAX-1:0][CRC_W-1:0] crc_col;
+  logic  [1:0][     K_MAX-1:0][      7:0] pi;
+  logic  [1:0][     CRC_W-1:0]            crc_init;
+
+  cmr_code_constructor u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_start      (start),
+      .i_job        (job),
+      .o_ready      (ready),
+      .o_done       (done),
+      .i_ctx_aborted(ctx_aborted),
+      .o_frozen     (frozen),
+      .o_nodes      (nodes),
+      .o_node_count (node_count),
+      .o_crc_col    (crc_col),
+      .o_pi         (pi),
+      .o_crc_init   (crc_init)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Expected tables
+  typedef struct {
+    int unsigned a;
+    int unsigned k;
+    int unsigned e;
+    int unsigned n_log;
+    int unsigned node_count;
+    logic [NMAX-1:0] frozen;
+    node_t nodes[NODE_MAX];
+    logic [7:0] pi[K_MAX];
+    logic [CRC_W-1:0] crc_col[K_MAX];
+    logic [CRC_W-1:0] crc_init;
+  } case_t;
+
+  case_t cases[MAX_CASES];
+  int unsigned case_count;
+  int unsigned errors;
+  int unsigned seed;
+  string build;
+  string set_name;
+  string mode;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, "%s", reason);
+  endtask
+
+  task automatic load_cases(input string path);
+    int fd;
+    int got;
+    int unsigned kind;
+    int unsigned size_log;
+    int unsigned node_start;
+    int unsigned k0;
+    int unsigned value;
+    logic [CRC_W-1:0] column;
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    got = $fscanf(fd, "%d", case_count);
+    if (got != 1 || case_count == 0 || case_count > MAX_CASES)
+      fail($sformatf("bad case count in %s", path));
+    for (int c = 0; c < int'(case_count); c++) begin
+      got = $fscanf(
+          fd,
+          "%d %d %d %d %d",
+          cases[c].a,
+          cases[c].k,
+          cases[c].e,
+          cases[c].n_log,
+          cases[c].node_count
+      );
+      if (got != 5) fail($sformatf("bad header of case %0d", c));
+      got = $fscanf(fd, "%h", cases[c].frozen);
+      if (got != 1) fail($sformatf("bad frozen mask of case %0d", c));
+      if (cases[c].node_count > NODE_MAX)
+        fail($sformatf("case %0d has %0d nodes", c, cases[c].node_count));
+      for (int i = 0; i < int'(cases[c].node_count); i++) begin
+        got = $fscanf(fd, "%d %d %d %d", kind, size_log, node_start, k0);
+        if (got != 4) fail($sformatf("bad node %0d of case %0d", i, c));
+        cases[c].nodes[i].kind = node_type_e'(kind);
+        cases[c].nodes[i].size_log = 4'(size_log);
+        cases[c].nodes[i].start = NLOG_MAX'(node_start);
+        cases[c].nodes[i].k0 = k_len_t'(k0);
+      end
+      for (int i = 0; i < int'(cases[c].k); i++) begin
+        got = $fscanf(fd, "%d %h", value, column);
+        if (got != 2) fail($sformatf("bad table row %0d of case %0d", i, c));
+        cases[c].pi[i] = 8'(value);
+        cases[c].crc_col[i] = column;
+      end
+      got = $fscanf(fd, "%h", cases[c].crc_init);
+      if (got != 1) fail($sformatf("bad crc_init of case %0d", c));
+    end
+    $fclose(fd);
+  endtask
+
+  // Compare one buffer with a case
+  task automatic check_buffer(input int unsigned c, input logic buf_sel, input string what);
+    if (frozen[buf_sel] !== cases[c].frozen) begin
+      errors++;
+      $display("%s case %0d (A %0d E %0d): frozen mask differs", what, c, cases[c].a, cases[c].e);
+    end
+    if (node_count[buf_sel] !== NODE_IDX_W'(cases[c].node_count)) begin
+      errors++;
+      $display("%s case %0d: node count %0d, expected %0d", what, c, node_count[buf_sel],
+               cases[c].node_count);
+    end else begin
+      for (int i = 0; i < int'(cases[c].node_count); i++) begin
+        if (nodes[buf_sel][i] !== cases[c].nodes[i]) begin
+          errors++;
+          $display("%s case %0d: node %0d is %p, expected %p", what, c, i, nodes[buf_sel][i],
+                   cases[c].nodes[i]);
+        end
+      end
+    end
+    for (int i = 0; i < int'(cases[c].k); i++) begin
+      if (pi[buf_sel][i] !== cases[c].pi[i] || crc_col[buf_sel][i] !== cases[c].crc_col[i]) begin
+        errors++;
+        $display("%s case %0d: index %0d pi %0d col %06h, expected %0d %06h", what, c, i,
+                 pi[buf_sel][i], crc_col[buf_sel][i], cases[c].pi[i], cases[c].crc_col[i]);
+      end
+    end
+    if (crc_init[buf_sel] !== cases[c].crc_init) begin
+      errors++;
+      $display("%s case %0d: crc_init %06h, expected %06h", what, c, crc_init[buf_sel],
+               cases[c].crc_init);
+    end
+  endtask
+
+  // Start one job and return the cycles to o_done
+  task automatic run_job(input int unsigned c, input logic buf_sel, input logic ctx,
+                         input int abort_after, output int unsigned cycles);
+    job_t token;
+    token = '0;
+    token.ctx = ctx;
+    token.a = pay_len_t'(cases[c].a);
+    token.k = k_len_t'(cases[c].k);
+    token.e = e_len_t'(cases[c].e);
+    token.n_log = n_log_of(k_len_t'(cases[c].k), e_len_t'(cases[c].e));
+    token.buf_sel = buf_sel;
+    if (int'(token.n_log) != int'(cases[c].n_log)) begin
+      errors++;
+      $display("case %0d: n_log_of gives %0d, the model %0d", c, token.n_log, cases[c].n_log);
+    end
+    while (!ready) @(posedge clk);
+    if (abort_after == 0) ctx_aborted[ctx] <= 1'b1;
+    start <= 1'b1;
+    job   <= token;
+    @(posedge clk);
+    start <= 1'b0;
+    job   <= '0;
+    cycles = 0;
+    while (!done) begin
+      cycles++;
+      if (abort_after >= 0 && cycles == abort_after) ctx_aborted[ctx] <= 1'b1;
+      @(posedge clk);
+    end
+    ctx_aborted <= '0;
+  endtask
+
+  // Watchdog
+  int unsigned tick;
+  always @(posedge clk) begin
+    tick <= tick + 1;
+    if (tick > WATCHDOG) fail("watchdog");
+  end
+
+  // Only one done per start
+  int unsigned started;
+  int unsigned finished;
+  always @(posedge clk) begin
+    if (rst_n && start) started <= started + 1;
+    if (rst_n && done) finished <= finished + 1;
+  end
+
+  initial begin
+    int unsigned cycles;
+    int unsigned worst;
+    int held[2];
+    logic buf_sel;
+    tick = 0;
+    errors = 0;
+    started = 0;
+    finished = 0;
+    start = 1'b0;
+    job = '0;
+    ctx_aborted = '0;
+    rst_n = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("build=%s", build)) build = "build/code";
+    if (!$value$plusargs("cases=%s", set_name)) fail("no +cases");
+    if (!$value$plusargs("mode=%s", mode)) mode = "check";
+    void'($urandom(seed));
+    load_cases({build, "/cases_", set_name, ".txt"});
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    worst   = 0;
+    held[0] = -1;
+    held[1] = -1;
+    for (int c = 0; c < int'(case_count); c++) begin
+      buf_sel = 1'($urandom_range(0, 1));
+      if (mode == "abort") begin
+        // An aborted job first, then the same buffer rebuilt
+        run_job(c, buf_sel, 1'(c), int'($urandom_range(0, 110)), cycles);
+        repeat (int'($urandom_range(0, 2))) @(posedge clk);
+      end
+      run_job(c, buf_sel, 1'(c), -1, cycles);
+      @(posedge clk);
+      check_buffer(c, buf_sel, "current");
+      if (held[~buf_sel] >= 0) check_buffer(held[~buf_sel], ~buf_sel, "other buffer");
+      held[buf_sel] = c;
+      if (cases[c].n_log == NLOG_MAX && cycles > worst) worst = cycles;
+      if (mode == "cycles") begin
+        $display("A %0d K %0d E %0d N %0d: %0d cycles from i_start to o_done", cases[c].a,
+                 cases[c].k, cases[c].e, 1 << cases[c].n_log, cycles);
+      end
+      repeat (int'($urandom_range(0, 1))) @(posedge clk);
+    end
+
+    if (started != finished) begin
+      errors++;
+      $display("%0d starts but %0d done pulses", started, finished);
+    end
+    if (worst > 0)
+      $display("worst cycles per job at N = 512: %0d (budget %0d)", worst, CYCLE_BUDGET);
+    if (mode == "cycles" && worst > CYCLE_BUDGET) begin
+      errors++;
+      $display("cycle budget exceeded");
+    end
+    if (errors != 0) fail($sformatf("%0d mismatches", errors));
+    $display("TEST PASSED (%0d cases)", case_count);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,218 @@
+// Code constructor
+//
+// We build the frozen mask, node list, CRC interleaver table, CRC columns and
+// initial syndrome of one job into the buffer named by its token. The
+// information scan and the CRC table start together, and the node list is
+// written from the finished frozen mask. An aborted context ends the job at
+// once, and o_done is still pulsed.
+module cmr_code_constructor
+  import cmr_pkg::*;
+(
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_start,
+    // Only the code fields of the token are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_t                                   i_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                   o_ready,
+    output logic                                   o_done,
+    input  logic  [1:0]                            i_ctx_aborted,
+    output logic  [1:0][      NMAX-1:0]            o_frozen,
+    output node_t [1:0][  NODE_MAX-1:0]            o_nodes,
+    output logic  [1:0][NODE_IDX_W-1:0]            o_node_count,
+    output logic  [1:0][     K_MAX-1:0][CRC_W-1:0] o_crc_col,
+    output logic  [1:0][     K_MAX-1:0][      7:0] o_pi,
+    output logic  [1:0][     CRC_W-1:0]            o_crc_init
+);
+
+  typedef enum logic [2:0] {
+    ST_IDLE   = 3'd0,
+    ST_LAUNCH = 3'd1,
+    ST_SCAN   = 3'd2,
+    ST_EMIT   = 3'd3,
+    ST_FINISH = 3'd4
+  } state_e;
+
+  state_e   state_r;
+  state_e   state_nxt;
+  logic     ctx_r;
+  logic     buf_sel_r;
+  pay_len_t a_r;
+  k_len_t   k_r;
+  e_len_t   e_r;
+  n_log_t   n_log_r;
+  logic     crc_done_r;
+  logic     done_nxt;
+  logic     aborted;
+  logic     scan_start;
+  logic     emit_start;
+  logic     cancel;
+
+  logic     scan_done;
+  logic     emit_done;
+  logic     crc_done;
+
+  assign aborted = i_ctx_aborted[ctx_r];
+
+  always_comb begin
+    state_nxt = state_r;
+    done_nxt = 1'b0;
+    cancel = 1'b0;
+    scan_start = 1'b0;
+    emit_start = 1'b0;
+    unique case (state_r)
+      ST_IDLE: begin
+        if (i_start) state_nxt = ST_LAUNCH;
+      end
+      ST_LAUNCH: begin
+        scan_start = 1'b1;
+        state_nxt  = ST_SCAN;
+      end
+      ST_SCAN: begin
+        if (scan_done) begin
+          emit_start = 1'b1;
+          state_nxt  = ST_EMIT;
+        end
+      end
+      ST_EMIT: begin
+        if (emit_done) state_nxt = ST_FINISH;
+      end
+      ST_FINISH: begin
+        if (crc_done_r) begin
+          done_nxt  = 1'b1;
+          state_nxt = ST_IDLE;
+        end
+      end
+      default: state_nxt = ST_IDLE;
+    endcase
+
+    // Abort ends the job in any busy state
+    if (state_r != ST_IDLE && aborted) begin
+      cancel = 1'b1;
+      scan_start = 1'b0;
+      emit_start = 1'b0;
+      done_nxt = 1'b1;
+      state_nxt = ST_IDLE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      crc_done_r <= 1'b0;
+      o_done <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      o_done  <= done_nxt;
+      if (scan_start || cancel) crc_done_r <= 1'b0;
+      else if (crc_done) crc_done_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE && i_start) begin
+      ctx_r <= i_job.ctx;
+      buf_sel_r <= i_job.buf_sel;
+      a_r <= i_job.a;
+      k_r <= i_job.k;
+      e_r <= i_job.e;
+      n_log_r <= i_job.n_log;
+    end
+  end
+
+  assign o_ready = state_r == ST_IDLE;
+
+  // Information set
+  cmr_code_info_scan u_info_scan (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (scan_start),
+      .i_cancel (cancel),
+      .i_buf_sel(buf_sel_r),
+      .i_k      (k_r),
+      .i_e      (e_r),
+      .i_n_log  (n_log_r),
+      .o_done   (scan_done),
+      .o_frozen (o_frozen)
+  );
+
+  // Tree of the job's buffer
+  logic       [NMAX-1:0]      node_start;
+  node_type_e [NMAX-1:0]      node_kind;
+  logic       [NMAX-1:0][3:0] node_size_log;
+
+  cmr_code_tree u_tree (
+      .i_frozen  (o_frozen[buf_sel_r]),
+      .i_n_log   (n_log_r),
+      .o_start   (node_start),
+      .o_kind    (node_kind),
+      .o_size_log(node_size_log)
+  );
+
+  cmr_code_node_emit u_node_emit (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (emit_start),
+      .i_cancel       (cancel),
+      .i_buf_sel      (buf_sel_r),
+      .i_n_log        (n_log_r),
+      .i_frozen       (o_frozen[buf_sel_r]),
+      .i_node_start   (node_start),
+      .i_node_kind    (node_kind),
+      .i_node_size_log(node_size_log),
+      .o_done         (emit_done),
+      .o_nodes        (o_nodes),
+      .o_node_count   (o_node_count)
+  );
+
+  // CRC tables
+  cmr_code_crc_table u_crc_table (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (scan_start),
+      .i_cancel  (cancel),
+      .i_buf_sel (buf_sel_r),
+      .i_a       (a_r),
+      .i_k       (k_r),
+      .o_done    (crc_done),
+      .o_pi      (o_pi),
+      .o_crc_col (o_crc_col),
+      .o_crc_init(o_crc_init)
+  );
+
+`ifndef SYNTHESIS
+  property p_start_when_ready;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_ready;
+  endproperty
+  a_start_when_ready :
+  assert property (p_start_when_ready);
+
+  property p_done_pulse;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done;
+  endproperty
+  a_done_pulse :
+  assert property (p_done_pulse);
+
+  property p_done_once;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> o_ready;
+  endproperty
+  a_done_once :
+  assert property (p_done_once);
+
+  property p_n_log_rule;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_job.n_log == n_log_of(
+        i_job.k, i_job.e
+    );
+  endproperty
+  a_n_log_rule :
+  assert property (p_n_log_rule);
+
+  property p_emit_after_scan;
+    @(posedge i_clk) disable iff (!i_rst_n) emit_done |-> state_r == ST_EMIT;
+  endproperty
+  a_emit_after_scan :
+  assert property (p_emit_after_scan);
+`endif
+
+endmodule
