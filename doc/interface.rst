@@ -102,6 +102,9 @@ beat is counted exactly once: in the overrun entry when the latest strobe
 dropped its slot, and otherwise in the dropped-beat count of the next slot
 summary that the instance issues.
 
+A beat accepted in the same cycle as a strobe belongs to the slot before that
+strobe.
+
 A job may start decoding before its slot's packet has ended, as soon as its own
 soft bits have been written.
 

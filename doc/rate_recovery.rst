@@ -1,0 +1,149 @@
+Soft-bit buffer and rate recovery
+=================================
+
+The input datapath takes the soft-bit stream into one of two banks, one per
+slot context, and turns each job's E soft bits into the channel LLR buffer
+that the SCL core reads. This page describes how ``cmr_softbit_buf`` and
+``cmr_rate_recovery`` are built and how fast they are. The rules that are
+visible at the ports are in the interface specification (Soft-bit input), and
+the unit handshakes are in the microarchitecture page (Job pipeline, Soft-bit
+read stream, Channel LLR buffers).
+
+Soft-bit banks
+--------------
+
+Each bank holds 1,296 words of one beat each (eight 6-bit soft bits, 48 bits),
+so word w holds soft bits 8w to 8w+7 of the slot. Bits 7 and 6 of every lane
+are dropped on the way in. A bank is a ``cmr_ram_1r1w`` of 1,296 x 48 bits,
+which the wrapper tiles from eleven ``fakeregfile_128x64`` macros, so a bank
+has its own read port and write port and a stream write never competes with a
+job's read.
+
+A read of eight soft bits at a 4-aligned offset that is not 8-aligned needs
+the upper half of one word and the lower half of the next. Because a job reads
+its soft bits in order, we read one word per cycle and keep the upper half of
+the previous word in a register, so the read stream still gives eight soft
+bits per cycle. Such a request reads one word more than it has beats. We
+chose this over two one-port macros of double width with alternating write
+and read cycles, which would need a beat of write buffering and a partly
+filled last word at every packet end, and over split even and odd half-beat
+banks, which would need twice as many macros for the same bits.
+
+Stream input
+------------
+
+``cmr_softbit_input`` decides for each beat whether it is written, discarded
+or held back, by the rules of the interface specification. It keeps the slot
+tag of the latest strobe (counted from the strobes, starting at 0), whether
+the current slot can still take its packet, whether the latest strobe dropped
+its slot, and the packet mode (expecting a first beat, writing, or discarding
+through TLAST).
+
+``o_sb_tready`` is low during reset, until the first strobe after reset, and
+while the presented beat is a first beat with an early tag (d from 1 to 7). It
+therefore depends combinationally on ``i_sb_tuser``. A beat that is taken in
+the same cycle as a strobe is handled as if it came before the strobe. The
+strobe then acts on the state that the beat left behind, so a first beat of
+the current slot taken in the strobe cycle is written as a one-beat packet
+that the strobe ends and flags short.
+
+Writes, the bank write pointers and the frozen and short flags all pass
+through one register stage. A beat taken in cycle T is written in cycle T+1,
+its word can be read from cycle T+2, and a TLAST in cycle T sets
+``o_frozen`` from cycle T+2. Because the pointer and the flag change at the
+same edge as the last write, a reader never sees a frozen length ahead of the
+data. Opening a context at an accepting strobe clears its pointer and flags at
+the strobe edge, so they read 0 from the next cycle.
+
+``o_disc_open`` or ``o_disc_drop`` is high in the cycle after each discarded
+beat. The choice is made with the drop state of the latest strobe before
+that beat's cycle, which matches the rule that a beat in the strobe cycle
+belongs to the previous slot.
+
+Read stream
+-----------
+
+``cmr_softbit_reader`` takes one request at a time. It issues one bank read
+per cycle while its four-entry output FIFO has room, in word order, as long as
+the word has been written (word index below the context's write pointer). A
+word past the write pointer of a frozen bank is not read but taken as zero,
+and so is the spare word at the end of a request that started half-way into a
+word. Lanes past E in the last beat are cleared. ``i_rd_cancel`` empties the
+FIFO and drops the read in flight, and ``o_rd_idle`` is high again in the next
+cycle.
+
+With the data in the bank and ``i_rd_ready`` high, the first beat appears on
+``o_rd_valid`` three cycles after ``i_rd_start`` and the rest follow one per
+cycle. A request that follows the write pointer sees a beat on
+``o_rd_valid`` four cycles after the stream transferred it.
+
+Rate recovery
+-------------
+
+``cmr_rate_recovery`` works on one job at a time. In the cycle of ``i_start``
+it latches the token, selects the rate-matching mode from K, E and N (E >= N
+is repetition, otherwise 16K <= 7E is puncturing and the rest shortening),
+sets the first interleaved position (N - E under puncturing, 0 otherwise) and
+loads the Gold sequence generator with the advance tables of
+``cmr_const_pkg``. In the next cycle it clears the selected buffer with its
+fill pattern and issues the read request from soft bit 108 x CCE.
+
+Every beat taken from the read stream goes through two stages:
+
+1. The eight soft bits are clamped to -31 to 31 and negated where the chip
+   c(n) is 1. A position counter gives the interleaved position j of lane 0,
+   and lane i goes to j + i. When j is not a multiple of 8 (only under
+   puncturing) the beat spans two interleaved words, so each LLR lane gets its
+   own word address.
+2. Each lane reads its LLR, adds the soft bit, saturates to -127 to 127 and
+   writes the result back, all in one cycle from flops, so repeated positions
+   never see stale values.
+
+For N of 256 and 512 a block of the sub-block interleaver holds 8 or 16
+positions, so an interleaved word of eight positions is one natural-order word
+with its lanes in place. Rate recovery then writes straight to the
+deinterleaved word address (for N = 512, interleaved word w goes to word
+2 P(w/2) + (w mod 2), where P is the interleaver pattern). Smaller codes are
+built in interleaved order, and the buffer is deinterleaved in place in one
+cycle after the last beat.
+
+The fill pattern marks the interleaved positions from E on as shortened
+(+127) under shortening, mapped to natural order in the same way, and clears
+every other position. Punctured positions are never written, so they stay 0.
+
+``i_ctx_aborted`` of the job's context, seen while the stream runs, cancels
+the read and ends the job with ``o_done`` in the next cycle, leaving the buffer
+incomplete.
+
+Cycle figures
+-------------
+
+The figures below were measured with the rate recovery testbench, which runs
+the real soft-bit buffer in front of rate recovery (the ``cycles`` and
+``overhead`` tests of ``dv/unit/rate/tests.txt``, run with
+``scripts/run_tests.py --suite dv/unit/rate`` or the simulator directly).
+The testbench prints them as ``MEASURE`` lines.
+
+====================================================== ======= ==========
+Figure                                                 Budget  Measured
+====================================================== ======= ==========
+last soft bit transferred to ``o_done``, N = 512       16      6 to 7
+``i_start`` to ``o_done``, N of 256 and 512, data in   \-      ceil(E/8)
+bank                                                           + 6
+``i_start`` to ``o_done``, N of 128 or less, data in   \-      ceil(E/8)
+bank                                                           + 7
+====================================================== ======= ==========
+
+The first figure is 6 cycles for a job that is already waiting on the write
+pointer. It is 7 when the job starts one cycle after its slot's first beat,
+because the reader and the stream then both move one beat per cycle and the
+reader stays one beat behind. Codes of 128 bits or less take the one extra
+cycle of the in-place deinterleaving. A job of AL 16 (E = 1,728) thus takes
+222 cycles from its start when all its soft bits are already in the bank.
+
+The testbench checks every buffer word against ``rate_recovery.recover`` of
+the reference model for every aggregation level with payload sizes from 12 to
+140, for E one below, at and one above N and the 16K = 7E boundary, for codes
+of 32 and 64 bits (which need K below the PDCCH minimum), for short slots
+ended by TLAST or by a strobe, and for jobs that start before, while and after
+their soft bits are written.

@@ -1,0 +1,2 @@
+-f rtl/common/ram.f
+dv/unit/ram/tb_ram.sv

@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Write the rate recovery unit-test cases, with expected LLR buffers from the reference model."""
+
+import argparse
+import os
+import random
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+try:
+    from cmrmodel import construct
+    from cmrmodel import rate_recovery as model
+except ImportError as error:
+    sys.exit(f"gen_cases: the reference model cmrmodel.rate_recovery cannot be imported ({error})")
+
+if not hasattr(model, "recover"):
+    sys.exit("gen_cases: cmrmodel.rate_recovery has no function recover(soft, c_init, k, e, n)")
+
+CRC_LEN = 24
+CCE_BITS = 108
+MAX_CCE = 96
+SLOT_BITS = CCE_BITS * MAX_CCE
+AGGREGATION = (1, 2, 4, 8, 16)
+SPREAD = (12, 13, 19, 24, 31, 40, 41, 56, 64, 72, 80, 99, 100, 111, 120, 127, 128, 139, 140)
+
+# Packet endings
+END_TLAST = 0
+END_STROBE = 1
+
+
+def al_cases():
+    return [(a + CRC_LEN, CCE_BITS * al) for al in AGGREGATION for a in SPREAD
+            if a + CRC_LEN <= CCE_BITS * al]
+
+
+def boundary_cases():
+    cases = []
+    # E = N: repetition at and above, puncturing or shortening below
+    for k, n in ((64, 512), (124, 512), (40, 256), (100, 256), (36, 128), (50, 128)):
+        cases += [(k, n - 1), (k, n), (k, n + 1)]
+    # 16K = 7E: puncturing at and above, shortening below
+    for k in (70, 140, 49, 63):
+        e = 16 * k // 7
+        cases += [(k, e - 1), (k, e), (k, e + 1)]
+    # Codes of 32 and 64 bits, reachable only with K below the PDCCH minimum
+    for k, e in ((4, 31), (4, 32), (4, 33), (4, 40), (10, 40), (10, 63), (10, 64), (10, 70)):
+        cases.append((k, e))
+    # One K either side of the ratio at a fixed E
+    for e in (224, 448, 112):
+        k = 7 * e // 16
+        cases += [(k - 1, e), (k, e), (k + 1, e)]
+    return cases
+
+
+class Writer:
+    def __init__(self, path, seed):
+        self.handle = open(path, "w")
+        self.random = random.Random(seed)
+        self.count = 0
+
+    def case(self, k, e, cce=None, length=None, end=END_TLAST, throttle=0, abort=0, late=0):
+        rng = self.random
+        n = 1 << construct.n_log(k, e)
+        max_cce = (SLOT_BITS - e) // CCE_BITS
+        if cce is None:
+            cce = rng.randint(0, max_cce)
+        first = CCE_BITS * cce
+        beats = (first + e + 7) // 8
+        if length is None:
+            length = beats
+        soft = [rng.randint(-32, 31) for _ in range(8 * length)]
+        written = soft + [0] * max(0, first + e - len(soft))
+        job_soft = written[first:first + e]
+        c_init = rng.randrange(1 << 31)
+        expected = model.recover(job_soft, c_init, k, e, n)
+        ctx = rng.randint(0, 1)
+        buf = rng.randint(0, 1)
+        fields = [cce, e, k, construct.n_log(k, e), c_init, length, end, ctx, buf, throttle, abort, late]
+        self.handle.write("case " + " ".join(str(v) for v in fields) + "\n")
+        for b in range(length):
+            word = 0
+            for lane in range(8):
+                byte = (soft[8 * b + lane] & 0x3F) | (rng.randint(0, 3) << 6)
+                word |= byte << (8 * lane)
+            self.handle.write(f"{word:016x}\n")
+        for row in range(8):
+            self.handle.write(" ".join(str(int(v)) for v in expected[64 * row:64 * row + 64]) + "\n")
+        self.count += 1
+
+    def close(self):
+        self.handle.write("end\n")
+        self.handle.close()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    args = parser.parse_args()
+    os.makedirs(args.build, exist_ok=True)
+
+    writer = Writer(os.path.join(args.build, "rate_al.txt"), 1)
+    for k, e in al_cases():
+        writer.case(k, e, throttle=writer.random.randint(0, 2))
+    writer.close()
+
+    writer = Writer(os.path.join(args.build, "rate_boundary.txt"), 2)
+    for k, e in boundary_cases():
+        writer.case(k, e)
+        writer.case(k, e, throttle=2)
+    writer.close()
+
+    # Short slots: the packet stops inside the job, by TLAST or at the next strobe
+    writer = Writer(os.path.join(args.build, "rate_short.txt"), 3)
+    for al in AGGREGATION:
+        for end in (END_TLAST, END_STROBE):
+            for a in (12, 40, 140):
+                k, e = a + CRC_LEN, CCE_BITS * al
+                if k > e:
+                    continue
+                cce = writer.random.randint(0, MAX_CCE - al)
+                first = CCE_BITS * cce
+                length = writer.random.randint(first // 8, (first + e) // 8)
+                writer.case(k, e, cce=cce, length=length, end=end, throttle=1)
+    writer.close()
+
+    # Job started after its soft bits are in the bank, and jobs aborted in flight
+    writer = Writer(os.path.join(args.build, "rate_random.txt"), 4)
+    for index in range(40):
+        al = writer.random.choice(AGGREGATION)
+        a = writer.random.randint(12, min(140, CCE_BITS * al - CRC_LEN))
+        writer.case(a + CRC_LEN, CCE_BITS * al, throttle=writer.random.randint(0, 3),
+                    abort=1 if index % 7 == 3 else 0, late=index % 2)
+    writer.close()
+
+    # Latency at N = 512: the job is last in a full slot or first in the slot
+    writer = Writer(os.path.join(args.build, "rate_cycles.txt"), 5)
+    for al in (4, 8, 16):
+        for a in (40, 140):
+            writer.case(a + CRC_LEN, CCE_BITS * al, cce=MAX_CCE - al)
+            writer.case(a + CRC_LEN, CCE_BITS * al, cce=0)
+    writer.close()
+
+    # Jobs whose soft bits are all in the bank before they start, for the cycle overhead
+    writer = Writer(os.path.join(args.build, "rate_overhead.txt"), 6)
+    for al in AGGREGATION:
+        for a in (12, 60, 140):
+            if a + CRC_LEN <= CCE_BITS * al:
+                writer.case(a + CRC_LEN, CCE_BITS * al, late=1)
+    writer.close()
+
+
+if __name__ == "__main__":
+    main()

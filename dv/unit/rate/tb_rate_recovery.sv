@@ -1,0 +1,368 @@
+// Rate recovery testbench: slots are streamed into the soft-bit buffer and the
+// job's channel LLR buffer is compared with the reference model's.
+module tb_rate_recovery;
+  import cmr_pkg::*;
+
+  localparam int unsigned WATCHDOG = 4_000_000;
+  localparam int unsigned LATENCY_BUDGET = 16;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  // Soft-bit buffer
+  logic sb_tvalid;
+  logic sb_tready;
+  logic [63:0] sb_tdata;
+  logic [TUSER_W-1:0] sb_tuser;
+  logic sb_tlast;
+  logic slot_strobe;
+  logic slot_accept;
+  logic open_ctx;
+  logic [1:0] frozen;
+  logic [1:0] short_flag;
+  logic disc_open;
+  logic disc_drop;
+  logic rd_start;
+  logic rd_ctx;
+  logic [SB_IDX_W-1:0] rd_first;
+  e_len_t rd_count;
+  logic rd_cancel;
+  logic rd_idle;
+  logic rd_valid;
+  logic rd_ready;
+  ch_sb_t [SB_PER_BEAT-1:0] rd_data;
+  logic rd_last;
+
+  // Rate recovery
+  logic start;
+  job_t job;
+  logic ready;
+  logic done;
+  logic [1:0] ctx_aborted;
+  logic llr_buf;
+  logic [LLR_ADDR_W-1:0] llr_addr0;
+  logic [LLR_ADDR_W-1:0] llr_addr1;
+  llr_t [LLR_WORD-1:0] llr_data0;
+  llr_t [LLR_WORD-1:0] llr_data1;
+
+  cmr_softbit_buf u_softbit_buf (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_sb_tvalid  (sb_tvalid),
+      .o_sb_tready  (sb_tready),
+      .i_sb_tdata   (sb_tdata),
+      .i_sb_tuser   (sb_tuser),
+      .i_sb_tlast   (sb_tlast),
+      .i_slot_strobe(slot_strobe),
+      .i_slot_accept(slot_accept),
+      .i_open_ctx   (open_ctx),
+      .i_strobe_seq ('0),
+      .o_frozen     (frozen),
+      .o_short      (short_flag),
+      .o_disc_open  (disc_open),
+      .o_disc_drop  (disc_drop),
+      .i_rd_start   (rd_start),
+      .i_rd_ctx     (rd_ctx),
+      .i_rd_first   (rd_first),
+      .i_rd_count   (rd_count),
+      .i_rd_cancel  (rd_cancel),
+      .o_rd_idle    (rd_idle),
+      .o_rd_valid   (rd_valid),
+      .i_rd_ready   (rd_ready),
+      .o_rd_data    (rd_data),
+      .o_rd_last    (rd_last)
+  );
+
+  cmr_rate_recovery u_rate_recovery (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_start       (start),
+      .i_job         (job),
+      .o_ready       (ready),
+      .o_done        (done),
+      .i_ctx_aborted (ctx_aborted),
+      .o_sb_rd_start (rd_start),
+      .o_sb_rd_ctx   (rd_ctx),
+      .o_sb_rd_first (rd_first),
+      .o_sb_rd_count (rd_count),
+      .o_sb_rd_cancel(rd_cancel),
+      .i_sb_rd_idle  (rd_idle),
+      .i_sb_rd_valid (rd_valid),
+      .o_sb_rd_ready (rd_ready),
+      .i_sb_rd_data  (rd_data),
+      .i_sb_rd_last  (rd_last),
+      .i_llr_buf     (llr_buf),
+      .i_llr_addr0   (llr_addr0),
+      .i_llr_addr1   (llr_addr1),
+      .o_llr_data0   (llr_data0),
+      .o_llr_data1   (llr_data1)
+  );
+
+  // Cycle count and watchdog
+  longint unsigned cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(WATCHDOG)) fail("watchdog expired");
+  end
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, "TEST FAILED: %s", reason);
+  endtask
+
+  // Current case
+  int unsigned case_cce;
+  int unsigned case_e;
+  int unsigned case_k;
+  int unsigned case_n_log;
+  int unsigned case_cinit;
+  int unsigned case_length;
+  int unsigned case_end;
+  int unsigned case_ctx;
+  int unsigned case_buf;
+  int unsigned case_throttle;
+  int unsigned case_abort;
+  int unsigned case_late;
+  logic [63:0] beats[MAX_BEATS];
+  int expected[NMAX];
+
+  logic [TAG_W-1:0] slot_tag = '0;
+  logic next_ctx = 1'b0;
+  logic first_strobe_done = 1'b0;
+  longint unsigned last_sb_cycle;
+  bit last_sb_seen;
+  longint unsigned done_cycle;
+  longint unsigned start_cycle;
+  bit packet_done;
+
+  // Slot strobe BFM
+  task automatic strobe(input bit accept);
+    @(negedge clk);
+    slot_strobe = 1'b1;
+    slot_accept = accept;
+    open_ctx = next_ctx;
+    @(negedge clk);
+    slot_strobe = 1'b0;
+    slot_accept = 1'b0;
+    slot_tag = first_strobe_done ? slot_tag + 1'b1 : '0;
+    first_strobe_done = 1'b1;
+    if (accept) next_ctx = ~next_ctx;
+  endtask
+
+  // Soft-bit stream BFM: one packet, optional gaps
+  task automatic send_packet(input int unsigned length, input bit with_tlast,
+                             input int unsigned throttle, input int unsigned mark_beat);
+    for (int unsigned b = 0; b < length; b++) begin
+      while ((throttle != 0) && ($urandom_range(0, 7) < throttle)) @(negedge clk);
+      sb_tvalid = 1'b1;
+      sb_tdata  = beats[b];
+      sb_tuser  = (b == 0) ? {slot_tag, 1'b1} : '0;
+      sb_tlast  = with_tlast && (b == length - 1);
+      do @(posedge clk); while (!sb_tready);
+      if (b == mark_beat) begin
+        last_sb_cycle = cycle;
+        last_sb_seen  = 1'b1;
+      end
+      @(negedge clk);
+      sb_tvalid = 1'b0;
+      sb_tuser  = '0;
+      sb_tlast  = 1'b0;
+    end
+    packet_done = 1'b1;
+  endtask
+
+  task automatic run_job(output bit was_aborted);
+    int unsigned delay;
+    was_aborted = 1'b0;
+    if (case_late != 0) wait (packet_done);
+    @(negedge clk);
+    while (!ready) @(negedge clk);
+    start = 1'b1;
+    job = '0;
+    job.ctx = next_ctx ^ 1'b1;
+    job.cce = cce_t'(case_cce);
+    job.al = '0;
+    job.k = k_len_t'(case_k);
+    job.e = e_len_t'(case_e);
+    job.n_log = n_log_t'(case_n_log);
+    job.cinit = CINIT_W'(case_cinit);
+    job.buf_sel = case_buf[0];
+    job.list_code = LIST_8;
+    @(posedge clk);
+    start_cycle = cycle;
+    @(negedge clk);
+    start = 1'b0;
+    job   = job_t'($urandom);
+    delay = $urandom_range(0, case_e / 8);
+    while (1) begin
+      @(posedge clk);
+      if (done) break;
+      if ((case_abort != 0) && (delay == 0)) begin
+        ctx_aborted[next_ctx^1'b1] = 1'b1;
+        was_aborted = 1'b1;
+      end
+      if (delay != 0) delay--;
+    end
+    done_cycle = cycle;
+    @(negedge clk);
+    ctx_aborted = '0;
+  endtask
+
+  task automatic check_buffer(input int index);
+    int unsigned words;
+    words = (1 << case_n_log) / LLR_WORD;
+    for (int unsigned w = 0; w < words; w++) begin
+      llr_buf   = case_buf[0];
+      llr_addr0 = LLR_ADDR_W'(w);
+      llr_addr1 = LLR_ADDR_W'(words - 1 - w);
+      #1;
+      for (int lane = 0; lane < LLR_WORD; lane++) begin
+        if (int'(llr_data0[lane]) != expected[w*LLR_WORD+lane])
+          fail($sformatf(
+               "case %0d: LLR %0d is %0d, expected %0d",
+               index,
+               w * LLR_WORD + lane,
+               llr_data0[lane],
+               expected[w*LLR_WORD+lane]
+               ));
+        if (int'(llr_data1[lane]) != expected[(words-1-w)*LLR_WORD+lane])
+          fail($sformatf(
+               "case %0d: port 1 LLR %0d mismatch", index, (words - 1 - w) * LLR_WORD + lane));
+      end
+    end
+  endtask
+
+  initial begin
+    string build;
+    string cases;
+    string path;
+    string word;
+    int fd;
+    int count;
+    int checked;
+    int aborted;
+    int measured;
+    longint unsigned overhead[2];
+    int overhead_jobs[2];
+    longint unsigned worst;
+    bit was_aborted;
+    int unsigned mark;
+
+    rst_n = 1'b0;
+    sb_tvalid = 1'b0;
+    sb_tdata = '0;
+    sb_tuser = '0;
+    sb_tlast = 1'b0;
+    slot_strobe = 1'b0;
+    slot_accept = 1'b0;
+    open_ctx = 1'b0;
+    start = 1'b0;
+    job = '0;
+    ctx_aborted = '0;
+    llr_buf = 1'b0;
+    llr_addr0 = '0;
+    llr_addr1 = '0;
+
+    if (!$value$plusargs("build=%s", build)) build = "build/rate";
+    if (!$value$plusargs("cases=%s", cases)) cases = "al";
+    path = {build, "/rate_", cases, ".txt"};
+    fd   = $fopen(path, "r");
+    if (fd == 0) fail({"cannot open ", path});
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    count = 0;
+    checked = 0;
+    aborted = 0;
+    measured = 0;
+    worst = 0;
+    overhead = '{0, 0};
+    overhead_jobs = '{0, 0};
+    while (1) begin
+      if ($fscanf(fd, "%s", word) != 1) fail("case file ends without 'end'");
+      if (word == "end") break;
+      if (word != "case") fail({"unexpected word in case file: ", word});
+      if ($fscanf(
+              fd,
+              "%d %d %d %d %d %d %d %d %d %d %d %d",
+              case_cce,
+              case_e,
+              case_k,
+              case_n_log,
+              case_cinit,
+              case_length,
+              case_end,
+              case_ctx,
+              case_buf,
+              case_throttle,
+              case_abort,
+              case_late
+          ) != 12)
+        fail("bad case line");
+      for (int unsigned b = 0; b < case_length; b++) begin
+        if ($fscanf(fd, "%h", beats[b]) != 1) fail("bad beat line");
+      end
+      for (int i = 0; i < NMAX; i++) begin
+        if ($fscanf(fd, "%d", expected[i]) != 1) fail("bad expected line");
+      end
+
+      mark = (case_cce * SB_PER_CCE + case_e - 1) / SB_PER_BEAT;
+      last_sb_seen = 1'b0;
+      packet_done = 1'b0;
+      strobe(1'b1);
+      fork
+        begin
+          send_packet(case_length, case_end == 0, case_throttle, mark);
+          // A packet without TLAST is ended by a strobe that drops its slot
+          if (case_end != 0) strobe(1'b0);
+        end
+        run_job(was_aborted);
+      join
+
+      if (was_aborted) begin
+        aborted++;
+      end else begin
+        check_buffer(count);
+        checked++;
+        if ((case_n_log == NLOG_MAX) && last_sb_seen && (case_late == 0)) begin
+          measured++;
+          if (done_cycle - last_sb_cycle > worst) worst = done_cycle - last_sb_cycle;
+        end
+        // Cycles beyond one per beat, for jobs whose soft bits were all written before the start
+        if ((case_late != 0) && !was_aborted) begin
+          int size;
+          longint unsigned extra;
+          size  = (case_n_log >= 8) ? 1 : 0;
+          extra = done_cycle - start_cycle - longint'((case_e + 7) / 8);
+          overhead_jobs[size]++;
+          if (extra > overhead[size]) overhead[size] = extra;
+        end
+      end
+      count++;
+    end
+    $fclose(fd);
+
+    $display("cases %0d, buffers checked %0d, aborted %0d", count, checked, aborted);
+    for (int size = 0; size < 2; size++) begin
+      if (overhead_jobs[size] != 0)
+        $display(
+            "MEASURE rate_job_overhead %s jobs=%0d worst=%0d cycles beyond ceil(E/8)",
+            (size != 0) ? "N>=256" : "N<=128",
+            overhead_jobs[size],
+            overhead[size]
+        );
+    end
+    if (measured != 0) begin
+      $display("MEASURE rate_done_after_last_soft_bit N=512 jobs=%0d worst=%0d cycles (budget %0d)",
+               measured, worst, LATENCY_BUDGET);
+      if (worst > longint'(LATENCY_BUDGET)) fail("rate recovery finished later than its budget");
+    end
+    if (checked == 0) fail("no buffer was checked");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

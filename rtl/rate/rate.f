@@ -1,0 +1,5 @@
+rtl/common/cmr_pkg.sv
+rtl/common/cmr_const_pkg.sv
+rtl/rate/cmr_rate_gold.sv
+rtl/rate/cmr_rate_llr_buf.sv
+rtl/rate/cmr_rate_recovery.sv
