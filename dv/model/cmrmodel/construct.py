@@ -1,0 +1,170 @@
+"""Polar code construction for one job (3GPP TS 38.212 sections 5.3.1, 5.3.1.2 and 5.4.1)."""
+
+import numpy as np
+
+from . import crc
+from .tables import CRC_LEN, N_MAX, crc_interleaver, reliability, subblock_indices
+
+N_LOG_MIN = 5
+N_LOG_MAX = 9
+SPECIAL_MAX = 32
+
+NODE_R0 = 0
+NODE_R1 = 1
+NODE_REP = 2
+NODE_SPC = 3
+NODE_NAMES = {NODE_R0: "R0", NODE_R1: "R1", NODE_REP: "REP", NODE_SPC: "SPC"}
+
+REPETITION = "repetition"
+PUNCTURING = "puncturing"
+SHORTENING = "shortening"
+
+
+def n_log(k, e):
+    """log2 N for K bits into E soft bits, TS 38.212 section 5.3.1 with n_max = 9."""
+    ceil_log_e = (e - 1).bit_length()
+    if 8 * e <= 9 * (1 << (ceil_log_e - 1)) and 16 * k < 9 * e:
+        n1 = ceil_log_e - 1
+    else:
+        n1 = ceil_log_e
+    n2 = (8 * k - 1).bit_length()
+    return max(min(n1, n2, N_LOG_MAX), N_LOG_MIN)
+
+
+def mode(k, e, n):
+    """Rate matching mode of TS 38.212 section 5.4.1.2."""
+    if e >= n:
+        return REPETITION
+    if 16 * k <= 7 * e:
+        return PUNCTURING
+    return SHORTENING
+
+
+def prefrozen_set(k, e, n):
+    """Sorted u indices frozen by rate matching (Q_F,tmp of TS 38.212 section 5.3.1.2)."""
+    how = mode(k, e, n)
+    if how == REPETITION:
+        return np.zeros(0, dtype=int)
+    pattern = subblock_indices(n)
+    if how == SHORTENING:
+        return np.unique(pattern[e:])
+    if 4 * e >= 3 * n:
+        low = -(-(3 * n - 2 * e) // 4)
+    else:
+        low = -(-(9 * n - 4 * e) // 16)
+    return np.unique(np.concatenate([pattern[: n - e], np.arange(low)]))
+
+
+def information_set(k, e, n):
+    """Sorted u indices of the K information bits."""
+    prefrozen = set(prefrozen_set(k, e, n).tolist())
+    order = [q for q in reliability(n) if q not in prefrozen]
+    if len(order) < k:
+        raise ValueError(f"K = {k} does not fit N = {n}, E = {e}")
+    return np.sort(np.array(order[len(order) - k:], dtype=int))
+
+
+def frozen_mask(k, e, n):
+    """Length-N array, 1 where the u index is frozen (pre-frozen included)."""
+    frozen = np.ones(n, dtype=int)
+    frozen[information_set(k, e, n)] = 0
+    return frozen
+
+
+def classify(frozen, start, size):
+    """Node kind of the subtree [start, start + size), or None when it must be split."""
+    part = frozen[start:start + size]
+    information = size - int(part.sum())
+    if information == 0:
+        return NODE_R0
+    if information == size and size <= SPECIAL_MAX:
+        return NODE_R1
+    if information == 1 and part[-1] == 0 and 2 <= size <= SPECIAL_MAX:
+        return NODE_REP
+    if information == size - 1 and part[0] == 1 and 4 <= size <= SPECIAL_MAX:
+        return NODE_SPC
+    return None
+
+
+def node_list(frozen):
+    """Leaves of the pruned tree in decoding order, as (kind, size_log, start, k0) tuples."""
+    frozen = np.asarray(frozen, dtype=int)
+    nodes = []
+
+    def walk(start, size_log):
+        size = 1 << size_log
+        kind = classify(frozen, start, size)
+        if kind is None:
+            walk(start, size_log - 1)
+            walk(start + size // 2, size_log - 1)
+        else:
+            k0 = int(start - frozen[:start].sum())
+            nodes.append((kind, size_log, start, k0))
+
+    walk(0, len(frozen).bit_length() - 1)
+    return nodes
+
+
+def node_bits(kind, size_log):
+    """Number of information bits in a node."""
+    size = 1 << size_log
+    return {NODE_R0: 0, NODE_R1: size, NODE_REP: 1, NODE_SPC: size - 1}[kind]
+
+
+def pi_table(k):
+    """pi[k'] for every decoding index: position of that bit in c = [a, p]."""
+    return crc_interleaver(k)
+
+
+def payload_column(a, i):
+    """Syndrome column (row j at bit j) of payload bit a_i for payload size a."""
+    unit = np.zeros(a, dtype=int)
+    unit[i] = 1
+    return crc.rows_to_int(crc.register_to_bits(crc.crc24c_register(unit)))
+
+
+def crc_col_table(a):
+    """Syndrome column of each information bit, in decoding order."""
+    columns = []
+    for position in pi_table(a + CRC_LEN):
+        if position < a:
+            columns.append(payload_column(a, int(position)))
+        else:
+            columns.append(1 << int(position - a))
+    return np.array(columns, dtype=np.int64)
+
+
+def crc_init(a):
+    """Syndrome contribution of the 24 leading ones for payload size a."""
+    message = np.concatenate([np.ones(CRC_LEN, dtype=int), np.zeros(a, dtype=int)])
+    return crc.rows_to_int(crc.register_to_bits(crc.crc24c_register(message)))
+
+
+def construct(a, e):
+    """Every code table of a job with payload size a and E = e soft bits."""
+    k = a + CRC_LEN
+    size_log = n_log(k, e)
+    n = 1 << size_log
+    frozen = frozen_mask(k, e, n)
+    return {
+        "a": a,
+        "k": k,
+        "e": e,
+        "n_log": size_log,
+        "n": n,
+        "mode": mode(k, e, n),
+        "prefrozen": prefrozen_set(k, e, n),
+        "info_set": information_set(k, e, n),
+        "frozen": frozen,
+        "nodes": node_list(frozen),
+        "pi": pi_table(k),
+        "crc_col": crc_col_table(a),
+        "crc_init": crc_init(a),
+    }
+
+
+def frozen_mask_512(frozen):
+    """Frozen mask padded to 512 u indices. Indices at N and above read as frozen."""
+    padded = np.ones(N_MAX, dtype=int)
+    padded[: len(frozen)] = frozen
+    return padded

@@ -1,0 +1,140 @@
+"""Result records of the interface specification, packed and unpacked beat by beat."""
+
+TYPE_JOB = 1
+TYPE_SUMMARY = 2
+
+DCI = 0
+NO_DCI = 1
+DEADLINE = 2
+ABORTED = 3
+STATUS_NAMES = {DCI: "DCI", NO_DCI: "NO_DCI", DEADLINE: "DEADLINE", ABORTED: "ABORTED"}
+STATUS_CODES = {name: code for code, name in STATUS_NAMES.items()}
+
+NO_RNTI = 15
+METRIC_MAX = (1 << 20) - 1
+CYCLES_MAX = (1 << 16) - 1
+BEATS_MAX = (1 << 16) - 1
+
+# (name, high bit, low bit) per beat
+JOB_BEAT0 = [
+    ("TYPE", 63, 60), ("STATUS", 59, 58), ("SLOT", 55, 40), ("GEN", 39, 24),
+    ("JOB", 23, 18), ("DESC", 17, 12), ("CCE", 11, 5), ("AL", 4, 2), ("SIZE", 1, 0),
+]
+JOB_BEAT1 = [
+    ("A", 63, 56), ("RIDX", 55, 52), ("RNTI", 51, 36), ("METRIC", 35, 16), ("CYCLES", 15, 0),
+]
+SUMMARY_BEAT0 = [
+    ("TYPE", 63, 60), ("ABORTED", 58, 58), ("OVERRUN", 57, 57), ("SHORT", 56, 56),
+    ("SLOT", 55, 40), ("GEN", 39, 24), ("JOBS", 23, 18), ("DCIS", 17, 12),
+    ("DEADLINE", 11, 6), ("ABORTS", 5, 0),
+]
+SUMMARY_BEAT1 = [("BEATS", 63, 48), ("SKIPPED", 47, 38), ("DROPPED", 31, 16)]
+
+WORD_MASK = (1 << 64) - 1
+
+
+def field_mask(high, low):
+    return ((1 << (high - low + 1)) - 1) << low
+
+
+def pack_fields(layout, values):
+    word = 0
+    for name, high, low in layout:
+        value = int(values.get(name, 0))
+        width = high - low + 1
+        if value < 0 or value >= (1 << width):
+            raise ValueError(f"{name} = {value} does not fit {width} bits")
+        word |= value << low
+    return word
+
+
+def unpack_fields(layout, word):
+    return {name: (word >> low) & ((1 << (high - low + 1)) - 1) for name, high, low in layout}
+
+
+def payload_beats(payload):
+    """Payload bit a_i in beat i / 64 (counted from beat 2), bit 63 - (i mod 64)."""
+    count = (len(payload) + 63) // 64
+    beats = [0] * count
+    for i, bit in enumerate(payload):
+        if int(bit):
+            beats[i // 64] |= 1 << (63 - i % 64)
+    return beats
+
+
+def payload_bits(beats, a):
+    return [(beats[i // 64] >> (63 - i % 64)) & 1 for i in range(a)]
+
+
+def job_record(slot, gen, job, status, rnti_index=NO_RNTI, rnti=0, metric=0, cycles=0,
+               payload=None):
+    """Beats of a job record. job is a slots.Job, status a status code."""
+    beat0 = pack_fields(JOB_BEAT0, {
+        "TYPE": TYPE_JOB, "STATUS": status, "SLOT": slot & 0xFFFF, "GEN": gen & 0xFFFF,
+        "JOB": job.index, "DESC": job.desc, "CCE": job.cce, "AL": job.al_code,
+        "SIZE": job.size_index,
+    })
+    if status != DCI:
+        rnti_index, rnti, metric, payload = NO_RNTI, 0, 0, None
+    if status in (DEADLINE, ABORTED):
+        cycles = 0
+    beat1 = pack_fields(JOB_BEAT1, {
+        "A": job.a, "RIDX": rnti_index, "RNTI": rnti, "METRIC": min(metric, METRIC_MAX),
+        "CYCLES": min(cycles, CYCLES_MAX),
+    })
+    beats = [beat0, beat1]
+    if status == DCI:
+        beats += payload_beats(payload)
+    return beats
+
+
+def summary_record(slot, gen, jobs=0, dcis=0, deadline=0, aborts=0, beats=0, skipped=0,
+                   short=False, aborted=False, overrun=False, dropped=0):
+    beat0 = pack_fields(SUMMARY_BEAT0, {
+        "TYPE": TYPE_SUMMARY, "ABORTED": int(aborted), "OVERRUN": int(overrun),
+        "SHORT": int(short), "SLOT": slot & 0xFFFF, "GEN": gen & 0xFFFF, "JOBS": jobs,
+        "DCIS": dcis, "DEADLINE": deadline, "ABORTS": aborts,
+    })
+    beat1 = pack_fields(SUMMARY_BEAT1, {
+        "BEATS": min(beats, BEATS_MAX), "SKIPPED": skipped, "DROPPED": dropped,
+    })
+    return [beat0, beat1]
+
+
+def layouts(beats):
+    """Field layout of every beat of a record, payload beats as None."""
+    kind = beats[0] >> 60
+    if kind == TYPE_JOB:
+        return [JOB_BEAT0, JOB_BEAT1] + [None] * (len(beats) - 2)
+    if kind == TYPE_SUMMARY:
+        return [SUMMARY_BEAT0, SUMMARY_BEAT1]
+    return [None] * len(beats)
+
+
+def unpack(beats):
+    """Every field of a record as a dict, the payload as a list of bits."""
+    fields = {}
+    for beat, layout in zip(beats, layouts(beats)):
+        if layout:
+            fields.update(unpack_fields(layout, beat))
+    if fields.get("TYPE") == TYPE_JOB and fields["STATUS"] == DCI:
+        fields["PAYLOAD"] = payload_bits(beats[2:], fields["A"])
+    return fields
+
+
+def describe(beats):
+    fields = unpack(beats)
+    if fields.get("TYPE") == TYPE_JOB:
+        text = (f"job slot {fields['SLOT']} gen {fields['GEN']} job {fields['JOB']} "
+                f"{STATUS_NAMES[fields['STATUS']]} desc {fields['DESC']} cce {fields['CCE']} "
+                f"al {fields['AL']} size {fields['SIZE']} A {fields['A']} ridx {fields['RIDX']} "
+                f"rnti {fields['RNTI']:#06x} metric {fields['METRIC']}")
+    elif fields.get("TYPE") == TYPE_SUMMARY:
+        flags = [n.lower() for n in ("ABORTED", "OVERRUN", "SHORT") if fields[n]]
+        text = (f"summary slot {fields['SLOT']} gen {fields['GEN']} jobs {fields['JOBS']} "
+                f"dcis {fields['DCIS']} deadline {fields['DEADLINE']} aborts {fields['ABORTS']} "
+                f"beats {fields['BEATS']} skipped {fields['SKIPPED']} dropped {fields['DROPPED']}"
+                + (" " + ",".join(flags) if flags else ""))
+    else:
+        text = f"unknown record type {fields.get('TYPE')}"
+    return text

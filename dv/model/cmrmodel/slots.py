@@ -1,0 +1,610 @@
+"""Slots, configuration banks, expansion and the record stream of the instance."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import records
+
+NUM_DESC = 48
+NUM_RNTI = 8
+NUM_SIZE = 4
+MAX_JOBS = 40
+MAX_CCE = 96
+SB_PER_CCE = 108
+SB_PER_BEAT = 8
+MAX_BEATS = 1296
+EXPANSION_CYCLES = 96
+DEADLINE_REACH = 1 << 17
+A_MIN = 12
+A_MAX = 140
+CRC_LEN = 24
+
+# Register map
+ID = 0x000
+VERSION = 0x004
+CTRL = 0x008
+STATUS = 0x00C
+IRQ_STATUS = 0x010
+IRQ_ENABLE = 0x014
+SLOT_SEQ = 0x018
+ERR_STATUS = 0x01C
+SLOTS_OPENED = 0x020
+SLOTS_DROPPED = 0x024
+RECORDS = 0x028
+DCIS = 0x02C
+BEATS_DROPPED = 0x030
+PAIRS_SKIPPED = 0x034
+DEADLINE_JOBS = 0x038
+CFG = 0x040
+DEADLINE_GUARD = 0x044
+CYCLES_PER_MS = 0x048
+CINIT0 = 0x050
+CINIT1 = 0x054
+DCI_SIZE0 = 0x060
+RNTI0 = 0x080
+DESC0 = 0x100
+ACTIVE_OFFSET = 0x400
+
+CTRL_COMMIT = 1
+CTRL_CANCEL = 2
+CTRL_ABORT = 4
+
+ID_VALUE = 0x434D5253
+VERSION_VALUE = 0x00010000
+
+# Writable bits of every shadow register
+BANK_FIELDS = {CFG: 0x133, DEADLINE_GUARD: 0xFFFF, CYCLES_PER_MS: 0xFFFFF,
+               CINIT0: 0x7FFFFFFF, CINIT1: 0x7FFFFFFF}
+BANK_FIELDS.update({DCI_SIZE0 + 4 * i: 0xFF for i in range(NUM_SIZE)})
+BANK_FIELDS.update({RNTI0 + 4 * i: 0xFFFF for i in range(NUM_RNTI)})
+BANK_FIELDS.update({DESC0 + 4 * i: 0xFF0F77F7 for i in range(NUM_DESC)})
+
+BANK_RESET = {address: 0 for address in BANK_FIELDS}
+BANK_RESET.update({CFG: 0x3, DEADLINE_GUARD: 0x800, CYCLES_PER_MS: 0x61A80})
+
+# Reset values of the registers outside the banks
+STATUS_REGS = {
+    ID: ID_VALUE, VERSION: VERSION_VALUE, STATUS: 0, IRQ_STATUS: 0, IRQ_ENABLE: 0,
+    SLOT_SEQ: 0, ERR_STATUS: 0, SLOTS_OPENED: 0, SLOTS_DROPPED: 0, RECORDS: 0, DCIS: 0,
+    BEATS_DROPPED: 0, PAIRS_SKIPPED: 0, DEADLINE_JOBS: 0,
+}
+READ_ONLY = {ID, VERSION, STATUS, SLOT_SEQ, SLOTS_OPENED, SLOTS_DROPPED, RECORDS, DCIS,
+             BEATS_DROPPED, PAIRS_SKIPPED, DEADLINE_JOBS}
+
+
+def is_bank(address):
+    return address in BANK_FIELDS
+
+
+def is_active(address):
+    return address - ACTIVE_OFFSET in BANK_FIELDS
+
+
+def legal_value(address, value):
+    """False for the field values that a shadow write refuses."""
+    if address == CFG:
+        return value & 0x3 != 0
+    if DCI_SIZE0 <= address < DCI_SIZE0 + 4 * NUM_SIZE:
+        size = value & 0xFF
+        return size == 0 or A_MIN <= size <= A_MAX
+    if DESC0 <= address < DESC0 + 4 * NUM_DESC:
+        return (value >> 12) & 0x7 <= 4 and (value >> 4) & 0x7F <= 95
+    return True
+
+
+def desc_word(valid=1, css=0, seed=0, cce=0, al_code=0, size_mask=1, rnti_mask=1):
+    return (int(valid) | int(css) << 1 | int(seed) << 2 | cce << 4 | al_code << 12
+            | size_mask << 16 | rnti_mask << 24)
+
+
+def desc_fields(word):
+    return {
+        "valid": word & 1, "css": (word >> 1) & 1, "seed": (word >> 2) & 1,
+        "cce": (word >> 4) & 0x7F, "al_code": (word >> 12) & 0x7,
+        "size_mask": (word >> 16) & 0xF, "rnti_mask": (word >> 24) & 0xFF,
+    }
+
+
+class Bank:
+    """One register bank as its register image (byte address to value)."""
+
+    def __init__(self, image=None):
+        self.image = dict(BANK_RESET if image is None else image)
+
+    def copy(self):
+        return Bank(self.image)
+
+    def write(self, address, value):
+        self.image[address] = value & BANK_FIELDS[address]
+
+    @property
+    def list_size(self):
+        return {1: 2, 2: 4, 3: 8}[self.image[CFG] & 0x3]
+
+    @property
+    def mu(self):
+        return (self.image[CFG] >> 4) & 0x3
+
+    @property
+    def et_en(self):
+        return (self.image[CFG] >> 8) & 1
+
+    @property
+    def guard(self):
+        return self.image[DEADLINE_GUARD]
+
+    @property
+    def cycles_per_ms(self):
+        return self.image[CYCLES_PER_MS]
+
+    def deadline(self):
+        """Deadline counter value loaded at the strobe that closes a slot."""
+        return (self.cycles_per_ms >> self.mu) - self.guard
+
+    @property
+    def rntis(self):
+        return [self.image[RNTI0 + 4 * i] for i in range(NUM_RNTI)]
+
+    @property
+    def sizes(self):
+        return [self.image[DCI_SIZE0 + 4 * i] for i in range(NUM_SIZE)]
+
+    @property
+    def cinits(self):
+        return [self.image[CINIT0], self.image[CINIT1]]
+
+    def desc(self, index):
+        return desc_fields(self.image[DESC0 + 4 * index])
+
+
+@dataclass
+class Job:
+    index: int
+    desc: int
+    css: int
+    cce: int
+    al_code: int
+    size_index: int
+    a: int
+    c_init: int
+    rnti_mask: int
+    read_cycle: int = 0
+
+    @property
+    def al(self):
+        return 1 << self.al_code
+
+    @property
+    def e(self):
+        return SB_PER_CCE * self.al
+
+    @property
+    def k(self):
+        return self.a + CRC_LEN
+
+    def key(self):
+        return (self.cce, self.al_code, self.a, self.c_init)
+
+
+def expand(bank):
+    """Job list and skipped-pair count of one slot.
+
+    Each job keeps read_cycle, the expansion cycle (1 to 96 after the strobe)
+    in which the descriptor that created it was read.
+    """
+    jobs = []
+    skipped = 0
+    for pass_index, css in enumerate((1, 0)):
+        for index in range(NUM_DESC):
+            desc = bank.desc(index)
+            if not desc["valid"] or desc["css"] != css:
+                continue
+            al = 1 << desc["al_code"]
+            for size_index in range(NUM_SIZE):
+                if not (desc["size_mask"] >> size_index) & 1:
+                    continue
+                a = bank.sizes[size_index]
+                if (desc["al_code"] > 4 or desc["cce"] + al > MAX_CCE or a == 0
+                        or desc["rnti_mask"] == 0 or a + CRC_LEN > SB_PER_CCE * al):
+                    skipped += 1
+                    continue
+                c_init = bank.cinits[desc["seed"]]
+                pair = (desc["cce"], desc["al_code"], a, c_init)
+                hit = next((job for job in jobs if job.key() == pair), None)
+                if hit is not None:
+                    hit.rnti_mask |= desc["rnti_mask"]
+                elif len(jobs) == MAX_JOBS:
+                    skipped += 1
+                else:
+                    jobs.append(Job(len(jobs), index, css, desc["cce"], desc["al_code"],
+                                    size_index, a, c_init, desc["rnti_mask"],
+                                    1 + pass_index * NUM_DESC + index))
+    return jobs, skipped
+
+
+# Soft-bit packets
+
+
+def pack_beats(soft):
+    """64-bit beats of a soft-bit sequence, soft bit i in beat i / 8, lane i mod 8."""
+    soft = np.asarray(soft, dtype=np.int64)
+    padded = np.zeros(-(-len(soft) // SB_PER_BEAT) * SB_PER_BEAT, dtype=np.int64)
+    padded[: len(soft)] = soft
+    beats = []
+    for start in range(0, len(padded), SB_PER_BEAT):
+        word = 0
+        for lane, value in enumerate(padded[start:start + SB_PER_BEAT]):
+            word |= (int(value) & 0x3F) << (8 * lane)
+        beats.append(word)
+    return beats
+
+
+def unpack_beat(word):
+    values = []
+    for lane in range(SB_PER_BEAT):
+        value = (word >> (8 * lane)) & 0x3F
+        values.append(value - 64 if value & 0x20 else value)
+    return values
+
+
+@dataclass
+class Beat:
+    data: int
+    first: bool = False
+    tag: int = 0
+    last: bool = False
+
+    @property
+    def tuser(self):
+        return int(self.first) | (self.tag & 0xF) << 1
+
+
+# Slot state kept by the model
+
+
+@dataclass
+class Slot:
+    seq: int
+    ctx: int
+    gen: int
+    bank: Bank
+    jobs: list
+    skipped: int
+    soft: list = field(default_factory=list)
+    had_packet: bool = False
+    frozen: bool = False
+    short: bool = False
+    beats: int = 0
+    aborted: bool = False
+    abort_all: bool = False
+    deadline_all: bool = False
+    flexible: str = ""
+    overrun: dict = None
+    group: int = -1
+    lost: bool = False
+    epoch: int = 0
+
+
+class Instance:
+    """Slot-level model of the instance, driven by events in the order they happen.
+
+    Time inside a slot is tracked only where a rule depends on it: the strobe
+    cycle (expansion running) and the cycle of commits and aborts relative to
+    the latest strobe. Everything that depends on decode speed is left to the
+    caller, which states whether a context is still busy where that matters.
+    """
+
+    def __init__(self, decode):
+        self.decode = decode
+        self.queues = []
+        self.epoch = 0
+        self.next_group = 0
+        self.contexts = [None, None]
+        self.clear()
+
+    def reset(self):
+        """Reset: slots still busy lose whatever they had not posted."""
+        for slot in self.contexts:
+            if slot is not None:
+                slot.lost = True
+        self.epoch += 1
+        self.clear()
+
+    def clear(self):
+        self.shadow = Bank()
+        self.active = Bank()
+        self.generation = 0
+        self.pending = False
+        self.seq = -1
+        self.slots = {}
+        self.contexts = [None, None]
+        self.next_ctx = 0
+        self.last_open = None
+        self.last_strobe_dropped = False
+        self.open_cycle = None
+        self.mode = "idle"
+
+    # Configuration
+
+    def apb_write(self, cycle, address, value, strb=0xF, applied_now=False):
+        """One write whose access phase is cycle cycles after the latest strobe.
+
+        applied_now marks the cycle of a strobe that applied a commit. Returns
+        the PSLVERR bit.
+        """
+        if address & 3 or strb != 0xF:
+            return 1
+        if address == CTRL:
+            commit, cancel, abort = (value & CTRL_COMMIT, value & CTRL_CANCEL, value & CTRL_ABORT)
+            if commit and cancel:
+                return 1
+            if abort:
+                self.abort(cycle)
+            if commit:
+                self.pending = True
+            if cancel and not applied_now:
+                self.pending = False
+            return 0
+        if address in (IRQ_STATUS, ERR_STATUS, IRQ_ENABLE):
+            return 0
+        if is_bank(address):
+            if self.pending or applied_now or not legal_value(address, value):
+                return 1
+            self.shadow.write(address, value)
+            return 0
+        return 1
+
+    # Slots
+
+    def release(self, done):
+        """Caller's statement: the slots in done have posted all their records."""
+        for ctx in (0, 1):
+            if self.contexts[ctx] is not None and any(self.contexts[ctx] is s for s in done):
+                self.contexts[ctx] = None
+
+    def strobe(self, cycle, busy=None):
+        """One slot strobe in absolute cycle. busy: caller's statement on the needed context.
+
+        Returns (opened, applied), applied when a pending commit took effect.
+        """
+        self.close_packet_at_strobe()
+        closing = self.last_open if self.last_open and self.last_open.seq == self.seq else None
+        since_open = None if self.open_cycle is None else cycle - self.open_cycle
+        self.seq += 1
+        expanding = since_open is not None and since_open <= EXPANSION_CYCLES
+        needed = self.next_ctx
+        if busy is None:
+            busy = self.contexts[needed] is not None
+        opened = not expanding and not busy
+        applied = False
+        if opened and self.pending:
+            self.active = self.shadow.copy()
+            self.generation = (self.generation + 1) & 0xFFFF
+            self.pending = False
+            applied = True
+        if closing is not None:
+            self.load_deadline(closing, since_open)
+        if opened:
+            jobs, skipped = expand(self.active)
+            slot = Slot(self.seq, needed, self.generation, self.active.copy(), jobs, skipped,
+                        soft=[], epoch=self.epoch)
+            self.slots[self.seq] = slot
+            self.contexts[needed] = slot
+            self.next_ctx = 1 - needed
+            self.last_open = slot
+            self.open_cycle = cycle
+            self.last_strobe_dropped = False
+            self.queues.append(slot)
+        else:
+            owner = self.last_open
+            if owner.overrun is None:
+                owner.overrun = {"first": self.seq, "count": 0, "beats": 0}
+            owner.overrun["count"] += 1
+            self.last_strobe_dropped = True
+        return opened, applied
+
+    def load_deadline(self, slot, since_open):
+        """Deadline of slot loaded at the next strobe, since_open cycles after its own.
+
+        An expiry at once is exact only when every job of the slot is appended
+        after it, which the read cycle of each job's descriptor shows. A later
+        expiry within DEADLINE_REACH cycles races the decoder, so those slots
+        accept DEADLINE for any suffix of their jobs.
+        """
+        value = self.active.deadline()
+        if value < 1:
+            if slot.jobs and min(job.read_cycle for job in slot.jobs) > since_open + 4:
+                slot.deadline_all = True
+            elif slot.jobs:
+                slot.flexible = slot.flexible or "deadline"
+        elif value < DEADLINE_REACH and slot.jobs:
+            slot.flexible = slot.flexible or "deadline"
+
+    def abort(self, offset):
+        """ABORT write offset cycles after the latest strobe.
+
+        During expansion of the latest slot no job of it can have posted a
+        record, so the whole slot is ABORTED. Any other busy slot may already
+        have posted some records. In a strobe cycle (offset 0) the slot opened
+        by that strobe is left alone.
+        """
+        for slot in (self.contexts[0], self.contexts[1]):
+            if slot is None:
+                continue
+            latest = slot is self.last_open and slot.seq == self.seq
+            if latest and offset == 0:
+                continue
+            slot.aborted = True
+            if latest and offset <= EXPANSION_CYCLES:
+                slot.abort_all = True
+            elif not slot.abort_all:
+                slot.flexible = "abort"
+
+    # Soft-bit stream
+
+    def count_discard(self, count=1):
+        """A discarded beat goes to the overrun entry after a dropped strobe, else to
+        the next summary issued. That summary is the oldest busy slot's, unless it
+        has been issued already, so such counts are checked as a sum over the slots
+        in between."""
+        if self.seq < 0:
+            raise ValueError("beat before the first strobe is never accepted")
+        if self.last_strobe_dropped:
+            self.last_open.overrun["beats"] += count
+            return
+        busy = sorted((s for s in self.contexts if s is not None), key=lambda s: s.seq)
+        target = busy[0] if busy else self.last_open
+        target.beats += count
+        if target is not self.last_open:
+            group = target.group if target.group >= 0 else self.last_open.group
+            if group < 0:
+                group = self.next_group
+                self.next_group += 1
+            for slot in busy:
+                slot.group = group
+            self.last_open.group = group
+
+    def close_packet_at_strobe(self):
+        slot = self.last_open
+        if slot is None:
+            return
+        if self.mode == "write":
+            slot.frozen = True
+            slot.short = True
+            self.mode = "discard"
+        if slot.seq == self.seq and not slot.frozen:
+            slot.frozen = True
+            slot.short = True
+
+    def beat(self, beat):
+        """One beat taken from the stream. Returns False when the beat is held back."""
+        if self.seq < 0:
+            return False
+        if beat.first and self.mode in ("write", "discard"):
+            if self.mode == "write":
+                self.last_open.frozen = True
+                self.last_open.short = True
+            self.mode = "idle"
+        if self.mode == "write":
+            slot = self.last_open
+            if len(slot.soft) < MAX_BEATS * SB_PER_BEAT:
+                slot.soft.extend(unpack_beat(beat.data))
+            else:
+                self.count_discard()
+            if beat.last:
+                slot.frozen = True
+                self.mode = "idle"
+            return True
+        if self.mode == "discard":
+            self.count_discard()
+            if beat.last:
+                self.mode = "idle"
+            return True
+        if not beat.first:
+            self.count_discard()
+            return True
+        distance = (beat.tag - self.seq) % 16
+        if 1 <= distance <= 7:
+            return False
+        slot = self.last_open
+        if distance == 0 and not self.last_strobe_dropped and slot.seq == self.seq \
+                and not slot.had_packet:
+            slot.had_packet = True
+            slot.soft.extend(unpack_beat(beat.data))
+            if beat.last:
+                slot.frozen = True
+            else:
+                self.mode = "write"
+            return True
+        self.count_discard()
+        self.mode = "idle" if beat.last else "discard"
+        return True
+
+    # Records
+
+    def job_soft_bits(self, slot, job):
+        start = SB_PER_CCE * job.cce
+        soft = np.zeros(job.e, dtype=np.int64)
+        written = np.asarray(slot.soft[start:start + job.e], dtype=np.int64)
+        soft[: len(written)] = written
+        return soft
+
+    def job_outcome(self, slot, job):
+        bank = slot.bank
+        result = self.decode(self.job_soft_bits(slot, job), {
+            "a": job.a, "e": job.e, "c_init": job.c_init, "rnti_mask": job.rnti_mask,
+            "list_size": bank.list_size, "et_en": bank.et_en}, bank.rntis)
+        return result
+
+    def slot_records(self, slot):
+        """Expected records of an opened slot, each as a dict (see ExpectedRecord)."""
+        out = []
+        counts = {records.DCI: 0, records.NO_DCI: 0, records.DEADLINE: 0, records.ABORTED: 0}
+        for job in slot.jobs:
+            if slot.abort_all:
+                status = records.ABORTED
+                primary = records.job_record(slot.seq, slot.gen, job, status)
+                alt = None
+            elif slot.deadline_all:
+                status = records.DEADLINE
+                primary = records.job_record(slot.seq, slot.gen, job, status)
+                alt = None
+            else:
+                result = self.job_outcome(slot, job)
+                status = records.STATUS_CODES[result["status"]]
+                primary = records.job_record(
+                    slot.seq, slot.gen, job, status, result["rnti_index"], result["rnti"],
+                    result["metric"], 1, result["payload"])
+                alt = None
+                if slot.flexible == "abort":
+                    alt = records.job_record(slot.seq, slot.gen, job, records.ABORTED)
+                elif slot.flexible == "deadline":
+                    alt = records.job_record(slot.seq, slot.gen, job, records.DEADLINE)
+            counts[status] += 1
+            out.append(ExpectedRecord(primary, job_masks(primary, status), alt=alt,
+                                      job=True, text=records.describe(primary)))
+        summary = records.summary_record(
+            slot.seq, slot.gen, jobs=len(slot.jobs), dcis=counts[records.DCI],
+            deadline=counts[records.DEADLINE], aborts=counts[records.ABORTED],
+            beats=slot.beats, skipped=slot.skipped, short=slot.short, aborted=slot.aborted)
+        masks = [records.WORD_MASK, records.WORD_MASK]
+        if slot.flexible:
+            masks[0] &= ~records.field_mask(17, 0)
+        if slot.flexible == "abort":
+            masks[0] &= ~records.field_mask(58, 58)
+        if slot.group >= 0:
+            masks[1] &= ~records.field_mask(63, 48)
+        out.append(ExpectedRecord(summary, masks, summary=True, group=slot.group,
+                                  text=records.describe(summary)))
+        if slot.overrun:
+            entry = slot.overrun
+            overrun = records.summary_record(entry["first"], slot.gen, beats=entry["beats"],
+                                             overrun=True, dropped=entry["count"])
+            masks = [records.WORD_MASK] * 2
+            if slot.aborted:
+                masks[0] &= ~records.field_mask(58, 58)
+            out.append(ExpectedRecord(overrun, masks, text=records.describe(overrun)))
+        for record in out:
+            record.optional = slot.lost
+        return out
+
+
+@dataclass
+class ExpectedRecord:
+    beats: list
+    masks: list
+    alt: list = None
+    job: bool = False
+    summary: bool = False
+    optional: bool = False
+    group: int = -1
+    text: str = ""
+
+
+def job_masks(beats, status):
+    """Compare masks of a job record. CYCLES depends on the design's speed."""
+    masks = [records.WORD_MASK] * len(beats)
+    if status in (records.DCI, records.NO_DCI):
+        masks[1] = records.WORD_MASK & ~records.field_mask(15, 0)
+    return masks

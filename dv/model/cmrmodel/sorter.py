@@ -1,0 +1,39 @@
+"""Path sorter: L of 2L candidates on (metric, candidate index)."""
+
+PM_MAX = 4095
+LMAX = 8
+
+
+def sat12(value):
+    return min(max(value, 0), PM_MAX)
+
+
+def candidate_metrics(metrics, occupied, cand_valid, penalties, list_size):
+    """{c: metric} for every candidate that takes part in the sort."""
+    taking_part = {}
+    for c in range(2 * LMAX):
+        slot = c // 2
+        if cand_valid[c] and occupied[slot] and slot < list_size:
+            taking_part[c] = int(metrics[slot]) + int(penalties[c])
+    return taking_part
+
+
+def select(metrics, occupied, cand_valid, penalties, list_size):
+    """Sort one decision.
+
+    metrics: stored 12-bit metric per path slot (8 entries)
+    occupied: occupied flag per path slot (8 entries)
+    cand_valid, penalties: per candidate c = 2 * slot + choice (16 entries)
+    list_size: L (2, 4 or 8)
+
+    Returns (survivors, new_metrics, best): survivors lists the candidate
+    index of survivor r in rank order (survivor r takes path slot r),
+    new_metrics[r] = sat12(candidate metric - best), and best is the smallest
+    candidate metric (0 when no candidate takes part).
+    """
+    taking_part = candidate_metrics(metrics, occupied, cand_valid, penalties, list_size)
+    ranked = sorted(taking_part, key=lambda c: (taking_part[c], c))
+    survivors = ranked[:list_size]
+    best = taking_part[survivors[0]] if survivors else 0
+    new_metrics = [sat12(taking_part[c] - best) for c in survivors]
+    return survivors, new_metrics, best

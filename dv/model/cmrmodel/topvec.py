@@ -1,0 +1,530 @@
+"""Writes the stimulus and expected records of the instance tests from scenario files.
+
+Strobes and resets are control events. Every other event of a scenario comes
+"at" a number of cycles after the latest control event, or as soon as its
+testbench thread is free when "at" is missing.
+"""
+
+import argparse
+import hashlib
+import json
+import os
+import sys
+
+import numpy as np
+
+from . import channel, decoder, encode, records, scramble, slots
+
+ASAP = -2
+WAIT_CYCLES = 1 << 30
+FREE_GAP = 4000
+
+
+class DecodeCache:
+    def __init__(self):
+        self.results = {}
+
+    def __call__(self, soft, job, rntis):
+        key = hashlib.sha1(np.asarray(soft, dtype=np.int64).tobytes()
+                           + repr((sorted(job.items()), list(rntis))).encode()).hexdigest()
+        if key not in self.results:
+            self.results[key] = decoder.decode_job(soft, job, rntis)
+        return self.results[key]
+
+
+DECODE = DecodeCache()
+
+
+# Configuration writes
+
+
+def config_writes(config):
+    """Shadow register writes of a scenario configuration, in address order."""
+    writes = []
+    if "cfg" in config:
+        cfg = config["cfg"]
+        code = {2: 1, 4: 2, 8: 3}[cfg.get("list", 8)]
+        writes.append((slots.CFG, code | cfg.get("mu", 0) << 4 | cfg.get("et", 0) << 8))
+    if "guard" in config:
+        writes.append((slots.DEADLINE_GUARD, config["guard"]))
+    if "cycles_per_ms" in config:
+        writes.append((slots.CYCLES_PER_MS, config["cycles_per_ms"]))
+    for i, value in enumerate(config.get("cinit", [])):
+        writes.append((slots.CINIT0 + 4 * i, value))
+    for i, value in enumerate(config.get("sizes", [])):
+        writes.append((slots.DCI_SIZE0 + 4 * i, value))
+    for i, value in enumerate(config.get("rntis", [])):
+        writes.append((slots.RNTI0 + 4 * i, value))
+    for desc in config.get("desc", []):
+        if "word" in desc:
+            word = desc["word"]
+        else:
+            al_code = {1: 0, 2: 1, 4: 2, 8: 3, 16: 4}[desc.get("al", 1)]
+            size_mask = sum(1 << s for s in desc.get("sizes", [0]))
+            rnti_mask = sum(1 << r for r in desc.get("rntis", [0]))
+            word = slots.desc_word(desc.get("valid", 1), desc.get("css", 0), desc.get("seed", 0),
+                                   desc.get("cce", 0), al_code, size_mask, rnti_mask)
+        writes.append((slots.DESC0 + 4 * desc["index"], word))
+    return writes
+
+
+# Soft-bit content
+
+
+def payload_bits(a, generator):
+    return generator.integers(0, 2, a)
+
+
+def dci_soft_bits(bank, spec, name):
+    """Scrambled channel soft bits of one DCI, with its payload."""
+    a = bank.sizes[spec.get("size", 0)]
+    al = spec.get("al", 1)
+    e = slots.SB_PER_CCE * al
+    generator = channel.rng(f"{name}/payload")
+    payload = payload_bits(a, generator)
+    rnti = bank.rntis[spec.get("rnti", 0)]
+    bits = encode.encode_dci(payload, rnti, e)["e_bits"]
+    bits = scramble.scramble_bits(bits, bank.cinits[spec.get("seed", 0)])
+    if "snr" in spec:
+        llr = channel.qpsk_awgn_llr(bits, spec["snr"], channel.rng(f"{name}/noise"))
+        soft = channel.quantize(llr)
+    else:
+        soft = channel.noiseless(bits, spec.get("amplitude", channel.CH_MAX))
+    return soft, payload
+
+
+def packet_soft_bits(bank, spec, name):
+    cces = spec.get("cces", 1)
+    count = spec.get("beats", -(-cces * slots.SB_PER_CCE // slots.SB_PER_BEAT))
+    soft = np.zeros(count * slots.SB_PER_BEAT, dtype=np.int64)
+    content = spec.get("content", "zeros")
+    if content == "random":
+        soft[:] = channel.rng(f"{name}/random").integers(-32, 32, len(soft))
+    elif content == "constant":
+        soft[:] = spec.get("value", 0)
+    for index, dci in enumerate(spec.get("dcis", [])):
+        values, _ = dci_soft_bits(bank, dci, f"{name}/dci{index}")
+        start = slots.SB_PER_CCE * dci.get("cce", 0)
+        soft[start:start + len(values)] = values[: max(0, len(soft) - start)]
+    return slots.pack_beats(soft)
+
+
+def legalize(address, value):
+    """A register value with its fields moved into their legal ranges."""
+    if address == slots.CFG and value & 0x3 == 0:
+        value |= 0x1
+    elif slots.DCI_SIZE0 <= address < slots.DCI_SIZE0 + 4 * slots.NUM_SIZE:
+        size = value & 0xFF
+        if size and not slots.A_MIN <= size <= slots.A_MAX:
+            value = (value & ~0xFF) | (slots.A_MIN + size % (slots.A_MAX - slots.A_MIN + 1))
+    elif slots.DESC0 <= address < slots.DESC0 + 4 * slots.NUM_DESC:
+        fields = slots.desc_fields(value)
+        value &= ~((0x7 << 12) | (0x7F << 4))
+        value |= min(fields["al_code"], 4) << 12 | (fields["cce"] % 96) << 4
+    return value & 0xFFFFFFFF
+
+
+# Scenario expansion
+
+
+class Writer:
+    def __init__(self, name, scenario):
+        self.name = name
+        self.scenario = scenario
+        self.model = slots.Instance(DECODE)
+        self.ctrl = []
+        self.apb = []
+        self.stream = []
+        self.sink = []
+        self.control_index = -1
+        self.control_cycle = 0
+        self.held = []
+        self.continuations = []
+        self.strobe_applied = False
+        self.after_strobe = False
+        self.packets = 0
+        self.untimed_accesses = 0
+
+    # control events
+
+    def wait_count(self, wait):
+        count = len(self.model.queues)
+        if wait in (None, False, "none"):
+            return -1
+        if wait == "older":
+            count -= 1
+        if count <= 0:
+            return -1
+        self.model.release(self.model.queues[:count])
+        return count
+
+    def control(self, kind, spec):
+        """A strobe or reset. It waits for the queues named by "wait" and for every
+        untimed register access listed before it."""
+        gap = spec.get("gap", 0)
+        waitq = self.wait_count(spec.get("wait"))
+        delay = spec.get("delay", 0)
+        length = spec.get("length", 0)
+        apb_wait = -1
+        if self.untimed_accesses:
+            apb_wait = self.untimed_accesses
+            delay = max(delay, 4)
+        self.untimed_accesses = 0
+        self.ctrl.append(f"{kind} {gap} {waitq} {delay} {length} {apb_wait}")
+        self.control_index += 1
+        # A wait lasts an unknown time, so model time jumps past any expansion.
+        waits = waitq >= 0 or apb_wait >= 0
+        self.control_cycle += gap + (WAIT_CYCLES if waits else 0) + delay
+        if kind == "X":
+            self.control_cycle += length
+        return self.control_cycle
+
+    def strobe(self, spec):
+        # A long plain gap lets older slots finish, and the latest one too when
+        # its packet had ended, which frees their contexts.
+        free = spec.get("free", "busy" not in spec and spec.get("wait") is None
+                        and spec.get("gap", 0) >= FREE_GAP)
+        latest = self.model.last_open
+        if free and self.model.queues:
+            self.model.release(self.model.queues[:-1])
+            if latest is not None and latest.frozen:
+                self.model.release([latest])
+        cycle = self.control("S", spec)
+        opened, applied = self.model.strobe(cycle, spec.get("busy"))
+        if "expect" in spec and spec["expect"] != ("open" if opened else "drop"):
+            raise ValueError(f"strobe {self.model.seq} would be "
+                             f"{'opened' if opened else 'dropped'}")
+        self.strobe_applied = applied
+        self.after_strobe = True
+        self.release_held()
+        self.flush_continuations()
+
+    def reset(self, spec):
+        self.control("X", spec)
+        self.model.reset()
+        self.strobe_applied = False
+        self.after_strobe = False
+        self.flush_continuations()
+
+    # APB
+
+    def at(self, event):
+        return event.get("at", ASAP)
+
+    def anchor(self, at):
+        """Control event an access follows: -1 is the end of the first reset."""
+        return self.control_index
+
+    def apb_write(self, event, address, value, strb=0xF, expect=None):
+        at = self.at(event)
+        applied_now = self.after_strobe and self.strobe_applied and at == 0
+        error = self.model.apb_write(at if at >= 0 else WAIT_CYCLES, address, value, strb,
+                                     applied_now)
+        if expect is not None and expect != error:
+            raise ValueError(f"write {address:#x}: scenario expects PSLVERR {expect}, "
+                             f"model gives {error}")
+        self.apb.append(f"W {self.anchor(at)} {at} "
+                        f"{address:03x} {value & 0xFFFFFFFF:08x} {strb:x} {error}")
+        self.mark_untimed(at)
+
+    def apb_read(self, event, address, expect, mask=0xFFFFFFFF, error=0):
+        at = self.at(event)
+        self.apb.append(f"R {self.anchor(at)} {at} "
+                        f"{address:03x} {expect & 0xFFFFFFFF:08x} {mask & 0xFFFFFFFF:08x} {error}")
+        self.mark_untimed(at)
+
+    def mark_untimed(self, at):
+        """Untimed accesses must be done before the next control event: it waits
+        for the access count up to the last of them."""
+        if at < 0:
+            self.untimed_accesses = len(self.apb)
+
+    def apb_event(self, event):
+        op = event["apb"]
+        if op == "config":
+            for address, value in config_writes(event["config"]):
+                self.apb_write(event, address, value, expect=0)
+            if event.get("commit", True):
+                self.apb_write(event, slots.CTRL, slots.CTRL_COMMIT, expect=0)
+        elif op in ("commit", "cancel", "abort"):
+            value = {"commit": slots.CTRL_COMMIT, "cancel": slots.CTRL_CANCEL,
+                     "abort": slots.CTRL_ABORT}[op]
+            self.apb_write(event, slots.CTRL, event.get("data", value), expect=event.get("error"))
+        elif op == "write":
+            self.apb_write(event, event["addr"], event["data"], event.get("strb", 0xF),
+                           event.get("error"))
+        elif op == "read":
+            self.apb_read(event, event["addr"], event.get("expect", 0),
+                          event.get("mask", 0xFFFFFFFF), event.get("error", 0))
+        elif op == "read_bank":
+            self.read_bank(event)
+        elif op == "register_sweep":
+            self.register_sweep()
+        elif op == "sync":
+            self.apb.append(f"Y {self.wait_count('all')}")
+            self.mark_untimed(ASAP)
+        elif op == "poll":
+            self.apb.append(f"P {event['addr']:03x} {event['expect']:08x} "
+                            f"{event.get('mask', 0xFFFFFFFF):08x} {event.get('tries', 1000)}")
+            self.mark_untimed(ASAP)
+        elif op == "idle":
+            self.apb.append(f"I {event['cycles']}")
+            self.mark_untimed(ASAP)
+        else:
+            raise ValueError(f"unknown APB operation {op}")
+
+    def read_bank(self, event):
+        """Read back the whole shadow and active bank and the generation.
+
+        Only the first read is timed by the event, the rest follow it.
+        """
+        expect = (self.model.generation << 16) | int(self.model.pending)
+        self.apb_read(event, slots.STATUS, expect, 0xFFFF0001)
+        for address in sorted(slots.BANK_FIELDS):
+            self.apb_read({}, address, self.model.shadow.image[address])
+            self.apb_read({}, address + slots.ACTIVE_OFFSET, self.model.active.image[address])
+
+    def register_sweep(self):
+        """Reset values, field widths, reserved bits and every refused access."""
+        model = self.model
+        asap = {}
+        for address, value in sorted(slots.STATUS_REGS.items()):
+            self.apb_read(asap, address, value)
+        self.read_bank(asap)
+
+        # writable bits and reserved bits of the shadow bank
+        for address in sorted(slots.BANK_FIELDS):
+            for value in (0xFFFFFFFF, 0x5A5A5A5A, 0xA5A5A5A5, 0):
+                value = legalize(address, value)
+                self.apb_write(asap, address, value, expect=0)
+                self.apb_read(asap, address, value & slots.BANK_FIELDS[address])
+        self.read_bank(asap)
+
+        # illegal field values leave the register as it was
+        illegal = [(slots.CFG, 0x130), (slots.CFG, 0)]
+        illegal += [(slots.DCI_SIZE0 + 4 * i, size) for i, size in
+                    enumerate((1, 11, 141, 255))]
+        illegal += [(slots.DESC0 + 4 * i, slots.desc_word(al_code=code)) for i, code in
+                    zip((0, 17, 47), (5, 6, 7))]
+        illegal += [(slots.DESC0 + 4 * i, slots.desc_word(cce=cce)) for i, cce in
+                    zip((1, 30), (96, 127))]
+        for address, value in illegal:
+            self.apb_write(asap, address, value, expect=1)
+            self.apb_read(asap, address, model.shadow.image[address])
+
+        # legal edge values
+        for address, value in [(slots.DCI_SIZE0, 12), (slots.DCI_SIZE0 + 4, 140),
+                               (slots.DESC0 + 4 * 5, slots.desc_word(cce=95, al_code=4)),
+                               (slots.CFG, 0x131), (slots.CFG, 0x3)]:
+            self.apb_write(asap, address, value, expect=0)
+            self.apb_read(asap, address, value)
+
+        # byte strobes, alignment, unmapped and read-only addresses
+        for strb in (0x0, 0x1, 0x7, 0xE):
+            self.apb_write(asap, slots.RNTI0, 0x1234, strb, expect=1)
+        self.apb_read(asap, slots.RNTI0, model.shadow.image[slots.RNTI0])
+        for address in (0x001, 0x002, 0x043, 0x081, 0x102):
+            self.apb_read(asap, address, 0, error=1)
+            self.apb_write(asap, address, 0x1, expect=1)
+        unmapped = [0x03C, 0x04C, 0x058, 0x05C, 0x070, 0x07C, 0x0A0, 0x0FC, 0x1C0, 0x3FC,
+                    0x400, 0x43C, 0x44C, 0x5C0, 0x800, 0xFFC]
+        for address in unmapped:
+            self.apb_read(asap, address, 0, error=1)
+            self.apb_write(asap, address, 0xFFFFFFFF, expect=1)
+        for address in sorted(slots.READ_ONLY):
+            self.apb_write(asap, address, 0xFFFFFFFF, expect=1)
+            self.apb_read(asap, address, slots.STATUS_REGS[address])
+        for address in (slots.CFG, slots.RNTI0, slots.DESC0 + 4 * 47):
+            self.apb_write(asap, address + slots.ACTIVE_OFFSET, 0, expect=1)
+            self.apb_read(asap, address + slots.ACTIVE_OFFSET, model.active.image[address])
+
+        # W1C status with nothing set, and the enable register
+        for address in (slots.IRQ_STATUS, slots.ERR_STATUS):
+            self.apb_write(asap, address, 0xFFFFFFFF, expect=0)
+            self.apb_read(asap, address, 0)
+        for value in (0xFFFFFFFF, 0x15, 0):
+            self.apb_write(asap, slots.IRQ_ENABLE, value, expect=0)
+            self.apb_read(asap, slots.IRQ_ENABLE, value & 0x1F)
+
+        # commit and cancel
+        self.apb_write(asap, slots.CTRL, slots.CTRL_COMMIT | slots.CTRL_CANCEL, expect=1)
+        self.apb_read(asap, slots.STATUS, 0, 0x1)
+        self.apb_write(asap, slots.CTRL, slots.CTRL_COMMIT, expect=0)
+        self.apb_read(asap, slots.STATUS, 1, 0x1)
+        self.apb_write(asap, slots.RNTI0 + 4, 0x4601, expect=1)
+        self.apb_write(asap, slots.DESC0, slots.desc_word(), expect=1)
+        self.apb_read(asap, slots.RNTI0 + 4, model.shadow.image[slots.RNTI0 + 4])
+        self.apb_write(asap, slots.CTRL, slots.CTRL_CANCEL, expect=0)
+        self.apb_read(asap, slots.STATUS, 0, 0x1)
+        self.apb_write(asap, slots.RNTI0 + 4, 0x4601, expect=0)
+        self.apb_read(asap, slots.RNTI0 + 4, 0x4601)
+        self.read_bank(asap)
+
+    # soft-bit stream
+
+    def packet(self, event):
+        spec = event["packet"]
+        name = f"{self.name}/packet{self.packets}"
+        self.packets += 1
+        bank = self.model.active
+        beats = packet_soft_bits(bank, spec, name)
+        tag = (self.model.seq + spec.get("tag_offset", 0)) & 0xF
+        framed = []
+        for index, data in enumerate(beats):
+            first = index == 0 and spec.get("first", True)
+            last = (index == len(beats) - 1 and not spec.get("no_last", False)) \
+                or index in spec.get("last_at", []) or index in spec.get("extra_last", [])
+            if index in spec.get("first_at", []):
+                first = True
+            framed.append(slots.Beat(data, first, tag, last))
+        gaps = spec.get("gaps")
+        at = self.at(event)
+        self.stream.append(f"N {-1 if gaps is None else gaps}")
+        self.stream.append(f"T {self.control_index} {at}")
+        split = spec.get("split")
+        head = framed if split is None else framed[: split["beat"]]
+        self.emit_beats(head)
+        for beat in head:
+            self.feed(beat)
+        if split is not None:
+            self.continuations.append((split.get("at", 0), framed[split["beat"]:]))
+
+    def emit_beats(self, beats):
+        for beat in beats:
+            self.stream.append(f"B {beat.data:016x} {beat.tuser:02x} {int(beat.last)}")
+
+    def feed(self, beat):
+        if self.held or not self.model.beat(beat):
+            self.held.append(beat)
+
+    def release_held(self):
+        while self.held:
+            if not self.model.beat(self.held[0]):
+                return
+            self.held.pop(0)
+
+    def flush_continuations(self):
+        for at, beats in self.continuations:
+            self.stream.append(f"T {self.control_index} {at}")
+            self.emit_beats(beats)
+            for beat in beats:
+                self.feed(beat)
+        self.continuations = []
+
+    # sink
+
+    def stall(self, event):
+        """Sink held off from this point until "until" cycles after a later control event.
+
+        The end is given as the number of control events ahead (0 = the latest).
+        """
+        ahead, offset = event["stall"]["until"]
+        self.sink.append(f"{self.control_index} {max(self.at(event), 0)} "
+                         f"{self.control_index + ahead} {offset}")
+
+    # whole scenario
+
+    def run(self):
+        scenario = self.scenario
+        if "config" in scenario:
+            self.apb_event({"apb": "config", "config": scenario["config"]})
+        for event in scenario["events"]:
+            if "strobe" in event:
+                self.strobe(event["strobe"])
+            elif "reset" in event:
+                self.reset(event["reset"])
+            elif "apb" in event:
+                self.apb_event(event)
+            elif "packet" in event:
+                self.packet(event)
+            elif "stall" in event:
+                self.stall(event)
+            elif "note" in event:
+                continue
+            else:
+                raise ValueError(f"unknown event {event}")
+        if self.held:
+            raise ValueError(f"{len(self.held)} beats are never taken")
+        if self.continuations:
+            raise ValueError("a split packet has no later control event")
+        for slot in self.model.queues:
+            if not slot.frozen and not slot.lost:
+                raise ValueError(f"slot {slot.seq} never ends: no TLAST and no later strobe")
+
+    def expected(self):
+        lines = []
+        groups = {}
+        for qid, slot in enumerate(self.model.queues):
+            out = self.model.slot_records(slot)
+            lines.append(f"Q {qid} {slot.epoch} {len(out)}")
+            for record in out:
+                flags = (int(record.optional) | int(record.job) << 1 | int(record.summary) << 2)
+                alt = record.alt or []
+                lines.append(f"R {flags} {record.group} {len(record.beats)} {len(alt)} "
+                             f"# {record.text}")
+                for beat, mask in zip(record.beats, record.masks):
+                    lines.append(f"{beat:016x} {mask:016x}")
+                for beat in alt:
+                    mask = records.WORD_MASK
+                    lines.append(f"{beat:016x} {mask:016x}")
+            if slot.group >= 0:
+                groups[slot.group] = groups.get(slot.group, 0) + slot.beats
+        for group, total in sorted(groups.items()):
+            lines.append(f"G {group} {total}")
+        return lines
+
+    def write(self, folder):
+        os.makedirs(folder, exist_ok=True)
+        scenario = self.scenario
+        params = [
+            f"seed {scenario.get('seed', 1)}",
+            f"backpressure {scenario.get('backpressure', 0)}",
+            f"gaps {scenario.get('gaps', 0)}",
+            f"watchdog {scenario.get('watchdog', 400000)}",
+            f"drain {scenario.get('drain', 3000)}",
+        ]
+        files = {"params.txt": params, "ctrl.txt": self.ctrl, "apb.txt": self.apb,
+                 "sb.txt": self.stream, "sink.txt": self.sink, "expect.txt": self.expected()}
+        header = f"# written by cmrmodel.topvec from {self.name}.json, do not edit"
+        for filename, lines in files.items():
+            with open(os.path.join(folder, filename), "w") as handle:
+                handle.write(header + "\n")
+                for line in lines:
+                    handle.write(line + "\n")
+                handle.write("end\n")
+
+
+def build_case(path, out):
+    name = os.path.splitext(os.path.basename(path))[0]
+    with open(path) as handle:
+        scenario = json.load(handle)
+    writer = Writer(name, scenario)
+    writer.run()
+    writer.write(os.path.join(out, name))
+    return writer
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--cases", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--only", action="append")
+    parser.add_argument("--list", action="store_true", help="print the expected records")
+    args = parser.parse_args(argv)
+    names = sorted(f for f in os.listdir(args.cases) if f.endswith(".json"))
+    for filename in names:
+        name = filename[:-5]
+        if args.only and name not in args.only:
+            continue
+        writer = build_case(os.path.join(args.cases, filename), args.out)
+        count = sum(len(writer.model.slot_records(s)) for s in writer.model.queues)
+        print(f"{name}: {len(writer.model.queues)} slots, {count} records")
+        if args.list:
+            for slot in writer.model.queues:
+                for record in writer.model.slot_records(slot):
+                    print("   ", record.text, "(optional)" if record.optional else "")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

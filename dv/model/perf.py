@@ -1,0 +1,631 @@
+#!/usr/bin/env python3
+"""Vectors and result checks of the measurement, stress and error-rate tests.
+
+Usage: perf.py --out DIR [--only NAME ...] [--stress-slots N] [--bler-count N]
+       perf.py bler-batches --out DIR --count N --batches N
+       perf.py bler-check --out DIR --count N --batches N
+
+Every scenario is played by the instance player of the top-level tests
+(cmrmodel.topvec file formats). The measurement testbench reads perf.txt beside
+them: "L name epoch slot job beat limit" asks for the cycles from soft-bit beat
+`beat` of the slot's packet to the end of the job's record, "S name epoch slot
+limit" for the cycles from the packet's TLAST to the end of the slot summary,
+"E name epoch_off epoch_on al limit" compares the job records of two runs and
+gives the ratio of their decode cycles (al = -1 for every level, limit -1 for
+no target), and "D" writes every received record to received.txt.
+"""
+
+import argparse
+import hashlib
+import multiprocessing
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from cmrmodel import bler, channel, construct, decoder, encode, records, scramble, slots, topvec  # noqa: E402
+
+# Targets of the specification
+LATENCY_LIMIT = 1000
+SLOT_LIMIT = 45000
+ET_LIMIT = 0.60
+BLER_FACTOR = 1.3
+
+# Error-rate operating points, Es/N0 in dB, near a block error rate of 1e-2
+BLER_SNR = {8: -6.5, 16: -9.7}
+BLER_COUNT = 5000
+
+RNTIS = [0x4601, 0xFFFF, 0x1234, 0xBEEF, 0x0042, 0x7A31, 0xC0DE, 0x0101]
+CINITS = [0x2F1E0D, 0x51A3C7]
+NO_TARGET = -1
+
+
+def log(text):
+    print(text, flush=True)
+
+
+# Model decodes, shared between processes
+
+
+def decode_key(soft, job, rntis):
+    return hashlib.sha1(np.asarray(soft, dtype=np.int64).tobytes()
+                        + repr((sorted(job.items()), list(rntis))).encode()).hexdigest()
+
+
+def slim(result):
+    return {name: result[name] for name in ("status", "rnti_index", "rnti", "metric", "payload")}
+
+
+def decode_one(arguments):
+    soft, job, rntis = arguments
+    return slim(decoder.decode_job(soft, job, rntis))
+
+
+class Decodes:
+    """Decode results of the slot model, computed ahead in parallel."""
+
+    def __init__(self):
+        self.results = {}
+        self.requests = None
+
+    def __call__(self, soft, job, rntis):
+        key = decode_key(soft, job, rntis)
+        if key in self.results:
+            return self.results[key]
+        if self.requests is not None:
+            self.requests[key] = (np.asarray(soft, dtype=np.int64), dict(job), list(rntis))
+            return {"status": "NO_DCI", "rnti_index": records.NO_RNTI, "rnti": 0, "metric": 0,
+                    "payload": None}
+        self.results[key] = decode_one((soft, job, rntis))
+        return self.results[key]
+
+    def prefetch(self, model, processes):
+        """Collect every decode that the model's records need, then run them at once."""
+        self.requests = {}
+        for slot in model.queues:
+            model.slot_records(slot)
+        work = list(self.requests.items())
+        self.requests = None
+        if not work:
+            return
+        with multiprocessing.get_context("fork").Pool(processes) as pool:
+            done = pool.map(decode_one, [arguments for _, arguments in work], chunksize=4)
+        for (key, _), result in zip(work, done):
+            self.results[key] = result
+
+
+# Scenario writer
+
+
+class PerfWriter(topvec.Writer):
+    """Scenario writer driven step by step, with raw soft-bit packets and perf.txt."""
+
+    def __init__(self, name, params):
+        super().__init__(name, params)
+        self.decodes = Decodes()
+        self.model.decode = self.decodes
+        self.perf = []
+
+    def packet(self, event):
+        spec = event["packet"]
+        if "soft" not in spec:
+            super().packet(event)
+            return
+        beats = slots.pack_beats(spec["soft"])
+        tag = self.model.seq & 0xF
+        framed = [slots.Beat(data, index == 0, tag, index == len(beats) - 1)
+                  for index, data in enumerate(beats)]
+        self.stream.append("N -1")
+        self.stream.append(f"T {self.control_index} {self.at(event)}")
+        self.emit_beats(framed)
+        for beat in framed:
+            self.feed(beat)
+
+    def config(self, config, commit=True):
+        self.apb_event({"apb": "config", "config": config, "commit": commit})
+
+    def timed_writes(self, writes, start, step=4):
+        """Register writes at their own cycles after the latest strobe. Returns the next free cycle."""
+        at = start
+        for address, value in writes:
+            self.apb_write({"at": at}, address, value)
+            at += step
+        return at
+
+    def finish(self):
+        if self.held:
+            raise ValueError(f"{self.name}: {len(self.held)} beats are never taken")
+        for slot in self.model.queues:
+            if not slot.frozen and not slot.lost:
+                raise ValueError(f"{self.name}: slot {slot.seq} never ends")
+
+    def write_all(self, folder, processes):
+        self.finish()
+        self.decodes.prefetch(self.model, processes)
+        case = os.path.join(folder, self.name)
+        self.write(case)
+        with open(os.path.join(case, "perf.txt"), "w") as handle:
+            handle.write(f"# written by perf.py for {self.name}, do not edit\n")
+            for line in self.perf:
+                handle.write(line + "\n")
+            handle.write("end\n")
+        jobs = sum(len(slot.jobs) for slot in self.model.queues)
+        log(f"{self.name}: {len(self.model.queues)} slots, {jobs} jobs, "
+            f"generation {self.model.generation}")
+
+
+def base_config(list_size=8, et=0, mu=0, sizes=(40, 0, 0, 0), cinits=CINITS):
+    return {"cfg": {"list": list_size, "et": et, "mu": mu}, "cinit": list(cinits),
+            "sizes": list(sizes), "rntis": RNTIS}
+
+
+def descriptor(index, cce, al, sizes=(0,), rntis=(0,), seed=0, css=0, valid=1):
+    return {"index": index, "cce": cce, "al": al, "sizes": list(sizes), "rntis": list(rntis),
+            "seed": seed, "css": css, "valid": valid}
+
+
+def unused(indices):
+    return [{"index": index, "word": 0} for index in indices]
+
+
+def last_beat(cce, al):
+    return (slots.SB_PER_CCE * (cce + al) - 1) // slots.SB_PER_BEAT
+
+
+def noise_soft(generator, count, snr_db):
+    """Soft bits of a channel that carries noise only, scaled as at Es/N0 = snr_db."""
+    n0 = 10.0 ** (-snr_db / 10.0)
+    received = generator.normal(0.0, np.sqrt(n0 / 2.0), count)
+    return channel.quantize(4.0 * received / (np.sqrt(2.0) * n0))
+
+
+def full_slot_soft():
+    return np.zeros(slots.MAX_CCE * slots.SB_PER_CCE, dtype=np.int64)
+
+
+# Latency
+
+
+def latency(processes):
+    writer = PerfWriter("latency", {"seed": 5, "watchdog": 200000})
+    sizes = (40, 140, 0, 0)
+    config = base_config(sizes=sizes)
+    for a, al in ((40, 4), (40, 8), (40, 16), (140, 8), (140, 16)):
+        for where in ("first", "last"):
+            cce = 0 if where == "first" else slots.MAX_CCE - al
+            config["desc"] = [descriptor(0, cce, al, [sizes.index(a)])]
+            writer.config(config)
+            config = {}
+            writer.strobe({"gap": 200, "wait": "all", "delay": 4})
+            dci = {"cce": cce, "al": al, "size": sizes.index(a), "rnti": 0, "snr": 2.0}
+            writer.packet({"packet": {"cces": 96, "content": "random", "dcis": [dci]}})
+            writer.perf.append(f"L a{a}_al{al}_{where} {writer.model.epoch} {writer.model.seq} 0 "
+                               f"{last_beat(cce, al)} {LATENCY_LIMIT}")
+    return writer
+
+
+# Slot
+
+
+def slot_descriptors(layout):
+    """Descriptors for (al, first cce, count, sizes) groups, packed from index 0."""
+    out = []
+    for al, first, count, sizes in layout:
+        for i in range(count):
+            out.append(descriptor(len(out), first + al * i, al, sizes))
+    return out
+
+
+def slot(processes):
+    writer = PerfWriter("slot", {"seed": 7, "watchdog": 300000})
+    cases = [
+        ("slot_cycles", (140, 40, 0, 0), [(16, 0, 6, [0]), (8, 0, 12, [0]), (4, 0, 22, [0])],
+         [(0, 16, 0), (16, 8, 0), (24, 4, 0)]),
+        ("slot_cycles_mixed", (140, 40, 0, 0),
+         [(4, 0, 10, [0, 1]), (8, 40, 5, [0, 1]), (16, 0, 5, [0, 1])],
+         [(40, 8, 1), (48, 8, 0), (0, 4, 1)]),
+    ]
+    first = True
+    for name, sizes, layout, dcis in cases:
+        config = base_config(sizes=sizes) if first else {}
+        first = False
+        config["desc"] = slot_descriptors(layout)
+        config["desc"] += unused(range(len(config["desc"]), slots.NUM_DESC))
+        writer.config(config)
+        writer.strobe({"gap": 200, "wait": "all", "delay": 4})
+        specs = [{"cce": cce, "al": al, "size": size, "rnti": 0, "snr": 1.0}
+                 for cce, al, size in dcis]
+        writer.packet({"packet": {"cces": 96, "content": "random", "dcis": specs}})
+        if len(writer.model.last_open.jobs) != slots.MAX_JOBS:
+            raise ValueError(f"{name}: {len(writer.model.last_open.jobs)} jobs, not 40")
+        writer.perf.append(f"S {name} {writer.model.epoch} {writer.model.seq} {SLOT_LIMIT}")
+    return writer
+
+
+# Early termination
+
+
+ET_LAYOUT = [(8, 0, 12), (16, 0, 6)]
+
+
+def et_descriptors():
+    out = []
+    for seed in (0, 1):
+        for al, first, count in ET_LAYOUT:
+            for i in range(count):
+                out.append(descriptor(len(out), first + al * i, al, seed=seed))
+    return out
+
+
+def et_runs(name, packets, params, extra=()):
+    """The same packets under one configuration, early termination off, then after a
+    reset on. Both runs start from reset, so every field but CYCLES must agree."""
+    writer = PerfWriter(name, params)
+    for run, et in enumerate((0, 1)):
+        if run:
+            writer.reset({"gap": 100, "wait": "all", "length": 8})
+        config = base_config(et=et)
+        config["desc"] = et_descriptors() if not extra else list(extra)
+        writer.config(config)
+        for soft in packets:
+            writer.strobe({"gap": 1500, "wait": "older", "delay": 4})
+            writer.packet({"packet": {"soft": soft}})
+    return writer
+
+
+def et_noise(processes, slot_count=4):
+    generator = channel.rng("perf/et_noise")
+    packets = [noise_soft(generator, slots.MAX_CCE * slots.SB_PER_CCE, -7.0)
+               for _ in range(slot_count)]
+    writer = et_runs("et_noise", packets, {"seed": 9, "watchdog": 2000000})
+    writer.perf += [f"E et_ratio 0 1 -1 {ET_LIMIT}", f"E et_ratio_al8 0 1 3 {ET_LIMIT}",
+                    f"E et_ratio_al16 0 1 4 {ET_LIMIT}"]
+    return writer
+
+
+def first_crc_node(code):
+    for index, (kind, size_log, start, k0) in enumerate(code["nodes"]):
+        count = construct.node_bits(kind, size_log)
+        if any(code["pi"][k] >= code["a"] for k in range(k0, k0 + count)):
+            return index
+    raise ValueError("no CRC bit in the node list")
+
+
+def wrong_crc_soft(generator, al, c_init):
+    """A strong codeword whose first CRC bit (row 0) is inverted. Every path of the
+    list then fails at the node that holds that bit, which the model confirms."""
+    e = slots.SB_PER_CCE * al
+    payload = generator.integers(0, 2, 40)
+    sent = encode.encode_dci(payload, RNTIS[0], e)
+    code = sent["code"]
+    c = sent["c"].copy()
+    c[code["a"]] ^= 1
+    x = encode.polar_transform(encode.place(encode.interleave(c), code))
+    bits = encode.bit_select(encode.subblock_interleave(x), code["k"], e)
+    bits = scramble.scramble_bits(bits, c_init)
+    soft = channel.quantize(channel.qpsk_awgn_llr(bits, 3.0, generator))
+    job = {"a": 40, "e": e, "c_init": c_init, "rnti_mask": 1, "list_size": 8, "et_en": 1}
+    trace = []
+    decoder.decode_job(soft, job, RNTIS, trace)
+    alive = [entry["any_alive"] for entry in trace]
+    if 0 not in alive or alive.index(0) != first_crc_node(code):
+        raise ValueError("the paths do not all die at the first CRC bit")
+    return soft
+
+
+def et_first_crc(processes, slot_count=2):
+    generator = channel.rng("perf/et_first_crc")
+    layout = [(16, 0), (16, 16), (16, 32), (16, 48), (8, 64), (8, 72), (8, 80), (8, 88)]
+    packets = []
+    for _ in range(slot_count):
+        soft = full_slot_soft()
+        for al, cce in layout:
+            start = slots.SB_PER_CCE * cce
+            soft[start:start + slots.SB_PER_CCE * al] = wrong_crc_soft(generator, al, CINITS[0])
+        packets.append(soft)
+    extra = [descriptor(index, cce, al) for index, (al, cce) in enumerate(layout)]
+    writer = et_runs("et_first_crc", packets, {"seed": 13, "watchdog": 500000}, extra)
+    writer.perf.append(f"E et_ratio_first_crc 0 1 -1 {NO_TARGET}")
+    return writer
+
+
+# Reconfiguration under traffic
+
+
+AL_CHOICES = (1, 2, 4, 8, 16)
+
+
+def random_descriptor(generator, index):
+    return descriptor(index, int(generator.integers(0, 96)),
+                      int(generator.choice(AL_CHOICES, p=[0.1, 0.15, 0.3, 0.3, 0.15])),
+                      [s for s in range(4) if generator.random() < 0.5] or [0],
+                      [r for r in range(8) if generator.random() < 0.3]
+                      or [int(generator.integers(0, 8))],
+                      seed=int(generator.integers(0, 2)), css=int(generator.random() < 0.3),
+                      valid=int(generator.random() < 0.85))
+
+
+def random_size(generator):
+    return 0 if generator.random() < 0.1 else int(generator.integers(12, 141))
+
+
+def random_config(generator, whole):
+    """A full configuration, or a random part of one."""
+    config = {}
+    if whole or generator.random() < 0.5:
+        config["cfg"] = {"list": int(generator.choice((2, 4, 8))),
+                         "mu": int(generator.integers(0, 4)), "et": int(generator.integers(0, 2))}
+    if whole or generator.random() < 0.3:
+        config["cinit"] = [int(v) for v in generator.integers(0, 1 << 31, 2)]
+    if whole or generator.random() < 0.5:
+        config["sizes"] = [random_size(generator) for _ in range(4)]
+    if whole or generator.random() < 0.5:
+        config["rntis"] = [int(v) for v in generator.integers(1, 1 << 16, 8)]
+    count = slots.NUM_DESC if whole else int(generator.integers(0, 12))
+    indices = range(slots.NUM_DESC) if whole else generator.choice(slots.NUM_DESC, count,
+                                                                     replace=False)
+    config["desc"] = [random_descriptor(generator, int(i)) for i in indices]
+    return config
+
+
+def packet_dcis(writer, generator):
+    """Up to three DCIs on candidates of the slot just opened, sent under its own
+    configuration, so that a decode under another generation shows in the payload."""
+    slot_state = writer.model.last_open
+    bank = slot_state.bank
+    used = np.zeros(slots.MAX_CCE, dtype=bool)
+    specs = []
+    for job in generator.permutation(slot_state.jobs):
+        if len(specs) == 3:
+            break
+        if used[job.cce:job.cce + job.al].any():
+            continue
+        used[job.cce:job.cce + job.al] = True
+        mask = job.rnti_mask
+        specs.append({"cce": job.cce, "al": job.al, "size": job.size_index,
+                      "rnti": (mask & -mask).bit_length() - 1, "seed": bank.desc(job.desc)["seed"],
+                      "snr": 3.0})
+    return specs
+
+
+def stress(name, slot_count, commit_count, abort_count, seed):
+    generator = np.random.default_rng(seed)
+    writer = PerfWriter(name, {"seed": seed, "backpressure": 20, "gaps": 5,
+                               "watchdog": 60000 * (slot_count + 4)})
+    writer.config(random_config(generator, True))
+    commit_slots = set(generator.choice(slot_count - 2, commit_count, replace=False).tolist())
+    abort_slots = set(generator.choice(np.arange(1, slot_count), abort_count,
+                                       replace=False).tolist())
+    commits = 1
+    aborts = 0
+    strobe_commit = False
+    for index in range(slot_count):
+        writer.strobe({"gap": 2500, "wait": "older", "delay": 4})
+        accesses = []
+        if strobe_commit:
+            # COMMIT in the strobe cycle, applied at the next opening strobe
+            accesses.append((0, slots.CTRL, slots.CTRL_COMMIT))
+            strobe_commit = False
+        if index in abort_slots:
+            choice = generator.random()
+            offset = 0 if choice < 0.15 else int(generator.integers(1, 97)) if choice < 0.6 \
+                else int(generator.integers(97, 900))
+            accesses.append((offset, slots.CTRL, slots.CTRL_ABORT))
+            aborts += 1
+        if index in commit_slots:
+            writes = topvec.config_writes(random_config(generator, False))
+            accesses += [(8 + 4 * i, address, value) for i, (address, value) in enumerate(writes)]
+            if index + 1 not in commit_slots and generator.random() < 0.15:
+                strobe_commit = True
+            else:
+                accesses.append((8 + 4 * len(writes), slots.CTRL, slots.CTRL_COMMIT))
+            commits += 1
+        at = 0
+        for offset, address, value in sorted(accesses, key=lambda access: access[0]):
+            at = max(at, offset)
+            writer.apb_write({"at": at}, address, value)
+            at += 4
+        writer.packet({"packet": {"cces": 96, "content": "random",
+                                  "dcis": packet_dcis(writer, generator)}})
+    writer.apb_event({"apb": "sync"})
+    writer.apb_event({"apb": "read", "addr": slots.STATUS,
+                      "expect": writer.model.generation << 16, "mask": 0xFFFF0000})
+    if writer.model.generation != commits:
+        raise ValueError(f"{name}: {commits} commits written, generation "
+                         f"{writer.model.generation}")
+    log(f"{name}: {commits} commits applied, {aborts} aborts")
+    return writer
+
+
+def reconfig(processes, slot_count=12, commit_count=10, abort_count=3, seed=2024):
+    return stress("reconfig", slot_count, commit_count, abort_count, seed)
+
+
+def reconfig_full(processes):
+    return stress("reconfig_full", 212, 199, 20, 4242)
+
+
+# Error rate
+
+
+def bler_frames(al, count):
+    """The shared realizations of one aggregation level: (payload, exact LLRs)."""
+    return list(bler.realizations(al, BLER_SNR[al], count, name=f"perf/bler/al{al}"))
+
+
+def bler_writer(name, frames_by_al, processes):
+    """Realizations packed onto disjoint candidates, 96 / AL per slot, one
+    configuration per aggregation level. Returns the writer and the map from
+    (epoch, slot, job) to (al, realization index)."""
+    slot_total = sum(-(-len(frames) // (slots.MAX_CCE // al))
+                     for al, (_, frames) in frames_by_al.items())
+    writer = PerfWriter(name, {"seed": 17, "watchdog": 20000 * (slot_total + 4)})
+    writer.perf.append("D")
+    where = {}
+    first = True
+    for al, (start, frames) in frames_by_al.items():
+        per_slot = slots.MAX_CCE // al
+        config = base_config(cinits=(bler.C_INIT, bler.C_INIT)) if first else {}
+        first = False
+        config["rntis"] = [bler.RNTI] + RNTIS[1:]
+        config["desc"] = [descriptor(i, al * i, al) for i in range(per_slot)]
+        config["desc"] += unused(range(per_slot, slots.NUM_DESC))
+        writer.config(config)
+        for base in range(0, len(frames), per_slot):
+            writer.strobe({"gap": 1500, "wait": "older", "delay": 4})
+            soft = full_slot_soft()
+            for job, (_, llr) in enumerate(frames[base:base + per_slot]):
+                begin = slots.SB_PER_CCE * al * job
+                soft[begin:begin + len(llr)] = channel.quantize(llr)
+                where[(writer.model.epoch, writer.model.seq, job)] = (al, start + base + job)
+            writer.packet({"packet": {"soft": soft}})
+    return writer, where
+
+
+def bler_subset(processes, count=50):
+    frames = {al: (0, bler_frames(al, count)) for al in (8, 16)}
+    writer, _ = bler_writer("bler_subset", frames, processes)
+    return writer
+
+
+def bler_batches(out, count, batches, processes):
+    names = []
+    for al in (8, 16):
+        frames = bler_frames(al, count)
+        size = -(-count // batches)
+        for batch in range(batches):
+            start = batch * size
+            name = f"al{al}_batch{batch:02d}"
+            writer, where = bler_writer(name, {al: (start, frames[start:start + size])},
+                                        processes)
+            writer.write_all(out, processes)
+            with open(os.path.join(out, name, "frames.txt"), "w") as handle:
+                handle.write(f"# written by perf.py: epoch slot job al realization\n")
+                for (epoch, seq, job), (level, index) in sorted(where.items()):
+                    handle.write(f"{epoch} {seq} {job} {level} {index}\n")
+            names.append(name)
+    return names
+
+
+# Error-rate verdict
+
+
+def float_errors(arguments):
+    al, count, part, parts = arguments
+    errors = []
+    for index, (payload, llr) in enumerate(bler_frames(al, count)):
+        if index % parts == part and not bler.float_frame_ok(payload, llr, al):
+            errors.append(index)
+    return errors
+
+
+def rtl_outcomes(out, names):
+    """Per (al, realization): True when the instance's record carries the sent
+    payload under RNTI index 0. Also returns the batches that did not finish."""
+    outcome = {}
+    missing = []
+    for name in names:
+        frames = {}
+        with open(os.path.join(out, name, "frames.txt")) as handle:
+            for line in handle:
+                if line.startswith("#"):
+                    continue
+                epoch, seq, job, al, index = (int(v) for v in line.split())
+                frames[(epoch, seq, job)] = (al, index)
+        path = os.path.join(out, name, "received.txt")
+        if not os.path.exists(path):
+            missing.append(name)
+            continue
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                epoch = int(fields[0])
+                beats = [int(word, 16) for word in fields[2:]]
+                record = records.unpack(beats)
+                if record.get("TYPE") != records.TYPE_JOB:
+                    continue
+                key = (epoch, record["SLOT"], record["JOB"])
+                if key in frames:
+                    outcome[frames.pop(key)] = record
+        if frames:
+            missing.append(name)
+    return outcome, missing
+
+
+def bler_check(out, count, batches, processes):
+    names = [f"al{al}_batch{batch:02d}" for al in (8, 16) for batch in range(batches)]
+    outcome, missing = rtl_outcomes(out, names)
+    parts = processes * 2
+    with multiprocessing.get_context("fork").Pool(processes) as pool:
+        done = pool.map(float_errors, [(al, count, part, parts) for al in (8, 16)
+                                       for part in range(parts)])
+    failed = bool(missing)
+    for name in missing:
+        log(f"batch {name}: records missing")
+    for position, al in enumerate((8, 16)):
+        float_count = sum(len(errors) for errors in done[position * parts:(position + 1) * parts])
+        frames = bler_frames(al, count)
+        rtl_count = 0
+        seen = 0
+        for index, (payload, _) in enumerate(frames):
+            record = outcome.get((al, index))
+            if record is None:
+                continue
+            seen += 1
+            good = (record["STATUS"] == records.DCI and record["RIDX"] == 0
+                    and list(record["PAYLOAD"]) == [int(b) for b in payload])
+            rtl_count += not good
+        log(f"AL {al} at Es/N0 {BLER_SNR[al]:+.1f} dB: instance {rtl_count} of {seen}, "
+            f"floating point {float_count} of {count}")
+        log(f"FIGURE bler_al{al}_rtl {rtl_count / max(seen, 1):.5f}")
+        log(f"FIGURE bler_al{al}_float {float_count / count:.5f}")
+        if seen != count:
+            failed = True
+        elif rtl_count > BLER_FACTOR * float_count:
+            log(f"TARGET MISSED bler_al{al}: {rtl_count} block errors against "
+                f"{BLER_FACTOR} x {float_count}")
+            failed = True
+    log("BLER FAILED" if failed else "BLER PASSED")
+    return 1 if failed else 0
+
+
+# Command line
+
+
+SCENARIOS = {
+    "latency": latency,
+    "slot": slot,
+    "et_noise": et_noise,
+    "et_first_crc": et_first_crc,
+    "reconfig": reconfig,
+    "reconfig_full": reconfig_full,
+    "bler_subset": bler_subset,
+}
+DEFAULT = ["latency", "slot", "et_noise", "et_first_crc", "reconfig"]
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("action", nargs="?", default="vectors",
+                        choices=("vectors", "bler-batches", "bler-check"))
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--only", action="append", choices=sorted(SCENARIOS))
+    parser.add_argument("--count", type=int, default=BLER_COUNT)
+    parser.add_argument("--batches", type=int, default=10)
+    parser.add_argument("--processes", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args(argv)
+    os.makedirs(args.out, exist_ok=True)
+    if args.action == "bler-batches":
+        bler_batches(args.out, args.count, args.batches, args.processes)
+        return 0
+    if args.action == "bler-check":
+        return bler_check(args.out, args.count, args.batches, args.processes)
+    for name in args.only or DEFAULT:
+        SCENARIOS[name](args.processes).write_all(args.out, args.processes)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
