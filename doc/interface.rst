@@ -48,9 +48,12 @@ While ``i_rst_n`` is low every output is quiet: ``o_pready``, ``o_pslverr``,
 ``o_sb_tready``, ``o_res_tvalid`` and ``o_irq`` are 0 and no transfer is taken on
 any port. No state survives a reset. Registers return to the reset values of the
 register map, the generation and slot sequence number restart at 0, queued jobs
-and records are lost, and the soft-bit banks are treated as empty. An APB access
-whose setup phase is the first cycle after reset is served normally, with no
-wait state and the reset values. The soft-bit input stays not ready until the
+and records are lost, and the soft-bit banks are treated as empty. ``o_pready`` is a register. It is 0 during
+reset and in the first cycle after it, and 1 in every later cycle, whether or
+not an access is in progress, because the master samples it only in the access
+phase. An APB access whose setup phase is the first cycle after reset is
+therefore served normally, with no wait state and the reset values. An access
+phase that was held through reset completes in the second cycle after reset. The soft-bit input stays not ready until the
 first slot strobe after reset.
 
 Soft-bit input
@@ -100,7 +103,9 @@ that ends it. Soft bits past the written length read as zero, so a short slot
 never decodes stale data. Discarded beats are always accepted. Each discarded
 beat is counted exactly once: in the overrun entry when the latest strobe
 dropped its slot, and otherwise in the dropped-beat count of the next slot
-summary that the instance issues.
+summary that the instance issues. A beat discarded for a dropped slot in or
+after the cycle in which the context holding its overrun entry is released is
+counted in the dropped-beat count of the next slot summary.
 
 A beat accepted in the same cycle as a strobe belongs to the slot before that
 strobe.
@@ -167,7 +172,9 @@ after any commit applied at that strobe, and it counts down by one per cycle.
 A result below 1 expires at once. Once it has expired, every job of slot k that
 has not started (whose soft bits have not begun to be read) is retired with
 status DEADLINE, including jobs that expansion appends later. Started jobs
-always finish.
+always finish. For strobe k+1 in cycle s and a loaded value V, slot k is past
+its deadline from cycle s + 2 + V (s + 2 when V is below 1), and no job of the
+slot starts in or after that cycle.
 
 Configuration, commit and generation
 ------------------------------------
@@ -223,10 +230,15 @@ ABORT in a strobe cycle                         the contexts busy before the str
 ABORT and deadline expiry in one cycle          the jobs are ABORTED
 ABORT as a record enters the FIFO               that record is posted unaborted
 ABORT with no context busy                      ABORT_DONE is raised in the next cycle
+ABORT after DEADLINE retirements of the slot    jobs already retired keep DEADLINE, the
+began                                           rest are ABORTED
 =============================================== ============================================
 
 ABORT_BUSY reads 1 from the ABORT write until every context aborted by it has
-been released, and then the ABORT_DONE interrupt is raised.
+been released, and then the ABORT_DONE interrupt is raised. An aborted slot's
+summary, and so ABORT_DONE, waits until the slot's packet has ended (TLAST or
+the next strobe). No job of an aborted context starts in the cycle of the ABORT
+write.
 
 Registers
 ---------
@@ -281,9 +293,20 @@ Address Register         Access Reset       Fields
                                             bits 19:16 SIZE_MASK, bits 31:24 RNTI_MASK
 ======= ================ ====== =========== =====================================================
 
+CTRL reads as 0 without PSLVERR. A CTRL write with both COMMIT and CANCEL set
+is refused whole, so its ABORT bit has no effect either. A COMMIT write while
+COMMIT_PENDING is set keeps it set, and a CANCEL write with none pending changes
+nothing. Only the fields named here are checked for illegal values, and a
+descriptor's CCE and AL code are checked whether VALID is set or not.
+SLOT_DROPPED is set by every strobe that drops its slot. ERROR is set in every
+cycle in which an event sets an ERR_STATUS bit, whether or not that bit was
+already set. PAIRS_SKIPPED and its ERR_STATUS bit count one skipped pair per
+cycle and can follow the end of expansion by up to 192 cycles.
+
 The counters are 32 bits and wrap. An IRQ_STATUS or ERR_STATUS bit that is set
-by an event in the same cycle as a W1C write clears it stays set. ``o_irq`` is
-registered and high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+by an event in the same cycle as a W1C write clears it stays set. ``o_irq`` changes
+at the same clock edge as IRQ_STATUS and IRQ_ENABLE, so it equals the OR of
+IRQ_STATUS AND IRQ_ENABLE as read in the same cycle.
 
 Interrupt causes:
 
@@ -363,6 +386,13 @@ Bits   Field         Meaning
 47:38  SKIPPED       skipped pairs
 31:16  DROPPED       dropped slots (OVERRUN only)
 ====== ============= =============================================
+
+A job record takes SLOT and GEN from the configuration snapshot of its slot.
+DCIS, DEADLINE and ABORTS of a summary count the slot's job records by the
+status they were posted with, after the abort check. An overrun summary carries
+only TYPE, OVERRUN, SLOT, GEN, BEATS and DROPPED, with the GEN of the summary it
+follows. It enters the FIFO in a later cycle than that summary, and its BEATS
+include beats discarded up to the cycle before it enters.
 
 A record enters the result FIFO whole, in one cycle, once the FIFO has room for
 all its beats. The FIFO holds 64 beats. While it cannot take a record the

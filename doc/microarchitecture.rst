@@ -63,8 +63,15 @@ from the sequencer:
   the summary enters the FIFO.
 
 After a summary has entered the FIFO, the result unit posts the context's
-overrun entry (``i_overrun[ctx]``) if it is pending, and then pulses
-``o_ctx_free[ctx]``.
+overrun entry (``i_overrun[ctx]``) if it is pending, reading the entry in the
+cycle in which the overrun record enters the FIFO, and pulses
+``o_ctx_free[ctx]`` in that cycle (in the summary's cycle when no entry is
+pending). ``o_ctx_free`` is combinational, so ``o_close_valid`` must not depend
+on it within the cycle. ``o_close_ready`` is high in the cycle in which the
+token's record enters the FIFO. ``o_cc_release`` is a registered one-cycle
+pulse, one per core result, two cycles after a NO_DCI or aborted result is
+taken and 2 + ceil(K/16) cycles after a DCI result. The result unit's events
+are registered, one cycle after the record enters the FIFO.
 
 Configuration and strobe
 ------------------------
@@ -74,7 +81,8 @@ drives ``o_slot_accept`` combinationally (the strobe opens a slot: the needed
 context is free and no expansion is running). The register file applies a
 commit in that cycle if commit-pending was set before it and ``i_slot_accept``
 is high, so the active bank and generation change at the end of the strobe
-cycle. The scheduler takes its context snapshot (``slot_cfg_t``) and starts
+cycle. ``o_slot_accept`` is low while ``i_rst_n`` is low, and ``i_disc_open`` and
+``i_disc_drop`` are never high in the same cycle. The scheduler takes its context snapshot (``slot_cfg_t``) and starts
 expansion one cycle later, from the updated active bank. Expansion reads the
 descriptors of the active bank directly. They cannot change while it runs,
 because only an accepted strobe applies a commit.
