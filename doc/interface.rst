@@ -161,7 +161,11 @@ after expansion has ended, so that a later descriptor can still add RNTIs.
 Each job is decoded with the DCI size A, K = A + 24, E = 108 x AL soft bits
 starting at soft bit 108 x CCE, N chosen by the rule of 3GPP TS 38.212 section
 5.3.1 (n_max = 9), and the descrambling sequence of 3GPP TS 38.211 section
-7.3.2.3 with the descriptor's ``c_init`` restarted at the job's first soft bit.
+7.3.2.3 with the descriptor's ``c_init`` restarted at the job's first soft bit. Rate
+recovery clamps each soft bit to -31 to 31, inverts its sign where the sequence
+is 1, and adds it into the LLR of its codeword position in order of soft-bit
+index, saturating to -127 to 127 after every addition. Punctured positions get
+0 and shortened positions +127.
 
 Deadline
 --------

@@ -1,0 +1,239 @@
+Scheduler
+=========
+
+The scheduler (``cmr_sched``) owns the two slot contexts. At every slot strobe
+it decides whether the slot opens, takes the configuration snapshot, expands
+the active descriptors into the slot's job list and then hands the jobs out in
+order: to rate recovery and the code constructor, to the SCL core, and as close
+tokens to the result unit. It also keeps each slot's deadline, the abort flags
+and the dropped-slot (overrun) entries.
+
+It is built from four modules:
+
+========================= ===========================================================
+Module                    Contents
+========================= ===========================================================
+``cmr_sched_slots``       strobe acceptance, sequence numbers, busy flags, snapshot,
+                          deadline counters, abort flags, overrun entries, beat count
+``cmr_sched_expand``      descriptor walk, three-stage merge pipeline, job lists of
+                          both contexts (flops), skipped-pair counts
+``cmr_sched_seq``         in-order issue, buffer accounting, prepared-token queue,
+                          core start, close tokens
+``cmr_sched_close_queue`` four-entry queue of close tokens to the result unit
+========================= ===========================================================
+
+Ports
+-----
+
+The ports are those of the instantiation in ``cmr_top``.
+
+================== ==== ==================================================================
+Port               Dir  Meaning
+================== ==== ==================================================================
+i_slot_strobe      in   slot boundary pulse
+o_slot_accept      out  the strobe opens a slot (combinational, strobe cycle only)
+o_open_ctx         out  context that the next opened slot takes
+o_strobe_seq       out  sequence number that the strobe of this cycle starts
+o_slot_seq         out  sequence number of the latest strobe
+i_active           in   active bank of the register file
+i_generation       in   active generation
+i_abort_req        in   one-cycle ABORT request
+o_ctx_cfg          out  per-context snapshot (generation, sequence number, globals, RNTIs)
+o_ctx_aborted      out  per-context abort flag, held until the context is released
+o_ctx_busy         out  per-context busy flag
+o_abort_busy       out  an abort waits for its contexts to be released
+i_sb_frozen        in   per-context packet ended
+i_sb_short         in   per-context packet ended short or was missing
+i_disc_open        in   one beat discarded, counted in the next summary
+i_disc_drop        in   one beat discarded for a dropped slot
+o_prep_start       out  preparation start pulse
+o_prep_job         out  preparation token
+i_rr_ready         in   rate recovery can take a token
+i_rr_done          in   rate recovery is done with its oldest token
+i_cc_ready         in   code constructor can take a token
+i_cc_done          in   code constructor is done with its oldest token
+o_core_start       out  core start pulse
+o_core_job         out  core token with the final RNTI mask
+i_core_ready       in   core can take a token
+i_core_llr_release in   LLR buffer of the oldest core token is free
+o_close_valid      out  close token valid
+i_close_ready      in   result unit takes the close token
+o_close            out  close token
+i_res_cc_release   in   code-table buffer of the oldest token is free
+i_ctx_free         in   per-context release after its last record
+o_overrun          out  per-context overrun entry
+o_events           out  event pulses for the register file
+================== ==== ==================================================================
+
+Slots and the snapshot
+----------------------
+
+Slots open alternately in A and B, starting with A. A strobe is accepted
+combinationally when the context it needs is free (its busy flag is a
+register, so a context released in cycle t is free from t+1) and no expansion
+is running. The register file applies a pending commit at the end of an
+accepting strobe cycle, so we take the snapshot and read the first descriptor
+in the next cycle, from the updated active bank. Nothing but an accepted strobe
+can change the active bank, and no strobe is accepted during the 96 expansion
+cycles, so every job of a slot sees one bank.
+
+For a strobe in cycle s the timing is:
+
+========== =========================================================
+Cycle      Event
+========== =========================================================
+s          strobe, ``o_slot_accept``, busy flag set at the clock edge
+s+1        snapshot, descriptor 0 of the CSS pass read
+s+4        first job visible to the sequencer, earliest preparation
+s+48       last descriptor of the CSS pass read
+s+96       last descriptor of the second pass read
+s+97       first cycle in which a strobe can open a slot again
+s+99       job list final, earliest core start
+========== =========================================================
+
+Expansion
+---------
+
+Expansion reads one descriptor per cycle, 48 in the CSS pass and 48 in the
+UE-specific pass. A descriptor outside the current pass, or one without VALID,
+still takes its cycle, so the length is always 96. Each descriptor gives up to
+four (candidate, size) pairs, which go through three stages:
+
+========= ==================================================================
+Stage     Work
+========= ==================================================================
+0         read descriptor, size table and the seed's c_init, apply the skip
+          rules, find repeated size values within the descriptor
+1         compare the four pairs with the 40 list entries (the CCE, AL and
+          c_init part once per entry, A per pair), compare them with the
+          previous descriptor's pairs, compute N for each pair
+2         merge or append in size order, count skips, write the list
+========= ==================================================================
+
+Stage 1 compares against the list as it stands, which does not yet hold the
+appends of the descriptor one cycle ahead. Those appends are still in the
+stage-2 registers, so stage 1 also compares against them, and stage 2 keeps
+such a hit only if that pair was really appended. The merge target is then the
+job index that the pair got one cycle earlier.
+
+Within a descriptor every pair has the same candidate and c_init. A second
+pair with the same A value therefore has the same outcome as the first:
+both are skipped, or the second merges into whatever the first merged into or
+appended. The OR of the same RNTI mask changes nothing, so we only have to
+count the second pair as skipped when the first one was skipped. New pairs get
+consecutive job indices in size order. A pair whose index would be 40 or more
+is skipped, which can happen in the middle of a descriptor.
+
+Example, with the size table (30, 20, 20, 30), 39 jobs in the list and a
+descriptor selecting all four sizes: size 0 (A = 30) is appended as job 39,
+size 1 (A = 20) would be job 40 and is skipped, size 2 repeats size 1 and is
+skipped too, and size 3 repeats size 0 and merges into job 39. The slot ends
+with 40 jobs and two more skipped pairs.
+
+The job list of each context is 40 flop entries holding the descriptor index,
+CSS flag, first CCE, AL code, size index, A, log2 N, c_init and RNTI mask. The
+skipped pairs of a descriptor are counted in the context's skip count at once,
+and the ``err_skip`` event is sent one pulse per cycle from a backlog counter
+(12 bits, saturating), so PAIRS_SKIPPED can follow expansion by up to a few
+hundred cycles.
+
+Issue
+-----
+
+The sequencer walks the slots in the order they opened and each slot's jobs in
+job order. In each cycle it does at most one of these for the current slot:
+
+* starts preparation of the next job (``o_prep_start`` and a ``CLOSE_DECODE``
+  token), when rate recovery and the constructor are ready, LLR buffer and
+  code-table buffer ``buf_sel`` are both free, the close queue has room and
+  the slot is neither aborted nor past its deadline,
+* retires the next job with ``CLOSE_RETIRE`` (ABORTED when the slot is aborted,
+  otherwise DEADLINE), when the slot is aborted or past its deadline,
+* issues ``CLOSE_SUMMARY`` once every job has its close token, expansion has
+  ended and the packet is frozen, and then moves on to the next slot.
+
+The token fields are K = A + 24, E = 108 x AL and log2 N (computed in stage 1
+and stored in the list), c_init from the list entry, list size and early
+termination from the snapshot, and ``buf_sel``, which toggles with every
+prepared token. A buffer pair is marked busy when its token is prepared. The
+LLR buffer is freed by ``i_core_llr_release`` and the code-table buffer by
+``i_res_cc_release``, each counted in token order. Preparation can run back to
+back, so at most two tokens hold buffers at any time.
+
+Prepared tokens wait in a two-entry queue. ``i_rr_done`` and ``i_cc_done`` mark
+the oldest token still waiting for that unit. The head starts the core when
+both have marked it, the core is ready and its slot's expansion has ended. The
+RNTI mask of ``o_core_job`` is read from the job list in that cycle, so it
+holds every merge of the slot.
+
+The summary token carries the slot's job count and skip count and the beats
+discarded since the previous summary, including a beat of the same cycle.
+
+Deadline
+--------
+
+The deadline of a slot is loaded in the cycle after the next strobe (opened or
+dropped), from the active bank of that cycle, as
+(CYCLES_PER_MS >> MU) - DEADLINE_GUARD. A value below 1 counts as 0. For a
+strobe in cycle s and a value V the slot is past its deadline from cycle
+s + 2 + V on. From then on no job of the slot starts, and the sequencer retires
+the rest one per cycle, including jobs that expansion appends later. A job
+counts as started in its ``o_prep_start`` cycle.
+
+Abort
+-----
+
+``i_abort_req`` marks every context that was busy before the cycle, so a slot
+opened by a strobe in the same cycle is not marked. The flag is held until the
+context is released. In the request cycle itself the sequencer already treats
+the marked contexts as aborted, so a job retired in that cycle, and every later
+one, is ABORTED even if the deadline expires in the same cycle. Jobs already
+prepared keep flowing, and the core and result unit end them early.
+
+``o_abort_busy`` rises in the cycle after the request and falls once every
+context marked by it has been released, with one ``abort_done`` event in that
+cycle. With no context busy, the event comes in the cycle after the request.
+An aborted slot still waits for its packet to end before its summary.
+
+Dropped slots
+-------------
+
+A strobe that cannot open its slot adds the slot to the overrun entry of the
+context of the latest opened slot: the first sequence number, the number of
+slots and the beats discarded for them (``i_disc_drop``). Both counts saturate
+at 16 bits. A drop can only happen while that context is busy, because it
+holds the newest slot. The result unit posts the entry after the context's
+summary and releases the context, which clears the entry. A beat of a dropped
+slot that arrives in or after the release cycle goes to the next summary's
+beat count, so no beat is lost.
+
+Example: slot 10 is in B and slot 11 in A, and the sink stalls. Strobe 12 needs
+B, which still holds slot 10, so slot 12 joins A's entry. Once slot 10's
+summary is posted and B is released, strobe 13 opens B. Strobe 14 needs A,
+which still holds slot 11, so it joins B's entry. Two overrun summaries follow,
+one after slot 11's summary and one after slot 13's.
+
+Measured figures
+----------------
+
+The cycle figures above were read from the unit testbench, which prints the
+earliest preparation and core start of each run
+(``python3 scripts/run_tests.py --sim verilator --suite dv/unit/sched``, logs in
+``build/tests/sched``): preparation at 4 cycles and core start at 99 cycles
+after the strobe.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/sched``) drives the scheduler with models of the
+register file (commit at an accepting strobe), the soft-bit buffer (frozen,
+short and discarded-beat pulses), rate recovery, the code constructor, the core
+and the result unit, all with random delays. Expected job lists and skip counts
+come from the reference model's ``expand``, written by ``gen_cases.py`` for
+directed and random banks. The testbench checks every token field, the job and
+close order, the final RNTI mask and time of every core start, acceptance and
+generation of every strobe, deadline and abort statuses, overrun entries, event
+counts and that every discarded beat is counted once.
+
+The deadline check is one-sided: a job started at or after the predicted
+expiry fails the test, but a retirement one cycle late would pass.

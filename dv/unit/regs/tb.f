@@ -1,0 +1,3 @@
+rtl/common/cmr_pkg.sv
+rtl/regs/cmr_regs.sv
+dv/unit/regs/tb_regs.sv

@@ -1,0 +1,669 @@
+// Unit testbench of the register file
+module tb_regs;
+  import cmr_pkg::*;
+
+  localparam logic [11:0] A_ID = 12'h000;
+  localparam logic [11:0] A_CTRL = 12'h008;
+  localparam logic [11:0] A_STATUS = 12'h00C;
+  localparam logic [11:0] A_IRQ_STATUS = 12'h010;
+  localparam logic [11:0] A_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] A_SLOT_SEQ = 12'h018;
+  localparam logic [11:0] A_ERR_STATUS = 12'h01C;
+  localparam logic [11:0] A_COUNT = 12'h020;
+  localparam logic [11:0] A_CFG = 12'h040;
+  localparam logic [11:0] A_GUARD = 12'h044;
+  localparam logic [11:0] A_RNTI0 = 12'h080;
+  localparam logic [11:0] A_DESC0 = 12'h100;
+  localparam logic [11:0] ACTIVE = 12'h400;
+
+  localparam logic [31:0] COMMIT = 32'h1;
+  localparam logic [31:0] CANCEL = 32'h2;
+  localparam logic [31:0] ABORT = 32'h4;
+
+  // Strobe or event placement relative to an APB transfer
+  localparam int NONE = -1;
+  localparam int IN_SETUP = 0;
+  localparam int IN_ACCESS = 1;
+
+  typedef struct {
+    logic [11:0] addr;
+    string kind;
+    bit err;
+    logic [31:0] reset;
+    logic [31:0] mask;
+  } map_row_t;
+
+  logic clk;
+  logic rst_n;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic slot_strobe;
+  logic slot_accept;
+  bank_t active;
+  gen_t generation;
+  logic abort_req;
+  logic abort_busy;
+  logic [1:0] ctx_busy;
+  slot_seq_t slot_seq;
+  event_t events;
+  logic irq;
+
+  map_row_t regmap[$];
+  longint unsigned cycle;
+  longint unsigned max_cycles;
+  int unsigned abort_pulses;
+  int unsigned checks;
+  string build_dir;
+  string test;
+
+  cmr_regs u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_pprot      (pprot),
+      .o_prdata     (prdata),
+      .o_pready     (pready),
+      .o_pslverr    (pslverr),
+      .i_slot_strobe(slot_strobe),
+      .i_slot_accept(slot_accept),
+      .o_active     (active),
+      .o_generation (generation),
+      .o_abort_req  (abort_req),
+      .i_abort_busy (abort_busy),
+      .i_ctx_busy   (ctx_busy),
+      .i_slot_seq   (slot_seq),
+      .i_events     (events),
+      .o_irq        (irq)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    $fatal(1);
+  endtask
+
+  task automatic expect_eq(string what, logic [63:0] got, logic [63:0] want);
+    checks++;
+    if (got !== want) fail($sformatf("%s: got %h, expected %h", what, got, want));
+  endtask
+
+  always @(posedge clk) begin
+    $display("%0t rst %b psel %b pen %b addr %h pready %b prdata %h err %b", $time, rst_n, psel,
+             penable, paddr, pready, prdata, pslverr);
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) fail("watchdog");
+  end
+
+  // ABORT pulses are counted and must come with a completing CTRL write. The
+  // testbench drives on falling edges, so the DUT's inputs and outputs are
+  // stable at every rising edge.
+  always @(posedge clk) begin
+    if (rst_n && abort_req) begin
+      abort_pulses++;
+      if (!(psel && penable && pwrite && pready && (paddr == A_CTRL) && !pslverr)) begin
+        fail("o_abort_req outside an ABORT write");
+      end
+    end
+    if (!rst_n && (pready || pslverr || irq || abort_req)) fail("output active in reset");
+  end
+
+  // APB master, called and returning at a falling edge. The strobe and the
+  // events can be placed in the setup or the access cycle of the transfer.
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                     input int strobe_at = NONE, input bit accept = 1'b1, input int event_at = NONE,
+                     input event_t event_value = '0);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : $urandom;
+    pstrb = write ? strb : 4'h0;
+    pprot = 3'($urandom);
+    slot_strobe = (strobe_at == IN_SETUP);
+    slot_accept = (strobe_at == IN_SETUP) && accept;
+    events = (event_at == IN_SETUP) ? event_value : '0;
+    @(negedge clk);
+    penable = 1'b1;
+    slot_strobe = (strobe_at == IN_ACCESS);
+    slot_accept = (strobe_at == IN_ACCESS) && accept;
+    events = (event_at == IN_ACCESS) ? event_value : '0;
+    forever begin
+      #1;
+      if (pready) break;
+      @(negedge clk);
+      slot_strobe = 1'b0;
+      slot_accept = 1'b0;
+      events = '0;
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    slot_strobe = 1'b0;
+    slot_accept = 1'b0;
+    events = '0;
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data, input bit want_err,
+                           input int strobe_at = NONE, input bit accept = 1'b1);
+    logic [31:0] rdata;
+    bit err;
+    apb(1'b1, addr, data, 4'hF, rdata, err, strobe_at, accept);
+    expect_eq($sformatf("PSLVERR of write %h to %h", data, addr), 64'(err), 64'(want_err));
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    apb(1'b0, addr, '0, 4'h0, data, err);
+    expect_eq($sformatf("PSLVERR of read of %h", addr), 64'(err), 64'(0));
+  endtask
+
+  task automatic check_reg(input logic [11:0] addr, input logic [31:0] want);
+    logic [31:0] data;
+    read_reg(addr, data);
+    expect_eq($sformatf("read of %h", addr), 64'(data), 64'(want));
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic strobe(input bit accept);
+    slot_strobe = 1'b1;
+    slot_accept = accept;
+    @(negedge clk);
+    slot_strobe = 1'b0;
+    slot_accept = 1'b0;
+  endtask
+
+  task automatic pulse(input event_t value);
+    events = value;
+    @(negedge clk);
+    events = '0;
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic load_map();
+    int fd;
+    map_row_t row;
+    int unsigned addr;
+    int unsigned err;
+    string kind;
+    fd = $fopen({build_dir, "/cases/regmap.txt"}, "r");
+    if (fd == 0) fail("cannot open regmap.txt");
+    while ($fscanf(
+        fd, "%h %s %d %h %h", addr, kind, err, row.reset, row.mask
+    ) == 5) begin
+      row.addr = 12'(addr);
+      row.kind = kind;
+      row.err  = (err != 0);
+      regmap.push_back(row);
+    end
+    $fclose(fd);
+    if (regmap.size() != 1024) fail("regmap.txt does not cover every word address");
+  endtask
+
+  // Every word address reads its reset value or PSLVERR, unaligned addresses always PSLVERR
+  task automatic check_reset_values();
+    logic [31:0] data;
+    bit err;
+    foreach (regmap[i]) begin
+      apb(1'b0, regmap[i].addr, '0, 4'h0, data, err);
+      expect_eq($sformatf("read error at %h", regmap[i].addr), 64'(err), 64'(regmap[i].err));
+      expect_eq($sformatf("reset value at %h", regmap[i].addr), 64'(data),
+                64'(regmap[i].err ? 32'h0 : regmap[i].reset));
+      if (regmap[i].kind != "none") begin
+        apb(1'b0, regmap[i].addr + 12'(1 + $urandom_range(2)), '0, 4'h0, data, err);
+        expect_eq("unaligned read error", 64'(err), 64'(1));
+        expect_eq("unaligned read data", 64'(data), 64'(0));
+      end
+    end
+    expect_eq("generation at reset", 64'(generation), 64'(0));
+    expect_eq("irq at reset", 64'(irq), 64'(0));
+  endtask
+
+  // Writes of every kind, each read back at once
+  task automatic run_write_cases();
+    int fd;
+    int unsigned addr;
+    int unsigned read_addr;
+    logic [31:0] data;
+    logic [31:0] rdata;
+    logic [31:0] expect_data;
+    int unsigned strb;
+    int unsigned want_err;
+    int unsigned read_err;
+    bit err;
+    bank_t active_before;
+    active_before = active;
+    fd = $fopen({build_dir, "/cases/writes.txt"}, "r");
+    if (fd == 0) fail("cannot open writes.txt");
+    while ($fscanf(
+        fd, "%h %h %h %d %h %d %h", addr, data, strb, want_err, read_addr, read_err, expect_data
+    ) == 7) begin
+      apb(1'b1, 12'(addr), data, 4'(strb), rdata, err);
+      expect_eq($sformatf("PSLVERR of write %h to %h strobe %h", data, addr, strb), 64'(err),
+                64'(want_err));
+      if (err) expect_eq("read data of a refused write", 64'(rdata), 64'(0));
+      apb(1'b0, 12'(read_addr), '0, 4'h0, rdata, err);
+      expect_eq($sformatf("read error at %h", read_addr), 64'(err), 64'(read_err));
+      expect_eq($sformatf("read back %h after write %h to %h", read_addr, data, addr), 64'(rdata),
+                64'(expect_data));
+    end
+    $fclose(fd);
+    if (active !== active_before) fail("active bank changed without a commit");
+    expect_eq("generation without a commit", 64'(generation), 64'(0));
+  endtask
+
+  // Bank images, committed and compared on the port and through the active half
+  task automatic run_bank_images();
+    int fd;
+    string tag;
+    int unsigned width;
+    logic [$bits(bank_t)-1:0] image;
+    int unsigned addr;
+    logic [31:0] data;
+    int unsigned written[$];
+    logic [31:0] values[$];
+    int images;
+    gen_t gen_before;
+    fd = $fopen({build_dir, "/cases/banks.txt"}, "r");
+    if (fd == 0) fail("cannot open banks.txt");
+    images = 0;
+    while ($fscanf(
+        fd, "%s", tag
+    ) == 1) begin
+      if (tag == "B") begin
+        void'($fscanf(fd, "%d %h", width, image));
+        if (width != $bits(bank_t)) fail("bank image width does not match bank_t");
+        written.delete();
+        values.delete();
+      end else if (tag == "E") begin
+        gen_before = generation;
+        write_reg(A_CTRL, COMMIT, 1'b0);
+        idle($urandom_range(3));
+        strobe(1'b1);
+        expect_eq("generation after commit", 64'(generation), 64'(gen_before + 1'b1));
+        if (active !== bank_t'(image)) fail($sformatf("o_active differs from image %0d", images));
+        foreach (written[i]) check_reg(12'(written[i]) + ACTIVE, values[i]);
+        images++;
+      end else begin
+        void'($sscanf(tag, "%h", addr));
+        void'($fscanf(fd, "%h", data));
+        write_reg(12'(addr), data, 1'b0);
+        written.push_back(addr);
+        values.push_back(data);
+      end
+    end
+    $fclose(fd);
+    if (images == 0) fail("no bank images");
+  endtask
+
+  // Commit, cancel and strobe in every order of the same-cycle table
+  task automatic run_commit();
+    logic [31:0] data;
+    bit err;
+
+    // Commit well before an accepted strobe, nothing at an unaccepted one
+    write_reg(A_GUARD, 32'h1111, 1'b0);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    check_reg(A_STATUS, 32'h0000_0001);
+    strobe(1'b0);
+    check_reg(A_STATUS, 32'h0000_0001);
+    check_reg(A_GUARD + ACTIVE, 32'h800);
+    strobe(1'b1);
+    check_reg(A_STATUS, 32'h0001_0000);
+    check_reg(A_GUARD + ACTIVE, 32'h1111);
+    expect_eq("active guard", 64'(active.glob.deadline_guard), 64'(16'h1111));
+    check_reg(A_IRQ_STATUS, 32'h4);
+    write_reg(A_IRQ_STATUS, 32'h4, 1'b0);
+    check_reg(A_IRQ_STATUS, 32'h0);
+
+    // Commit in the cycle just before the strobe
+    write_reg(A_GUARD, 32'h2222, 1'b0);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    strobe(1'b1);
+    check_reg(A_STATUS, 32'h0002_0000);
+    check_reg(A_GUARD + ACTIVE, 32'h2222);
+
+    // Commit in a strobe cycle with none pending waits for the next strobe
+    write_reg(A_GUARD, 32'h3333, 1'b0);
+    write_reg(A_CTRL, COMMIT, 1'b0, IN_ACCESS);
+    check_reg(A_STATUS, 32'h0002_0001);
+    check_reg(A_GUARD + ACTIVE, 32'h2222);
+    strobe(1'b1);
+    check_reg(A_STATUS, 32'h0003_0000);
+    check_reg(A_GUARD + ACTIVE, 32'h3333);
+
+    // Commit in the cycle after a strobe waits for the next one
+    write_reg(A_GUARD, 32'h3434, 1'b0);
+    write_reg(A_CTRL, COMMIT, 1'b0, IN_SETUP);
+    check_reg(A_STATUS, 32'h0003_0001);
+
+    // Commit written in the cycle of an applying strobe is applied and pends again
+    write_reg(A_CTRL, COMMIT, 1'b0, IN_ACCESS);
+    check_reg(A_STATUS, 32'h0004_0001);
+    check_reg(A_GUARD + ACTIVE, 32'h3434);
+
+    // Cancel in the cycle of an applying strobe has no effect
+    write_reg(A_CTRL, CANCEL, 1'b0, IN_ACCESS);
+    check_reg(A_STATUS, 32'h0005_0000);
+
+    // Shadow writes refused while pending, also in the applying strobe cycle
+    write_reg(A_GUARD, 32'h4444, 1'b0);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    write_reg(A_GUARD, 32'h5555, 1'b1);
+    write_reg(A_RNTI0, 32'h5555, 1'b1);
+    write_reg(A_DESC0, 32'h0101_0001, 1'b1);
+    write_reg(A_GUARD, 32'h6666, 1'b1, IN_ACCESS);
+    check_reg(A_STATUS, 32'h0006_0000);
+    check_reg(A_GUARD, 32'h4444);
+    check_reg(A_GUARD + ACTIVE, 32'h4444);
+
+    // Shadow write in a strobe cycle with none pending is written and waits
+    write_reg(A_GUARD, 32'h7777, 1'b0, IN_ACCESS);
+    check_reg(A_GUARD, 32'h7777);
+    check_reg(A_GUARD + ACTIVE, 32'h4444);
+    check_reg(A_STATUS, 32'h0006_0000);
+
+    // Cancel lets firmware edit again
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    write_reg(A_GUARD, 32'h8888, 1'b1);
+    write_reg(A_CTRL, CANCEL, 1'b0);
+    check_reg(A_STATUS, 32'h0006_0000);
+    write_reg(A_GUARD, 32'h8888, 1'b0);
+    strobe(1'b1);
+    check_reg(A_STATUS, 32'h0006_0000);
+    check_reg(A_GUARD + ACTIVE, 32'h4444);
+
+    // COMMIT and CANCEL in one write is refused, with ABORT ignored too
+    write_reg(A_CTRL, COMMIT | CANCEL | ABORT, 1'b1);
+    check_reg(A_STATUS, 32'h0006_0000);
+    if (abort_pulses != 0) fail("refused write pulsed o_abort_req");
+
+    // A commit left pending by an unaccepted strobe in its access cycle
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    write_reg(A_ID, 32'h0, 1'b1, IN_ACCESS, 1'b0);
+    check_reg(A_STATUS, 32'h0006_0001);
+    strobe(1'b1);
+    check_reg(A_STATUS, 32'h0007_0000);
+    check_reg(A_GUARD + ACTIVE, 32'h8888);
+
+    // Generation wraps at 16 bits
+    for (int i = 0; i < 65536 - 7; i++) begin
+      write_reg(A_CTRL, COMMIT, 1'b0, IN_ACCESS);
+    end
+    strobe(1'b1);
+    check_reg(A_STATUS, 32'h0000_0000);
+    apb(1'b0, A_IRQ_STATUS, '0, 4'h0, data, err);
+    expect_eq("commit interrupt", 64'(data & 32'h4), 64'(32'h4));
+  endtask
+
+  // ABORT pulse, abort and context status
+  task automatic run_abort();
+    write_reg(A_CTRL, ABORT, 1'b0);
+    expect_eq("abort pulses", 64'(abort_pulses), 64'(1));
+    write_reg(A_CTRL, ABORT | COMMIT, 1'b0, IN_ACCESS);
+    expect_eq("abort pulses", 64'(abort_pulses), 64'(2));
+    check_reg(A_STATUS, 32'h0000_0001);
+    write_reg(A_CTRL, ABORT | COMMIT | CANCEL, 1'b1);
+    expect_eq("abort pulses", 64'(abort_pulses), 64'(2));
+    apb_refused_strobe_abort();
+    abort_busy = 1'b1;
+    ctx_busy   = 2'b10;
+    slot_seq   = 16'hBEEF;
+    idle(1);
+    check_reg(A_STATUS, 32'h0000_000B);
+    check_reg(A_SLOT_SEQ, 32'h0000_BEEF);
+    ctx_busy   = 2'b01;
+    abort_busy = 1'b0;
+    idle(1);
+    check_reg(A_STATUS, 32'h0000_0005);
+    pulse('{abort_done: 1'b1, default: 1'b0});
+    check_reg(A_IRQ_STATUS, 32'h8);
+  endtask
+
+  task automatic apb_refused_strobe_abort();
+    logic [31:0] rdata;
+    bit err;
+    apb(1'b1, A_CTRL, ABORT, 4'h7, rdata, err);
+    expect_eq("ABORT with a partial strobe refused", 64'(err), 64'(1));
+    expect_eq("abort pulses", 64'(abort_pulses), 64'(2));
+  endtask
+
+  // Interrupt bits, W1C with set-wins, counters and the interrupt line
+  task automatic run_irq();
+    event_t ev;
+    logic [31:0] data;
+    bit err;
+
+    // Each event sets its bits and counts
+    ev = '{summary: 1'b1, default: 1'b0};
+    pulse(ev);
+    check_reg(A_IRQ_STATUS, 32'h01);
+    ev = '{dci: 1'b1, record: 1'b1, default: 1'b0};
+    repeat (3) pulse(ev);
+    check_reg(A_IRQ_STATUS, 32'h03);
+    ev = '{err_beats: 1'b1, default: 1'b0};
+    repeat (5) pulse(ev);
+    check_reg(A_IRQ_STATUS, 32'h13);
+    check_reg(A_ERR_STATUS, 32'h1);
+    ev = '{err_skip: 1'b1, default: 1'b0};
+    repeat (2) pulse(ev);
+    ev = '{slot_drop: 1'b1, default: 1'b0};
+    repeat (4) pulse(ev);
+    ev = '{err_deadline: 1'b1, default: 1'b0};
+    repeat (6) pulse(ev);
+    ev = '{slot_open: 1'b1, default: 1'b0};
+    repeat (7) pulse(ev);
+    ev = '{err_overrun: 1'b1, default: 1'b0};
+    pulse(ev);
+    check_reg(A_ERR_STATUS, 32'hF);
+    check_reg(A_COUNT + 12'h00, 7);
+    check_reg(A_COUNT + 12'h04, 4);
+    check_reg(A_COUNT + 12'h08, 3);
+    check_reg(A_COUNT + 12'h0C, 3);
+    check_reg(A_COUNT + 12'h10, 5);
+    check_reg(A_COUNT + 12'h14, 2);
+    check_reg(A_COUNT + 12'h18, 6);
+
+    // The line follows status AND enable
+    expect_eq("irq with no enable", 64'(irq), 64'(0));
+    write_reg(A_IRQ_ENABLE, 32'hFFFF_FFE4, 1'b0);
+    check_reg(A_IRQ_ENABLE, 32'h04);
+    expect_eq("irq with commit enabled only", 64'(irq), 64'(0));
+    write_reg(A_IRQ_ENABLE, 32'h02, 1'b0);
+    expect_eq("irq with dci enabled", 64'(irq), 64'(1));
+
+    // W1C clears, and an event in the access cycle wins over the clear of its own set bit
+    ev = '{dci: 1'b1, default: 1'b0};
+    apb(1'b1, A_IRQ_STATUS, 32'h13, 4'hF, data, err, NONE, 1'b1, IN_ACCESS, ev);
+    expect_eq("W1C error", 64'(err), 64'(0));
+    check_reg(A_IRQ_STATUS, 32'h02);
+    expect_eq("irq after set-wins", 64'(irq), 64'(1));
+    write_reg(A_IRQ_STATUS, 32'h02, 1'b0);
+    expect_eq("irq after clear", 64'(irq), 64'(0));
+    check_reg(A_IRQ_STATUS, 32'h00);
+    ev = '{err_skip: 1'b1, default: 1'b0};
+    apb(1'b1, A_ERR_STATUS, 32'hF, 4'hF, data, err, NONE, 1'b1, IN_ACCESS, ev);
+    check_reg(A_ERR_STATUS, 32'h2);
+    check_reg(A_IRQ_STATUS, 32'h10);
+
+    // An event in the setup cycle is cleared by the write
+    ev = '{summary: 1'b1, default: 1'b0};
+    apb(1'b1, A_IRQ_STATUS, 32'h1F, 4'hF, data, err, NONE, 1'b1, IN_SETUP, ev);
+    check_reg(A_IRQ_STATUS, 32'h00);
+    write_reg(A_ERR_STATUS, 32'hF, 1'b0);
+    check_reg(A_ERR_STATUS, 32'h0);
+    expect_eq("irq when clear", 64'(irq), 64'(0));
+
+    // The line rises one cycle after the event that sets an enabled bit
+    write_reg(A_IRQ_ENABLE, 32'h01, 1'b0);
+    events = '{summary: 1'b1, default: 1'b0};
+    #1;
+    expect_eq("irq in the event cycle", 64'(irq), 64'(0));
+    @(negedge clk);
+    events = '0;
+    expect_eq("irq one cycle after the event", 64'(irq), 64'(1));
+
+    // Counters wrap at 32 bits, counted here only up to a few
+    check_reg(A_COUNT + 12'h14, 3);
+  endtask
+
+  // A transfer whose setup phase is the first cycle after reset
+  task automatic run_first_access();
+    logic [31:0] data;
+    bit err;
+    write_reg(A_GUARD, 32'h1234, 1'b0);
+    do_reset(3);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = A_ID;
+    #1;
+    expect_eq("pready in the first cycle after reset", 64'(pready), 64'(0));
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    expect_eq("pready in the access cycle", 64'(pready), 64'(1));
+    expect_eq("ID in the first access", 64'(prdata), 64'(32'h434D_5253));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    check_reg(A_GUARD, 32'h800);
+
+    // Again with a write
+    do_reset(2);
+    apb(1'b1, A_GUARD, 32'h4321, 4'hF, data, err);
+    expect_eq("first write error", 64'(err), 64'(0));
+    check_reg(A_GUARD, 32'h4321);
+  endtask
+
+  // Reset in mid-traffic, with a transfer waiting through it
+  task automatic run_reset_mid_traffic();
+    logic [31:0] data;
+    bit err;
+    event_t ev;
+    for (int round = 0; round < 20; round++) begin
+      for (int i = 0; i < 10 + $urandom_range(30); i++) begin
+        ev = event_t'($urandom);
+        case ($urandom_range(
+            3
+        ))
+          0: apb(1'b1, A_GUARD + 12'(4 * $urandom_range(2)), $urandom, 4'hF, data, err);
+          1: apb(1'b1, A_CTRL, COMMIT, 4'hF, data, err, $urandom_range(1), 1'b1);
+          2: apb(1'b1, A_IRQ_ENABLE, $urandom, 4'hF, data, err, NONE, 1'b1, IN_ACCESS, ev);
+          default: apb(1'b0, A_STATUS, '0, 4'h0, data, err, IN_SETUP, 1'b1, IN_SETUP, ev);
+        endcase
+      end
+
+      // Reset lands in the access cycle of a write to the shadow bank
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b1;
+      paddr = A_GUARD;
+      pwdata = 32'hDEAD;
+      pstrb = 4'hF;
+      @(negedge clk);
+      penable = 1'b1;
+      rst_n = 1'b0;
+      events = event_t'($urandom);
+      slot_strobe = 1'b1;
+      slot_accept = 1'b1;
+      #1;
+      if (pready || pslverr || abort_req) fail("transfer taken in reset");
+      repeat (1 + $urandom_range(3)) @(negedge clk);
+      events = '0;
+      slot_strobe = 1'b0;
+      slot_accept = 1'b0;
+      rst_n = 1'b1;
+
+      // The waiting transfer completes after reset, without a wait state once ready
+      #1;
+      if (pready) fail("pready in the first cycle after reset");
+      @(negedge clk);
+      if (!pready || pslverr) fail("waiting transfer not served after reset");
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      check_reg(A_GUARD, 32'hDEAD);
+      check_reg(A_STATUS, 32'h0);
+      check_reg(A_IRQ_STATUS, 32'h0);
+      check_reg(A_IRQ_ENABLE, 32'h0);
+      check_reg(A_GUARD + ACTIVE, 32'h800);
+      for (int c = 0; c < 7; c++) check_reg(A_COUNT + 12'(4 * c), 0);
+      expect_eq("generation after reset", 64'(generation), 64'(0));
+      write_reg(A_GUARD, 32'h800, 1'b0);
+    end
+    check_reset_values();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/regs";
+    if (!$value$plusargs("test=%s", test)) test = "reset_values";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    cycle = 0;
+    checks = 0;
+    abort_pulses = 0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    slot_strobe = 1'b0;
+    slot_accept = 1'b0;
+    abort_busy = 1'b0;
+    ctx_busy = '0;
+    slot_seq = '0;
+    events = '0;
+    load_map();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    case (test)
+      "reset_values": check_reset_values();
+      "writes": run_write_cases();
+      "banks": run_bank_images();
+      "commit": run_commit();
+      "abort": run_abort();
+      "irq": run_irq();
+      "first_access": run_first_access();
+      "reset_mid_traffic": run_reset_mid_traffic();
+      default: fail({"unknown test ", test});
+    endcase
+
+    idle(5);
+    $display("%0d checks", checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,377 @@
+#!/usr/bin/env python3
+"""Writes the result unit's scenarios and the record beats they must produce."""
+
+import argparse
+import os
+import random
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+from cmrmodel import construct, records  # noqa: E402
+from cmrmodel.decoder import select_output  # noqa: E402
+
+LMAX = 8
+K_MAX = 164
+PI_W = 8
+CRC_W = 24
+SIZES = (12, 40, 64, 65, 140)
+
+CLOSE_DECODE, CLOSE_RETIRE, CLOSE_SUMMARY = 0, 1, 2
+LIST_CODES = {2: 1, 4: 2, 8: 3}
+
+# The testbench adds these discarded beats to an overrun entry after its slot's summary
+OVERRUN_LATE_BEATS = 7
+
+# Packed layouts of the package types, most significant field first
+JOB_T = [("ctx", 1), ("job", 6), ("desc", 6), ("css", 1), ("cce", 7), ("al", 3),
+         ("size_idx", 2), ("a", 8), ("k", 8), ("e", 11), ("n_log", 4), ("cinit", 31),
+         ("rnti_mask", 8), ("list_code", 2), ("et_en", 1), ("buf_sel", 1)]
+JOB_W = sum(w for _, w in JOB_T)
+CLOSE_W = 2 + 2 + JOB_W + 1 + 16 + 16 + 6 + 10 + 16 + 1
+CORE_W = JOB_W + 1 + 1 + 16 + 24 + LMAX + LMAX + LMAX * 8 + LMAX * 12 + LMAX * K_MAX
+GLOB_W = 2 + 2 + 1 + 16 + 20
+CFG_W = 16 + 16 + GLOB_W + 8 * 16
+OVR_W = 1 + 16 + 16 + 16
+PI_TABLE_W = K_MAX * PI_W
+
+
+class Packer:
+    def __init__(self):
+        self.value = 0
+        self.width = 0
+
+    def add(self, value, width):
+        value = int(value)
+        if value < 0 or value >= (1 << width):
+            raise ValueError(f"{value} does not fit {width} bits")
+        self.value = (self.value << width) | value
+        self.width += width
+        return self
+
+
+def hexw(value, width):
+    return f"{value:0{(width + 3) // 4}x}"
+
+
+def pack_job(job):
+    packer = Packer()
+    for name, width in JOB_T:
+        packer.add(job[name], width)
+    return packer.value
+
+
+class RecordJob:
+    """The attributes that records.job_record reads."""
+
+    def __init__(self, job):
+        self.index = job["job"]
+        self.desc = job["desc"]
+        self.cce = job["cce"]
+        self.al_code = job["al"]
+        self.size_index = job["size_idx"]
+        self.a = job["a"]
+
+
+class Scenario:
+    def __init__(self, rng, name):
+        self.rng = rng
+        self.name = name
+        self.lines = []
+        self.beats = []
+        self.tokens = 0
+        self.core_results = 0
+        self.records = 0
+        self.dcis = 0
+        self.summaries = 0
+        self.buf_sel = 0
+        self.slot_seq = rng.randrange(1 << 16)
+        self.generation = rng.randrange(1 << 16)
+        self.ctx = 0
+        self.aborted = [False, False]
+        self.cfg = [None, None]
+
+    # Context setup, applied by the testbench once earlier tokens are consumed
+    def open_slot(self, overrun=None):
+        rng = self.rng
+        ctx = self.ctx
+        self.slot_seq = (self.slot_seq + 1) & 0xFFFF
+        if rng.random() < 0.3:
+            self.generation = (self.generation + 1) & 0xFFFF
+        rntis = [rng.randrange(1 << 16) for _ in range(8)]
+        glob = Packer().add(rng.choice((1, 2, 3)), 2).add(rng.randrange(4), 2)
+        glob.add(rng.randrange(2), 1).add(rng.randrange(1 << 16), 16).add(rng.randrange(1 << 20), 20)
+        cfg = Packer().add(self.generation, 16).add(self.slot_seq, 16).add(glob.value, GLOB_W)
+        for r in reversed(range(8)):
+            cfg.add(rntis[r], 16)
+        self.cfg[ctx] = {"rntis": rntis, "slot": self.slot_seq, "gen": self.generation}
+        self.lines.append(f"G {ctx} {hexw(cfg.value, CFG_W)}")
+        entry = overrun or {"pending": 0, "first_seq": 0, "count": 0, "beats": 0}
+        ovr = Packer().add(entry["pending"], 1).add(entry["first_seq"], 16)
+        ovr.add(entry["count"], 16).add(entry["beats"], 16)
+        self.lines.append(f"O {ctx} {hexw(ovr.value, OVR_W)}")
+        self.slot = {"ctx": ctx, "dci": 0, "deadline": 0, "aborts": 0, "jobs": 0,
+                     "overrun": entry}
+
+    def random_job(self, index, a=None):
+        rng = self.rng
+        al = rng.randrange(5)
+        a = a if a is not None else rng.choice(SIZES)
+        return {"ctx": self.ctx, "job": index, "desc": rng.randrange(48), "css": rng.randrange(2),
+                "cce": rng.randrange(96), "al": al, "size_idx": rng.randrange(4), "a": a,
+                "k": a + CRC_W, "e": 108 << al, "n_log": rng.randrange(5, 10),
+                "cinit": rng.randrange(1 << 31), "rnti_mask": rng.randrange(1, 256),
+                "list_code": rng.choice((1, 2, 3)), "et_en": rng.randrange(2), "buf_sel": 0}
+
+    def close_token(self, kind, status, job, extra=None):
+        extra = extra or {}
+        packer = Packer().add(kind, 2).add(status, 2).add(pack_job(job), JOB_W)
+        packer.add(extra.get("ctx", job["ctx"]), 1).add(extra.get("slot_seq", 0), 16)
+        packer.add(extra.get("generation", 0), 16).add(extra.get("jobs", 0), 6)
+        packer.add(extra.get("skipped", 0), 10).add(extra.get("beats", 0), 16)
+        packer.add(extra.get("short", 0), 1)
+        assert packer.width == CLOSE_W
+        self.lines.append(f"T {hexw(packer.value, CLOSE_W)}")
+        index = self.tokens
+        self.tokens += 1
+        return index
+
+    def schedule_abort(self, ctx, after_token):
+        """The abort flag rises at the edge that takes token after_token, the latest one."""
+        assert after_token == self.tokens - 1
+        self.aborted[ctx] = True
+        self.lines.append(f"A {ctx} {after_token}")
+
+    def add_record(self, beats, status=None):
+        for b, beat in enumerate(beats):
+            self.beats.append((int(b == len(beats) - 1), beat))
+        if status is not None:
+            self.records += 1
+            if status == records.DCI:
+                self.dcis += 1
+                self.slot["dci"] += 1
+            elif status == records.DEADLINE:
+                self.slot["deadline"] += 1
+            elif status == records.ABORTED:
+                self.slot["aborts"] += 1
+
+    # Jobs
+    def decode_job(self, index, kind="random", a=None, aborted_core=False):
+        rng = self.rng
+        job = self.random_job(index, a)
+        job["buf_sel"] = self.buf_sel
+        self.buf_sel ^= 1
+        k, a = job["k"], job["a"]
+        size = {1: 2, 2: 4, 3: 8}[job["list_code"]]
+        occupied = [0] * LMAX
+        alive = [0] * LMAX
+        metric = [0] * LMAX
+        mask = [0] * LMAX
+        info = [[0] * k for _ in range(LMAX)]
+        offset = rng.choice((0, rng.randrange(1 << 16), rng.randrange(1 << 24)))
+        if kind != "early_term" and not aborted_core:
+            used = rng.randrange(1, size + 1)
+            level = rng.randrange(1 << 12)
+            for s in range(used):
+                occupied[s] = 1
+                alive[s] = int(kind == "dci" or (kind == "random" and rng.random() < 0.5))
+                metric[s] = rng.choice((level, rng.randrange(1 << 12), 0, (1 << 12) - 1))
+                mask[s] = rng.randrange(1, 256) if alive[s] else rng.randrange(2) * rng.randrange(256)
+                info[s] = [rng.randrange(2) for _ in range(k)]
+            if kind == "no_dci":
+                alive = [0] * LMAX
+        else:
+            offset = 0
+        pi = [int(x) for x in construct.pi_table(k)] if rng.random() < 0.5 else rng.sample(range(k), k)
+        cycles = rng.randrange(1 << 16)
+
+        core = Packer().add(pack_job(job), JOB_W).add(int(aborted_core), 1)
+        core.add(int(kind == "early_term"), 1).add(cycles, 16).add(offset, 24)
+        core.add(sum(o << s for s, o in enumerate(occupied)), LMAX)
+        core.add(sum(v << s for s, v in enumerate(alive)), LMAX)
+        for s in reversed(range(LMAX)):
+            core.add(mask[s], 8)
+        for s in reversed(range(LMAX)):
+            core.add(metric[s], 12)
+        for s in reversed(range(LMAX)):
+            core.add(sum(bit << i for i, bit in enumerate(info[s])), K_MAX)
+        assert core.width == CORE_W
+        table = Packer()
+        for entry in reversed(range(K_MAX)):
+            table.add(pi[entry] if entry < k else rng.randrange(256), PI_W)
+
+        token = self.close_token(CLOSE_DECODE, 0, job)
+        self.lines.append(f"R {hexw(core.value, CORE_W)} {hexw(table.value, PI_TABLE_W)}")
+        self.core_results += 1
+
+        report = {"aborted": aborted_core, "occupied": occupied, "alive": alive,
+                  "metric": metric, "mask": mask, "info": info, "offset": offset}
+        out = select_output(report, {"k": k, "a": a, "pi": pi}, self.cfg[self.ctx]["rntis"])
+        status = records.DCI if out["status"] == "DCI" else records.NO_DCI
+        if aborted_core or self.aborted[self.ctx]:
+            status = records.ABORTED
+        cfg = self.cfg[self.ctx]
+        beats = records.job_record(cfg["slot"], cfg["gen"], RecordJob(job), status,
+                                   out["rnti_index"], out["rnti"], out["metric"], cycles,
+                                   None if out["payload"] is None else list(out["payload"]))
+        self.add_record(beats, status)
+        self.slot["jobs"] += 1
+        return token
+
+    def retire_job(self, index, status):
+        job = self.random_job(index)
+        token = self.close_token(CLOSE_RETIRE, status, job)
+        if self.aborted[self.ctx]:
+            status = records.ABORTED
+        cfg = self.cfg[self.ctx]
+        self.add_record(records.job_record(cfg["slot"], cfg["gen"], RecordJob(job), status), status)
+        self.slot["jobs"] += 1
+        return token
+
+    def summary(self):
+        rng = self.rng
+        slot = self.slot
+        ctx = slot["ctx"]
+        jobs = rng.choice((slot["jobs"], rng.randrange(41)))
+        extra = {"ctx": ctx, "slot_seq": self.cfg[ctx]["slot"], "generation": self.cfg[ctx]["gen"],
+                 "jobs": jobs, "skipped": rng.randrange(1 << 10), "beats": rng.randrange(1 << 16),
+                 "short": rng.randrange(2)}
+        dummy = self.random_job(0)
+        token = self.close_token(CLOSE_SUMMARY, 0, dummy, extra)
+        self.add_record(records.summary_record(
+            extra["slot_seq"], extra["generation"], jobs=jobs, dcis=slot["dci"],
+            deadline=slot["deadline"], aborts=slot["aborts"], beats=extra["beats"],
+            skipped=extra["skipped"], short=bool(extra["short"]), aborted=self.aborted[ctx]))
+        self.summaries += 1
+        entry = slot["overrun"]
+        if entry["pending"]:
+            self.add_record(records.summary_record(
+                entry["first_seq"], extra["generation"], beats=entry["beats"] + OVERRUN_LATE_BEATS,
+                overrun=True,
+                dropped=entry["count"]))
+            self.summaries += 1
+        self.aborted[ctx] = False
+        self.ctx ^= 1
+
+    def random_overrun(self):
+        rng = self.rng
+        if rng.random() < 0.3:
+            return {"pending": 1, "first_seq": rng.randrange(1 << 16),
+                    "count": rng.randrange(1, 1 << 16),
+                    "beats": rng.randrange((1 << 16) - OVERRUN_LATE_BEATS)}
+        return None
+
+    def write(self, folder):
+        with open(os.path.join(folder, f"{self.name}.scn"), "w") as out:
+            out.write(f"W {CLOSE_W} {CORE_W} {CFG_W} {OVR_W} {PI_TABLE_W}\n")
+            out.write(f"N {len(self.beats)} {self.records} {self.dcis} {self.summaries} "
+                      f"{self.core_results}\n")
+            for line in self.lines:
+                out.write(line + "\n")
+            out.write("X\n")
+        with open(os.path.join(folder, f"{self.name}.exp"), "w") as out:
+            for last, beat in self.beats:
+                out.write(f"{last} {beat:016x}\n")
+
+
+def random_slot(scn, max_jobs=6, abort_rate=0.0):
+    rng = scn.rng
+    scn.open_slot(scn.random_overrun())
+    decoded = rng.randrange(0, max_jobs + 1)
+    retired = rng.randrange(0, 3)
+    abort_at = None
+    if rng.random() < abort_rate and decoded + retired > 1:
+        abort_at = rng.randrange(decoded + retired - 1)
+    index = 0
+    for _ in range(decoded):
+        kind = rng.choice(("dci", "dci", "random", "no_dci", "early_term"))
+        token = scn.decode_job(index, kind, aborted_core=rng.random() < 0.1)
+        if abort_at == index:
+            scn.schedule_abort(scn.ctx, token)
+        index += 1
+    for _ in range(retired):
+        token = scn.retire_job(index, rng.choice((records.DEADLINE, records.ABORTED)))
+        if abort_at == index:
+            scn.schedule_abort(scn.ctx, token)
+        index += 1
+    scn.summary()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    rng = random.Random(args.seed)
+
+    # Every record kind, sink always ready
+    scn = Scenario(rng, "packing")
+    scn.open_slot()
+    for index, a in enumerate(SIZES):
+        scn.decode_job(index, "dci", a)
+    scn.decode_job(5, "no_dci")
+    scn.decode_job(6, "early_term")
+    scn.decode_job(7, "dci", aborted_core=True)
+    scn.retire_job(8, records.DEADLINE)
+    scn.retire_job(9, records.ABORTED)
+    scn.summary()
+    scn.open_slot({"pending": 1, "first_seq": 0x1234, "count": 3, "beats": 777})
+    scn.decode_job(0, "dci", 40)
+    scn.summary()
+    scn.open_slot()
+    scn.summary()
+    scn.write(args.out)
+
+    # Payload placement for each size
+    scn = Scenario(rng, "payload")
+    for _ in range(6):
+        scn.open_slot()
+        for index, a in enumerate(SIZES * 2):
+            scn.decode_job(index, "dci", a)
+        scn.summary()
+    scn.write(args.out)
+
+    # Abort taking effect at the edge that takes a record, at every position of a slot
+    scn = Scenario(rng, "abort")
+    for position in range(7):
+        scn.open_slot()
+        for index in range(6):
+            if index < 4:
+                token = scn.decode_job(index, "dci", rng.choice(SIZES))
+            else:
+                token = scn.retire_job(index, records.DEADLINE)
+            if index == position:
+                scn.schedule_abort(scn.ctx, token)
+        scn.summary()
+    scn.write(args.out)
+
+    # Long random traffic
+    scn = Scenario(rng, "random")
+    for _ in range(40):
+        random_slot(scn, abort_rate=0.3)
+    scn.write(args.out)
+
+    # Full FIFO: many short records behind long ones
+    scn = Scenario(rng, "burst")
+    for _ in range(4):
+        scn.open_slot(scn.random_overrun())
+        for index in range(30):
+            if index < 10:
+                scn.decode_job(index, "dci", 140)
+            else:
+                scn.retire_job(index, records.DEADLINE)
+        scn.summary()
+    scn.write(args.out)
+
+    # Latency of one DCI record at A = 140
+    scn = Scenario(rng, "latency")
+    scn.open_slot()
+    scn.decode_job(0, "dci", 140)
+    scn.summary()
+    scn.write(args.out)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,423 @@
+// Unit testbench of the result unit
+module tb_result;
+  import cmr_pkg::*;
+
+  localparam int unsigned PI_TABLE_W = K_MAX * 8;
+  localparam int unsigned CFG_W = $bits(slot_cfg_t);
+  localparam int unsigned OVR_W = $bits(overrun_t);
+  localparam int unsigned OVERRUN_LATE_BEATS = 7;
+
+  typedef struct {
+    int unsigned before_token;
+    bit is_overrun;
+    int unsigned ctx;
+    logic [CFG_W-1:0] value;
+  } setup_t;
+
+  logic clk;
+  logic rst_n;
+
+  // DUT ports
+  logic close_valid;
+  logic close_ready;
+  close_t close_token;
+  logic core_valid;
+  logic core_ready;
+  core_res_t core_res;
+  logic [1:0][K_MAX-1:0][7:0] pi;
+  logic cc_release;
+  logic [1:0] ctx_aborted;
+  slot_cfg_t [1:0] ctx_cfg;
+  overrun_t [1:0] overrun;
+  logic [1:0] ctx_free;
+  logic res_tvalid;
+  logic res_tready;
+  logic [RES_W-1:0] res_tdata;
+  logic res_tlast;
+  event_t events;
+
+  // Scenario
+  close_t token_q[$];
+  core_res_t core_q[$];
+  int unsigned core_token[$];
+  logic [PI_TABLE_W-1:0] pi_q[$];
+  setup_t setup_q[$];
+  int abort_at[int unsigned];
+  logic [RES_W-1:0] exp_data[$];
+  bit exp_last[$];
+  int unsigned num_slots;
+  int unsigned exp_records;
+  int unsigned exp_dcis;
+  int unsigned exp_summaries;
+  int unsigned exp_core;
+
+  // Progress
+  longint unsigned cycle;
+  longint unsigned max_cycles;
+  int unsigned tokens_taken;
+  int unsigned tokens_presented;
+  int unsigned setups_done;
+  int unsigned core_taken;
+  int unsigned core_presented;
+  int unsigned beats_seen;
+  int unsigned releases;
+  int unsigned frees;
+  int unsigned records_seen;
+  int unsigned dcis_seen;
+  int unsigned summaries_seen;
+  int unsigned errors;
+  longint unsigned present_cycle[$];
+  longint unsigned first_last_cycle;
+
+  // Options
+  string build_dir;
+  string scenario;
+  int unsigned ready_pct;
+  int unsigned token_gap_pct;
+  int unsigned core_gap_pct;
+  int unsigned latency_max;
+  bit mid_reset;
+  int unsigned reset_cycle;
+  bit in_restart;
+
+  cmr_result u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_close_valid(close_valid),
+      .o_close_ready(close_ready),
+      .i_close      (close_token),
+      .i_core_valid (core_valid),
+      .o_core_ready (core_ready),
+      .i_core_res   (core_res),
+      .i_pi         (pi),
+      .o_cc_release (cc_release),
+      .i_ctx_aborted(ctx_aborted),
+      .i_ctx_cfg    (ctx_cfg),
+      .i_overrun    (overrun),
+      .o_ctx_free   (ctx_free),
+      .o_res_tvalid (res_tvalid),
+      .i_res_tready (res_tready),
+      .o_res_tdata  (res_tdata),
+      .o_res_tlast  (res_tlast),
+      .o_events     (events)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    $fatal(1);
+  endtask
+
+  // Scenario file, see gen_cases.py
+  task automatic load_scenario(string path);
+    int fd;
+    string line;
+    int widths[5];
+    int unsigned ctx;
+    int unsigned index;
+    logic [$bits(close_t)-1:0] close_bits;
+    logic [$bits(core_res_t)-1:0] core_bits;
+    logic [PI_TABLE_W-1:0] pi_bits;
+    logic [CFG_W-1:0] value;
+    setup_t setup;
+    fd = $fopen(path, "r");
+    if (fd == 0) fail({"cannot open ", path});
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      case (line.getc(
+          0
+      ))
+        "W": begin
+          void'($sscanf(
+              line, "W %d %d %d %d %d", widths[0], widths[1], widths[2], widths[3], widths[4]
+          ));
+          if (widths[0] != $bits(
+                  close_t
+              ) || widths[1] != $bits(
+                  core_res_t
+              ) || widths[2] != CFG_W || widths[3] != OVR_W || widths[4] != PI_TABLE_W) begin
+            fail("scenario widths do not match the package types");
+          end
+        end
+        "N": begin
+          void'($sscanf(line, "N %d %d %d %d %d", index, exp_records, exp_dcis, exp_summaries,
+                        exp_core));
+        end
+        "G", "O": begin
+          value = '0;
+          if (line.getc(0) == "G") void'($sscanf(line, "G %d %h", ctx, value));
+          else void'($sscanf(line, "O %d %h", ctx, value));
+          setup.before_token = token_q.size();
+          setup.is_overrun = (line.getc(0) == "O");
+          setup.ctx = ctx;
+          setup.value = value;
+          setup_q.push_back(setup);
+          if (!setup.is_overrun) num_slots++;
+        end
+        "T": begin
+          void'($sscanf(line, "T %h", close_bits));
+          token_q.push_back(close_t'(close_bits));
+        end
+        "R": begin
+          void'($sscanf(line, "R %h %h", core_bits, pi_bits));
+          core_q.push_back(core_res_t'(core_bits));
+          core_token.push_back(token_q.size() - 1);
+          pi_q.push_back(pi_bits);
+        end
+        "A": begin
+          void'($sscanf(line, "A %d %d", ctx, index));
+          abort_at[index] = int'(ctx);
+        end
+        default: ;
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic load_expected(string path);
+    int fd;
+    int unsigned last;
+    logic [RES_W-1:0] data;
+    fd = $fopen(path, "r");
+    if (fd == 0) fail({"cannot open ", path});
+    while ($fscanf(
+        fd, "%d %h", last, data
+    ) == 2) begin
+      exp_last.push_back(last != 0);
+      exp_data.push_back(data);
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic logic [PI_TABLE_W-1:0] random_table();
+    logic [PI_TABLE_W-1:0] table_bits;
+    for (int w = 0; w < PI_TABLE_W / 32; w++) table_bits[w*32+:32] = $urandom;
+    return table_bits;
+  endfunction
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) fail("watchdog");
+  end
+
+  // Close tokens, with the context setup that goes before each slot
+  always @(posedge clk) begin
+    automatic bit taken = close_valid && close_ready;
+    automatic int unsigned next;
+    if (!rst_n) begin
+      close_valid <= 1'b0;
+    end else begin
+      if (taken) begin
+        if (abort_at.exists(tokens_taken)) ctx_aborted[abort_at[tokens_taken]] <= 1'b1;
+        // The scheduler may still add discarded beats to an entry after its summary
+        if ((close_token.kind == CLOSE_SUMMARY) && overrun[close_token.ctx].pending) begin
+          overrun[close_token.ctx].beats <= overrun[close_token.ctx].beats + OVERRUN_LATE_BEATS;
+        end
+        tokens_taken <= tokens_taken + 1;
+        close_valid  <= 1'b0;
+      end
+      next = tokens_taken + int'(taken);
+      if ((!close_valid || taken) && (setups_done < setup_q.size()) &&
+          (setup_q[setups_done].before_token == next) && (tokens_taken == next)) begin
+        if (setup_q[setups_done].is_overrun) begin
+          overrun[setup_q[setups_done].ctx] <= overrun_t'(setup_q[setups_done].value[OVR_W-1:0]);
+        end else begin
+          ctx_cfg[setup_q[setups_done].ctx] <= slot_cfg_t'(setup_q[setups_done].value);
+        end
+        setups_done <= setups_done + 1;
+      end else if ((!close_valid || taken) && (next < token_q.size()) &&
+                   !((setups_done < setup_q.size()) &&
+                     (setup_q[setups_done].before_token == next)) &&
+                   ($urandom_range(
+              99
+          ) >= token_gap_pct)) begin
+        close_token <= token_q[next];
+        close_valid <= 1'b1;
+        tokens_presented <= next + 1;
+      end
+    end
+  end
+
+  // Core results, each with its pi table in the buffer it names
+  always @(posedge clk) begin
+    automatic bit taken = core_valid && core_ready;
+    automatic int unsigned next;
+    if (!rst_n) begin
+      core_valid <= 1'b0;
+    end else begin
+      if (taken) begin
+        core_taken <= core_taken + 1;
+        core_valid <= 1'b0;
+      end
+      next = core_taken + int'(taken);
+      // A core result never comes before its slot has been opened
+      if ((!core_valid || taken) && (next < core_q.size()) && (core_presented == next) &&
+          (tokens_presented > core_token[next]) && ($urandom_range(
+              99
+          ) >= core_gap_pct)) begin
+        core_res <= core_q[next];
+        pi[core_q[next].job.buf_sel] <= pi_q[next];
+        core_valid <= 1'b1;
+        present_cycle.push_back(cycle);
+        core_presented <= core_presented + 1;
+      end
+    end
+  end
+
+  // Code tables are scrambled once released
+  always @(posedge clk) begin
+    if (rst_n && cc_release) begin
+      if (releases >= core_taken) fail("o_cc_release without a core result");
+      pi[core_q[releases].job.buf_sel] <= random_table();
+      releases <= releases + 1;
+    end
+  end
+
+  // Context release clears the abort flag and the overrun entry
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < 2; c++) begin
+        if (ctx_free[c]) begin
+          ctx_aborted[c] <= 1'b0;
+          overrun[c] <= '0;
+          frees <= frees + 1;
+        end
+      end
+    end
+  end
+
+  // Sink with random backpressure
+  always @(posedge clk) begin
+    if (rst_n && res_tvalid && res_tready) begin
+      if (beats_seen >= exp_data.size()) begin
+        fail($sformatf("unexpected beat %h", res_tdata));
+      end else if ((res_tdata !== exp_data[beats_seen]) ||
+                   (res_tlast !== exp_last[beats_seen])) begin
+        $display("beat %0d: got last %0b data %h, expected last %0b data %h", beats_seen,
+                 res_tlast, res_tdata, exp_last[beats_seen], exp_data[beats_seen]);
+        errors++;
+        if (errors > 10) fail("too many mismatches");
+      end
+      if (res_tlast && (first_last_cycle == 0)) first_last_cycle = cycle;
+      beats_seen <= beats_seen + 1;
+    end
+    if (rst_n && events.record) records_seen <= records_seen + 1;
+    if (rst_n && events.dci) dcis_seen <= dcis_seen + 1;
+    if (rst_n && events.summary) summaries_seen <= summaries_seen + 1;
+    res_tready <= ($urandom_range(99) < ready_pct);
+  end
+
+  // Deepest FIFO fill, to show that backpressure reached it
+  int unsigned fill_max;
+  always @(posedge clk) begin
+    if (rst_n && (int'(u_dut.u_fifo.count_r) > fill_max)) fill_max = int'(u_dut.u_fifo.count_r);
+  end
+
+  // Stream rules seen from the sink
+  logic prev_stall;
+  logic [RES_W:0] prev_beat;
+  always @(posedge clk) begin
+    if (rst_n && prev_stall && (!res_tvalid || ({res_tlast, res_tdata} !== prev_beat))) begin
+      fail("result beat changed while stalled");
+    end
+    prev_stall <= rst_n && res_tvalid && !res_tready;
+    prev_beat  <= {res_tlast, res_tdata};
+    if (!rst_n && res_tvalid) fail("o_res_tvalid high in reset");
+  end
+
+  task automatic clear_progress();
+    tokens_taken = 0;
+    tokens_presented = 0;
+    setups_done = 0;
+    core_taken = 0;
+    core_presented = 0;
+    beats_seen = 0;
+    releases = 0;
+    frees = 0;
+    records_seen = 0;
+    dcis_seen = 0;
+    summaries_seen = 0;
+    errors = 0;
+    present_cycle.delete();
+    first_last_cycle = 0;
+    ctx_aborted = '0;
+    overrun = '0;
+    ctx_cfg = '0;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/result";
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "packing";
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 100;
+    if (!$value$plusargs("token_gap_pct=%d", token_gap_pct)) token_gap_pct = 0;
+    if (!$value$plusargs("core_gap_pct=%d", core_gap_pct)) core_gap_pct = 0;
+    if (!$value$plusargs("latency_max=%d", latency_max)) latency_max = 0;
+    if (!$value$plusargs("mid_reset=%d", mid_reset)) mid_reset = 0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    cycle = 0;
+    fill_max = 0;
+    in_restart = 1'b0;
+    clear_progress();
+    close_valid = 1'b0;
+    core_valid = 1'b0;
+    close_token = '0;
+    core_res = '0;
+    pi = '0;
+    res_tready = 1'b0;
+    load_scenario({build_dir, "/cases/", scenario, ".scn"});
+    load_expected({build_dir, "/cases/", scenario, ".exp"});
+    $display("scenario %s: %0d tokens, %0d core results, %0d beats", scenario, token_q.size(),
+             core_q.size(), exp_data.size());
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Reset in mid-traffic, then the whole scenario again from its start
+    if (mid_reset) begin
+      reset_cycle = 100 + $urandom_range(exp_data.size() * 4);
+      while ((cycle < reset_cycle) && (beats_seen < exp_data.size())) @(posedge clk);
+      $display("reset at cycle %0d after %0d beats", cycle, beats_seen);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      in_restart = 1'b1;
+      @(posedge clk);
+      in_restart = 1'b0;
+      if (res_tvalid) fail("o_res_tvalid high in reset");
+      @(posedge clk);
+      clear_progress();
+      rst_n <= 1'b1;
+    end
+
+    while (!((beats_seen == exp_data.size()) && (tokens_taken == token_q.size()) &&
+             (core_taken == core_q.size()))) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+
+    if (errors != 0) fail($sformatf("%0d beat mismatches", errors));
+    if (beats_seen != exp_data.size()) fail("extra beats after the last record");
+    if (releases != core_q.size()) fail($sformatf("%0d code table releases", releases));
+    if (frees != num_slots) fail($sformatf("%0d context releases for %0d slots", frees, num_slots));
+    if (records_seen != exp_records) fail($sformatf("%0d record events", records_seen));
+    if (dcis_seen != exp_dcis) fail($sformatf("%0d dci events", dcis_seen));
+    if (summaries_seen != exp_summaries) fail($sformatf("%0d summary events", summaries_seen));
+    if (res_tvalid) fail("stream still valid at the end");
+    if (present_cycle.size() != 0) begin
+      $display("latency from the first core result to its record's last beat: %0d cycles",
+               first_last_cycle - present_cycle[0]);
+      if ((latency_max != 0) && (first_last_cycle - present_cycle[0] > latency_max)) begin
+        fail("latency budget missed");
+      end
+    end
+    $display("%0d beats, %0d records, %0d summaries checked, FIFO fill up to %0d beats",
+             beats_seen, records_seen, summaries_seen, fill_max);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,189 @@
+#!/usr/bin/env python3
+"""Writes the scheduler testbench's banks and their expected job lists.
+
+Expected jobs come from the reference model's expand(), written from the
+interface specification, and N from its code constructor. Usage:
+gen_cases.py OUTDIR
+"""
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+from cmrmodel import construct, slots  # noqa: E402
+from cmrmodel.slots import (CFG, CINIT0, CINIT1, CYCLES_PER_MS, DCI_SIZE0,  # noqa: E402
+                            DEADLINE_GUARD, DESC0, RNTI0, Bank, desc_word)
+
+# Deadline far beyond any test
+LONG_CPMS = 400000
+LONG_GUARD = 2048
+
+
+def make_bank(descs, sizes, cinits=(0x1234, 0x5678), rntis=None, list_code=3, mu=0, et_en=0,
+              cpms=LONG_CPMS, guard=LONG_GUARD):
+    bank = Bank()
+    bank.image[CFG] = list_code | mu << 4 | et_en << 8
+    bank.image[DEADLINE_GUARD] = guard
+    bank.image[CYCLES_PER_MS] = cpms
+    bank.image[CINIT0] = cinits[0]
+    bank.image[CINIT1] = cinits[1]
+    for i in range(4):
+        bank.image[DCI_SIZE0 + 4 * i] = sizes[i]
+    rntis = rntis or [0x1000 + 17 * i for i in range(8)]
+    for i in range(8):
+        bank.image[RNTI0 + 4 * i] = rntis[i]
+    for i in range(48):
+        bank.image[DESC0 + 4 * i] = descs.get(i, 0)
+    return bank
+
+
+def write_banks(path, banks):
+    with open(path, "w") as out:
+        out.write(f"{len(banks)}\n")
+        for bank in banks:
+            image = bank.image
+            out.write(f"{image[CFG] & 3} {(image[CFG] >> 4) & 3} {(image[CFG] >> 8) & 1} "
+                      f"{image[DEADLINE_GUARD]} {image[CYCLES_PER_MS]}\n")
+            out.write(" ".join(str(s) for s in bank.sizes) + "\n")
+            out.write(" ".join(str(c) for c in bank.cinits) + "\n")
+            out.write(" ".join(str(r) for r in bank.rntis) + "\n")
+            out.write(" ".join(str(image[DESC0 + 4 * i]) for i in range(48)) + "\n")
+            jobs, skipped = slots.expand(bank)
+            out.write(f"{len(jobs)} {skipped}\n")
+            for job in jobs:
+                out.write(f"{job.desc} {job.css} {job.cce} {job.al_code} {job.size_index} "
+                          f"{job.a} {construct.n_log(job.k, job.e)} {job.c_init} "
+                          f"{job.rnti_mask}\n")
+
+
+def directed():
+    banks = []
+    # Pass order: CSS descriptors first, each pass in descriptor order, sizes in order
+    banks.append(make_bank({
+        0: desc_word(css=0, cce=0, al_code=0, size_mask=0b0011, rnti_mask=0x04),
+        1: desc_word(css=1, cce=8, al_code=2, size_mask=0b1001, rnti_mask=0x01),
+        2: desc_word(css=0, cce=4, al_code=1, size_mask=0b0100, rnti_mask=0x08),
+        3: desc_word(css=1, cce=16, al_code=3, size_mask=0b0110, rnti_mask=0x02),
+        47: desc_word(css=1, cce=32, al_code=4, size_mask=0b0001, rnti_mask=0x01),
+    }, [40, 56, 24, 72]))
+    # Merges across search spaces and seeds with equal c_init
+    banks.append(make_bank({
+        2: desc_word(css=0, cce=0, al_code=2, size_mask=0b0010, rnti_mask=0x04),
+        5: desc_word(css=1, cce=0, al_code=2, size_mask=0b0011, rnti_mask=0x01),
+        7: desc_word(css=0, seed=1, cce=0, al_code=2, size_mask=0b0001, rnti_mask=0x10),
+        9: desc_word(css=0, cce=4, al_code=2, size_mask=0b0001, rnti_mask=0x20),
+        10: desc_word(css=1, cce=4, al_code=2, size_mask=0b0001, rnti_mask=0x02),
+    }, [40, 60, 0, 0], cinits=(0x4321, 0x4321)))
+    # Same candidates, different c_init per seed: no merge across seeds
+    banks.append(make_bank({
+        5: desc_word(css=1, cce=0, al_code=2, size_mask=0b0011, rnti_mask=0x01),
+        7: desc_word(css=0, seed=1, cce=0, al_code=2, size_mask=0b0011, rnti_mask=0x10),
+        8: desc_word(css=0, seed=0, cce=0, al_code=2, size_mask=0b0001, rnti_mask=0x40),
+    }, [40, 60, 0, 0], cinits=(0x11, 0x22)))
+    # Skip rules
+    banks.append(make_bank({
+        0: desc_word(cce=90, al_code=3, size_mask=0b0001, rnti_mask=0x01),
+        1: desc_word(cce=80, al_code=4, size_mask=0b0011, rnti_mask=0x01),
+        2: desc_word(cce=10, al_code=5, size_mask=0b0001, rnti_mask=0x01),
+        3: desc_word(cce=11, al_code=0, size_mask=0b1111, rnti_mask=0x01),
+        4: desc_word(cce=12, al_code=1, size_mask=0b1111, rnti_mask=0x00),
+        5: desc_word(valid=0, cce=13, al_code=0, size_mask=0b1111, rnti_mask=0x01),
+        6: desc_word(cce=95, al_code=0, size_mask=0b0001, rnti_mask=0x80),
+        7: desc_word(css=1, cce=88, al_code=3, size_mask=0b0001, rnti_mask=0x01),
+    }, [84, 85, 0, 140]))
+    # Limit of 40 reached inside a descriptor, then merges and repeats after it
+    descs = {}
+    for i in range(13):
+        descs[i] = desc_word(css=i % 2, cce=2 * i, al_code=1, size_mask=0b0111, rnti_mask=1 << (i % 8))
+    descs[13] = desc_word(css=0, cce=40, al_code=1, size_mask=0b1111, rnti_mask=0x03)
+    descs[14] = desc_word(css=0, cce=0, al_code=1, size_mask=0b0001, rnti_mask=0x80)
+    descs[15] = desc_word(css=0, cce=42, al_code=1, size_mask=0b1111, rnti_mask=0x80)
+    banks.append(make_bank(descs, [20, 30, 50, 70]))
+    # Limit inside a descriptor whose sizes repeat
+    descs = {i: desc_word(cce=2 * i, al_code=1, size_mask=0b0011, rnti_mask=0x01) for i in range(19)}
+    descs[19] = desc_word(cce=38, al_code=1, size_mask=0b0001, rnti_mask=0x02)
+    descs[20] = desc_word(cce=40, al_code=1, size_mask=0b1111, rnti_mask=0x04)
+    descs[21] = desc_word(cce=40, al_code=1, size_mask=0b1000, rnti_mask=0x08)
+    banks.append(make_bank(descs, [30, 20, 20, 30]))
+    # Equal A in one descriptor, and merges into the previous descriptor's appends
+    banks.append(make_bank({
+        0: desc_word(css=1, cce=0, al_code=2, size_mask=0b1111, rnti_mask=0x01),
+        1: desc_word(css=1, cce=0, al_code=2, size_mask=0b0100, rnti_mask=0x02),
+        3: desc_word(css=1, cce=0, al_code=2, size_mask=0b1000, rnti_mask=0x04),
+        4: desc_word(css=0, cce=8, al_code=1, size_mask=0b1011, rnti_mask=0x08),
+        5: desc_word(css=0, cce=8, al_code=1, size_mask=0b0010, rnti_mask=0x10),
+        47: desc_word(css=1, cce=20, al_code=0, size_mask=0b0001, rnti_mask=0x20),
+    }, [40, 40, 56, 40]))
+    # Pass boundary: last CSS descriptor and first UE descriptor back to back
+    banks.append(make_bank({
+        0: desc_word(css=0, cce=20, al_code=0, size_mask=0b0011, rnti_mask=0x40),
+        47: desc_word(css=1, cce=20, al_code=0, size_mask=0b0001, rnti_mask=0x20),
+    }, [40, 41, 0, 0]))
+    # Full table: 48 valid descriptors, many merges, limit reached
+    rng = random.Random(7)
+    descs = {}
+    for i in range(48):
+        al = rng.randint(0, 4)
+        descs[i] = desc_word(css=rng.randint(0, 1), seed=rng.randint(0, 1),
+                             cce=rng.randrange(0, 96 - (1 << al) + 1, 1 << al), al_code=al,
+                             size_mask=rng.randint(1, 15), rnti_mask=rng.randint(1, 255))
+    banks.append(make_bank(descs, [12, 40, 100, 140], cinits=(7, 7)))
+    return banks
+
+
+def random_bank(rng, **kwargs):
+    descs = {}
+    span = rng.choice([8, 16, 96])
+    for i in range(48):
+        if rng.random() < 0.3:
+            continue
+        al = rng.choices([0, 1, 2, 3, 4], [3, 3, 3, 2, 1])[0]
+        step = 1 << al
+        cce = rng.randrange(0, max(span - step + 1, 1), step) if rng.random() < 0.9 \
+            else rng.randint(0, 95)
+        descs[i] = desc_word(valid=int(rng.random() < 0.95), css=int(rng.random() < 0.3),
+                             seed=rng.randint(0, 1), cce=cce, al_code=al,
+                             size_mask=rng.randint(0, 15),
+                             rnti_mask=0 if rng.random() < 0.05 else rng.randint(1, 255))
+    sizes = [rng.choice([0, 12, 40, 40, 57, 84, 85, 100, 140]) for _ in range(4)]
+    cinit0 = rng.randint(0, (1 << 31) - 1)
+    cinits = (cinit0, cinit0 if rng.random() < 0.5 else rng.randint(0, (1 << 31) - 1))
+    return make_bank(descs, sizes, cinits=cinits, list_code=rng.randint(1, 3),
+                     mu=rng.randint(0, 3), et_en=rng.randint(0, 1), **kwargs)
+
+
+def small_bank(rng, jobs, css=2, **kwargs):
+    """A bank with about the given number of jobs and no skips, the first css of them common."""
+    descs = {}
+    for i in range(jobs):
+        descs[i] = desc_word(css=int(i < css), seed=i % 2, cce=(4 * i) % 96, al_code=2,
+                             size_mask=0b0001, rnti_mask=rng.randint(1, 255))
+    return make_bank(descs, [40, 0, 0, 0], **kwargs)
+
+
+def main():
+    out = sys.argv[1]
+    os.makedirs(out, exist_ok=True)
+    rng = random.Random(2026)
+    write_banks(os.path.join(out, "expand.txt"), directed())
+    write_banks(os.path.join(out, "random.txt"), [random_bank(rng) for _ in range(24)])
+    # One common and one UE-specific descriptor on the same candidate and size
+    merge = make_bank({
+        3: desc_word(css=0, cce=0, al_code=2, size_mask=0b0001, rnti_mask=0x04),
+        40: desc_word(css=1, cce=0, al_code=2, size_mask=0b0001, rnti_mask=0x01),
+        41: desc_word(css=1, cce=8, al_code=2, size_mask=0b0001, rnti_mask=0x01),
+        47: desc_word(css=0, cce=8, al_code=2, size_mask=0b0001, rnti_mask=0x80),
+    }, [40, 0, 0, 0])
+    write_banks(os.path.join(out, "merge.txt"), [merge])
+    write_banks(os.path.join(out, "commit.txt"), [random_bank(rng) for _ in range(12)])
+    write_banks(os.path.join(out, "basic.txt"), [
+        small_bank(rng, 12),
+        small_bank(rng, 30, cpms=3000, mu=1, guard=1000),
+        small_bank(rng, 20, css=20, cpms=1000, mu=0, guard=1200),
+        small_bank(rng, 6),
+    ])
+
+
+if __name__ == "__main__":
+    main()

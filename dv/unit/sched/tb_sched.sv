@@ -1,0 +1,1156 @@
+// Unit testbench of the candidate scheduler
+module tb_sched;
+  import cmr_pkg::*;
+
+  localparam int MAX_BANKS = 32;
+  localparam int MAX_SLOTS = 1024;
+  localparam int NEVER = 32'h7fff_ffff;
+
+  // Test plumbing
+  logic clk;
+  logic rst_n;
+  longint cyc;
+  longint watchdog;
+  string mode;
+  string build_dir;
+  string case_name;
+  int errors;
+
+  // DUT ports
+  logic slot_strobe;
+  logic slot_accept;
+  logic open_ctx;
+  slot_seq_t strobe_seq;
+  slot_seq_t slot_seq;
+  bank_t active;
+  gen_t generation;
+  logic abort_req;
+  slot_cfg_t [1:0] ctx_cfg;
+  logic [1:0] ctx_aborted;
+  logic [1:0] ctx_busy;
+  logic abort_busy;
+  logic [1:0] sb_frozen;
+  logic [1:0] sb_short;
+  logic disc_open;
+  logic disc_drop;
+  logic prep_start;
+  job_t prep_job;
+  logic rr_ready;
+  logic rr_done;
+  logic cc_ready;
+  logic cc_done;
+  logic core_start;
+  job_t core_job;
+  logic core_ready;
+  logic core_llr_release;
+  logic close_valid;
+  logic close_ready;
+  close_t close_token;
+  logic res_cc_release;
+  logic [1:0] ctx_free;
+  overrun_t [1:0] overrun;
+  event_t events;
+
+  cmr_sched dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_slot_strobe     (slot_strobe),
+      .o_slot_accept     (slot_accept),
+      .o_open_ctx        (open_ctx),
+      .o_strobe_seq      (strobe_seq),
+      .o_slot_seq        (slot_seq),
+      .i_active          (active),
+      .i_generation      (generation),
+      .i_abort_req       (abort_req),
+      .o_ctx_cfg         (ctx_cfg),
+      .o_ctx_aborted     (ctx_aborted),
+      .o_ctx_busy        (ctx_busy),
+      .o_abort_busy      (abort_busy),
+      .i_sb_frozen       (sb_frozen),
+      .i_sb_short        (sb_short),
+      .i_disc_open       (disc_open),
+      .i_disc_drop       (disc_drop),
+      .o_prep_start      (prep_start),
+      .o_prep_job        (prep_job),
+      .i_rr_ready        (rr_ready),
+      .i_rr_done         (rr_done),
+      .i_cc_ready        (cc_ready),
+      .i_cc_done         (cc_done),
+      .o_core_start      (core_start),
+      .o_core_job        (core_job),
+      .i_core_ready      (core_ready),
+      .i_core_llr_release(core_llr_release),
+      .o_close_valid     (close_valid),
+      .i_close_ready     (close_ready),
+      .o_close           (close_token),
+      .i_res_cc_release  (res_cc_release),
+      .i_ctx_free        (ctx_free),
+      .o_overrun         (overrun),
+      .o_events          (events)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  initial cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cyc);
+    $fatal(1, "TEST FAILED");
+  endtask
+
+  task automatic check(bit ok, string what);
+    if (!ok) begin
+      errors++;
+      fail(what);
+    end
+  endtask
+
+  // Banks and expected job lists
+  int n_banks;
+  bank_t banks[MAX_BANKS];
+  int ex_count[MAX_BANKS];
+  int ex_skip[MAX_BANKS];
+  int ex_desc[MAX_BANKS][MAX_JOBS];
+  int ex_css[MAX_BANKS][MAX_JOBS];
+  int ex_cce[MAX_BANKS][MAX_JOBS];
+  int ex_al[MAX_BANKS][MAX_JOBS];
+  int ex_size[MAX_BANKS][MAX_JOBS];
+  int ex_a[MAX_BANKS][MAX_JOBS];
+  int ex_nlog[MAX_BANKS][MAX_JOBS];
+  longint ex_cinit[MAX_BANKS][MAX_JOBS];
+  int ex_mask[MAX_BANKS][MAX_JOBS];
+
+  task automatic load_cases(string path);
+    int fd;
+    int code;
+    int v[9];
+    int word;
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    code = $fscanf(fd, "%d", n_banks);
+    if (code != 1 || n_banks > MAX_BANKS) fail("bad case file header");
+    for (int b = 0; b < n_banks; b++) begin
+      banks[b] = '0;
+      code = $fscanf(fd, "%d %d %d %d %d", v[0], v[1], v[2], v[3], v[4]);
+      if (code != 5) fail("bad glob line");
+      banks[b].glob.list_code = list_code_e'(v[0]);
+      banks[b].glob.mu = 2'(v[1]);
+      banks[b].glob.et_en = 1'(v[2]);
+      banks[b].glob.deadline_guard = GUARD_W'(v[3]);
+      banks[b].glob.cycles_per_ms = CPMS_W'(v[4]);
+      for (int i = 0; i < NUM_SIZE; i++) begin
+        code = $fscanf(fd, "%d", word);
+        banks[b].size[i] = pay_len_t'(word);
+      end
+      for (int i = 0; i < NUM_SEED; i++) begin
+        code = $fscanf(fd, "%d", word);
+        banks[b].cinit[i] = CINIT_W'(word);
+      end
+      for (int i = 0; i < NUM_RNTI; i++) begin
+        code = $fscanf(fd, "%d", word);
+        banks[b].rnti[i] = rnti_t'(word);
+      end
+      for (int i = 0; i < NUM_DESC; i++) begin
+        code = $fscanf(fd, "%d", word);
+        banks[b].desc[i].valid = word[0];
+        banks[b].desc[i].css = word[1];
+        banks[b].desc[i].seed_sel = word[2];
+        banks[b].desc[i].cce = word[10:4];
+        banks[b].desc[i].al = word[14:12];
+        banks[b].desc[i].size_mask = word[19:16];
+        banks[b].desc[i].rnti_mask = word[31:24];
+      end
+      code = $fscanf(fd, "%d %d", ex_count[b], ex_skip[b]);
+      if (code != 2) fail("bad count line");
+      for (int j = 0; j < ex_count[b]; j++) begin
+        code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6],
+                       v[7], v[8]);
+        if (code != 9) fail("bad job line");
+        ex_desc[b][j] = v[0];
+        ex_css[b][j] = v[1];
+        ex_cce[b][j] = v[2];
+        ex_al[b][j] = v[3];
+        ex_size[b][j] = v[4];
+        ex_a[b][j] = v[5];
+        ex_nlog[b][j] = v[6];
+        ex_cinit[b][j] = longint'(unsigned'(v[7]));
+        ex_mask[b][j] = v[8];
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Knobs
+  int   prep_lo;
+  int   prep_hi;
+  int   core_lo;
+  int   core_hi;
+  int   result_lo;
+  int   result_hi;
+  int   ready_pct;
+  int   tlast_lo;
+  int   tlast_hi;
+  int   disc_pct;
+  logic stall;
+  logic disc_en;
+  logic commit_req;
+  int   commit_idx;
+
+  function automatic int rnd(int lo, int hi);
+    return (hi <= lo) ? lo : lo + int'($urandom % unsigned'(hi - lo + 1));
+  endfunction
+
+  // Register file: commit applied at the end of an accepting strobe cycle
+  logic commit_pend;
+  int   shadow_idx;
+  int   active_idx;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_pend <= 1'b0;
+      shadow_idx <= 0;
+      active_idx <= 0;
+      active <= banks[0];
+      generation <= '0;
+    end else begin
+      if (slot_strobe && slot_accept && commit_pend) begin
+        active <= banks[shadow_idx];
+        active_idx <= shadow_idx;
+        generation <= generation + gen_t'(1);
+        commit_pend <= 1'b0;
+      end
+      if (commit_req) begin
+        commit_pend <= 1'b1;
+        shadow_idx  <= commit_idx;
+      end
+    end
+  end
+
+  // Slot model
+  int sl_open[MAX_SLOTS];
+  int sl_ctx[MAX_SLOTS];
+  int sl_bank[MAX_SLOTS];
+  int sl_gen[MAX_SLOTS];
+  longint sl_strobe_cyc[MAX_SLOTS];
+  longint sl_expire[MAX_SLOTS];
+  int sl_aborted[MAX_SLOTS];
+  int sl_prepped[MAX_SLOTS];
+  int sl_closed[MAX_SLOTS];
+  int sl_summary[MAX_SLOTS];
+  int sl_aborted_records[MAX_SLOTS];
+  int sl_deadline_records[MAX_SLOTS];
+  int sl_decode_records[MAX_SLOTS];
+
+  int n_strobes;
+  int n_opened;
+  int n_dropped;
+  int need_ctx;
+  int last_open_seq;
+  int last_open_ctx;
+  longint last_accept_cyc;
+  bit have_open;
+  bit prev_opened;
+  bit tb_busy[2];
+  bit tb_aborted[2];
+  int ctx_slot[2];
+  int close_slot;
+  int tb_buf;
+  bit ab_wait[2];
+  bit ab_busy;
+  int exp_abort_done;
+
+  // Overrun model and beat conservation
+  bit ov_pend[2];
+  int ov_first[2];
+  int ov_count[2];
+  int ov_beats[2];
+  int n_overrun_posted;
+  int n_disc;
+  int sum_summary_beats;
+  int sum_overrun_beats;
+
+  // Event counts
+  int ev_open;
+  int ev_drop;
+  int ev_overrun;
+  int ev_beats;
+  int ev_skip;
+  int ev_deadline;
+  int ev_abort_done;
+  int exp_skip_total;
+  int n_deadline_closes;
+
+  // Soft-bit buffer status, driven from the monitor
+  longint freeze_at[2];
+  bit froze_now[2];
+
+  // Earliest starts after the slot's strobe
+  longint min_prep_offset;
+  longint min_core_offset;
+
+  // Prepared tokens and opened slots, in order
+  job_t prep_q[$];
+  int open_q[$];
+
+  function automatic longint deadline_of(int b);
+    longint v;
+    v = longint'(banks[b].glob.cycles_per_ms >> banks[b].glob.mu) -
+        longint'(banks[b].glob.deadline_guard);
+    return (v < 1) ? 0 : v;
+  endfunction
+
+  task automatic check_token(job_t tok, int seq, bit final_mask);
+    int b;
+    int j;
+    b = sl_bank[seq];
+    j = int'(tok.job);
+    check(j < ex_count[b], $sformatf("slot %0d job %0d beyond %0d jobs", seq, j, ex_count[b]));
+    check(
+        int'(tok.desc) == ex_desc[b][j] && int'(tok.css) == ex_css[b][j] &&
+          int'(tok.cce) == ex_cce[b][j] && int'(tok.al) == ex_al[b][j] &&
+          int'(tok.size_idx) == ex_size[b][j] && int'(tok.a) == ex_a[b][j],
+        $sformatf(
+        "slot %0d job %0d: candidate fields desc %0d cce %0d al %0d size %0d a %0d",
+        seq,
+        j,
+        tok.desc,
+        tok.cce,
+        tok.al,
+        tok.size_idx,
+        tok.a
+        ));
+    check(longint'(tok.cinit) == ex_cinit[b][j], $sformatf("slot %0d job %0d: c_init", seq, j));
+    check(
+        int'(tok.k) == ex_a[b][j] + 24 && int'(tok.e) == 108 * (1 << ex_al[b][j]) &&
+          int'(tok.n_log) == ex_nlog[b][j],
+        $sformatf("slot %0d job %0d: k %0d e %0d n_log %0d", seq, j, tok.k, tok.e, tok.n_log));
+    check(tok.list_code == banks[b].glob.list_code && tok.et_en == banks[b].glob.et_en, $sformatf(
+          "slot %0d job %0d: list size or ET from the wrong bank", seq, j));
+    if (final_mask) begin
+      check(int'(tok.rnti_mask) == ex_mask[b][j], $sformatf(
+            "slot %0d job %0d: RNTI mask %02h, expected %02h", seq, j, tok.rnti_mask, ex_mask[b][j]
+            ));
+    end
+  endtask
+
+  // Monitor and slot model
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sb_frozen <= 2'b11;
+      sb_short  <= 2'b00;
+      disc_open <= 1'b0;
+      disc_drop <= 1'b0;
+      freeze_at[0] = NEVER;
+      freeze_at[1] = NEVER;
+    end else begin
+      if (cyc > watchdog) fail("watchdog");
+      for (int c = 0; c < 2; c++) begin
+        froze_now[c] = 0;
+        if (cyc >= freeze_at[c]) begin
+          sb_frozen[c] <= 1'b1;
+          freeze_at[c] = NEVER;
+          froze_now[c] = 1;
+        end
+      end
+
+      // Context state seen by the neighbours
+      check(ctx_busy == {tb_busy[1], tb_busy[0]}, $sformatf("busy %b", ctx_busy));
+      check(ctx_aborted == {tb_aborted[1], tb_aborted[0]}, $sformatf("aborted %b", ctx_aborted));
+      check(abort_busy == ab_busy, "abort busy");
+      for (int c = 0; c < 2; c++) begin
+        check(
+            overrun[c].pending == ov_pend[c] &&
+              (!ov_pend[c] || (int'(overrun[c].first_seq) == ov_first[c] &&
+                               int'(overrun[c].count) == ov_count[c] &&
+                               int'(overrun[c].beats) == ov_beats[c])),
+            $sformatf(
+            "overrun entry %0d: %0d %0d %0d %0d",
+            c,
+            overrun[c].pending,
+            overrun[c].first_seq,
+            overrun[c].count,
+            overrun[c].beats
+            ));
+      end
+
+      // Events
+      check(events.summary == 1'b0 && events.record == 1'b0 && events.dci == 1'b0,
+            "result-unit events driven");
+      check(events.abort_done == (ab_busy && !ab_wait[0] && !ab_wait[1] && !abort_req),
+            "abort done event");
+      ev_open += int'(events.slot_open);
+      ev_drop += int'(events.slot_drop);
+      ev_overrun += int'(events.err_overrun);
+      ev_beats += int'(events.err_beats);
+      ev_skip += int'(events.err_skip);
+      ev_deadline += int'(events.err_deadline);
+      ev_abort_done += int'(events.abort_done);
+
+      // Preparation start
+      if (prep_start) begin
+        int seq;
+        seq = ctx_slot[prep_job.ctx];
+        check(tb_busy[prep_job.ctx] && sl_open[seq] == 1, "token of a free context");
+        check(int'(prep_job.job) == sl_prepped[seq], $sformatf(
+              "slot %0d prepared job %0d, expected %0d", seq, prep_job.job, sl_prepped[seq]));
+        check_token(prep_job, seq, 1'b0);
+        check(int'(prep_job.buf_sel) == tb_buf, "buffer select does not alternate");
+        check(cyc < sl_expire[seq], $sformatf("slot %0d job started after its deadline", seq));
+        check(!tb_aborted[prep_job.ctx], "job of an aborted context started");
+        check(rr_ready && cc_ready, "preparation without ready");
+        tb_buf = 1 - tb_buf;
+        if (cyc - sl_strobe_cyc[seq] < min_prep_offset) min_prep_offset = cyc - sl_strobe_cyc[seq];
+        sl_prepped[seq]++;
+        prep_q.push_back(prep_job);
+      end
+
+      // Core start
+      if (core_start) begin
+        int   seq;
+        job_t expect_tok;
+        seq = ctx_slot[core_job.ctx];
+        check(prep_q.size() > 0, "core start with nothing prepared");
+        expect_tok = prep_q.pop_front();
+        check(
+            core_job.ctx == expect_tok.ctx && core_job.job == expect_tok.job &&
+              core_job.buf_sel == expect_tok.buf_sel,
+            "core token out of order");
+        check_token(core_job, seq, 1'b1);
+        check(cyc >= sl_strobe_cyc[seq] + 97, $sformatf(
+              "slot %0d core start %0d cycles after the strobe", seq, cyc - sl_strobe_cyc[seq]));
+        check(core_ready, "core start without ready");
+        if (cyc - sl_strobe_cyc[seq] < min_core_offset) min_core_offset = cyc - sl_strobe_cyc[seq];
+      end
+
+      // Abort marks the contexts busy before a same-cycle strobe
+      begin
+        bit wait_empty;
+        wait_empty = !ab_wait[0] && !ab_wait[1];
+        if (abort_req) begin
+          for (int c = 0; c < 2; c++) begin
+            if (tb_busy[c]) begin
+              sl_aborted[ctx_slot[c]] = 1;
+              tb_aborted[c] = 1;
+              ab_wait[c] = 1;
+            end
+          end
+        end
+        ab_busy = abort_req || (ab_busy && !wait_empty);
+      end
+
+      // Discarded beats
+      if (disc_open) begin
+        n_disc++;
+      end
+      if (disc_drop) begin
+        n_disc++;
+        if (ov_pend[last_open_ctx] && !ctx_free[last_open_ctx]) begin
+          ov_beats[last_open_ctx]++;
+        end
+      end
+
+      // Strobe
+      if (slot_strobe) begin
+        bit expect_accept;
+        int post_idx;
+        int post_gen;
+        expect_accept = !tb_busy[need_ctx] && !(have_open && cyc <= last_accept_cyc + 96);
+        check(int'(strobe_seq) == n_strobes, $sformatf("strobe seq %0d", strobe_seq));
+        check(slot_accept == expect_accept, $sformatf(
+              "accept %0d, expected %0d", slot_accept, expect_accept));
+        check(slot_accept == 1'b0 || int'(open_ctx) == need_ctx, "opened the wrong context");
+        if (have_open && !sb_frozen[last_open_ctx] && !froze_now[last_open_ctx]) begin
+          sb_frozen[last_open_ctx] <= 1'b1;
+          sb_short[last_open_ctx]  <= 1'b1;
+          freeze_at[last_open_ctx] = NEVER;
+        end
+        post_idx = (expect_accept && commit_pend) ? shadow_idx : active_idx;
+        post_gen = int'(generation) + ((expect_accept && commit_pend) ? 1 : 0);
+        if (prev_opened) begin
+          sl_expire[last_open_seq] = cyc + 2 + deadline_of(post_idx);
+        end
+        if (expect_accept) begin
+          sl_open[n_strobes] = 1;
+          sl_ctx[n_strobes] = need_ctx;
+          sl_bank[n_strobes] = post_idx;
+          sl_gen[n_strobes] = post_gen;
+          sl_strobe_cyc[n_strobes] = cyc;
+          sb_frozen[need_ctx] <= 1'b0;
+          sb_short[need_ctx]  <= 1'b0;
+          freeze_at[need_ctx] = (tlast_hi < 0) ? NEVER : cyc + rnd(tlast_lo, tlast_hi);
+          open_q.push_back(n_strobes);
+          tb_busy[need_ctx] = 1;
+          ctx_slot[need_ctx] = n_strobes;
+          last_open_seq = n_strobes;
+          last_open_ctx = need_ctx;
+          need_ctx = 1 - need_ctx;
+          last_accept_cyc = cyc;
+          have_open = 1;
+          n_opened++;
+          exp_skip_total += ex_skip[post_idx];
+        end else begin
+          n_dropped++;
+          if (!ov_pend[last_open_ctx]) begin
+            ov_pend[last_open_ctx]  = 1;
+            ov_first[last_open_ctx] = n_strobes;
+            ov_count[last_open_ctx] = 1;
+            ov_beats[last_open_ctx] = 0;
+          end else begin
+            ov_count[last_open_ctx]++;
+          end
+        end
+        prev_opened = expect_accept;
+        n_strobes++;
+      end
+
+      // Discarded beats for the next cycle
+      disc_open <= 1'b0;
+      disc_drop <= 1'b0;
+      if (disc_en && have_open && rnd(1, 100) <= disc_pct) begin
+        if (prev_opened) disc_open <= 1'b1;
+        else disc_drop <= 1'b1;
+      end
+
+      // Releases free the context from the next cycle
+      for (int c = 0; c < 2; c++) begin
+        if (ctx_free[c]) begin
+          check(tb_busy[c], "release of a free context");
+          check(sl_summary[ctx_slot[c]] == 1, "release before the summary");
+          tb_busy[c] = 0;
+          tb_aborted[c] = 0;
+          ab_wait[c] = 0;
+          ov_pend[c] = 0;
+          ov_count[c] = 0;
+          ov_beats[c] = 0;
+        end
+      end
+    end
+  end
+
+  // Rate recovery and code constructor
+  longint rr_due[$];
+  longint cc_due[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_ready <= 1'b0;
+      cc_ready <= 1'b0;
+      rr_done  <= 1'b0;
+      cc_done  <= 1'b0;
+      rr_due.delete();
+      cc_due.delete();
+    end else begin
+      rr_ready <= (rnd(1, 100) <= ready_pct);
+      cc_ready <= (rnd(1, 100) <= ready_pct);
+      if (prep_start) begin
+        longint last_rr;
+        longint last_cc;
+        last_rr = (rr_due.size() > 0) ? rr_due[$] : 0;
+        last_cc = (cc_due.size() > 0) ? cc_due[$] : 0;
+        rr_due.push_back((cyc + rnd(prep_lo, prep_hi) > last_rr) ? cyc + rnd(prep_lo, prep_hi
+                         ) : last_rr + 1);
+        cc_due.push_back((cyc + rnd(prep_lo, prep_hi) > last_cc) ? cyc + rnd(prep_lo, prep_hi
+                         ) : last_cc + 1);
+      end
+      rr_done <= 1'b0;
+      cc_done <= 1'b0;
+      if (rr_due.size() > 0 && cyc >= rr_due[0]) begin
+        rr_done <= 1'b1;
+        void'(rr_due.pop_front());
+      end
+      if (cc_due.size() > 0 && cyc >= cc_due[0]) begin
+        cc_done <= 1'b1;
+        void'(cc_due.pop_front());
+      end
+    end
+  end
+
+  // SCL core
+  bit core_busy;
+  longint core_release_at;
+  longint core_result_at;
+  job_t core_tok;
+  job_t core_res_q[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      core_ready <= 1'b0;
+      core_llr_release <= 1'b0;
+      core_busy = 0;
+      core_res_q.delete();
+    end else begin
+      core_llr_release <= 1'b0;
+      if (core_start) begin
+        core_busy = 1;
+        core_tok = core_job;
+        core_release_at = cyc + rnd(core_lo, core_hi);
+        core_result_at = core_release_at + rnd(0, core_hi / 4);
+      end else if (core_busy) begin
+        if (cyc == core_release_at) begin
+          core_llr_release <= 1'b1;
+        end
+        if (cyc >= core_result_at && cyc > core_release_at) begin
+          core_res_q.push_back(core_tok);
+          core_busy = 0;
+        end
+      end
+      core_ready <= !core_busy && !core_start && (rnd(1, 100) <= ready_pct);
+    end
+  end
+
+  // Result unit
+  typedef enum int {
+    RS_IDLE,
+    RS_WAIT_CORE,
+    RS_POST_SUMMARY,
+    RS_FREE
+  } rs_state_e;
+  rs_state_e rs_state;
+  close_t rs_tok;
+  longint cc_rel_due[$];
+
+  task automatic take_close(close_t tok);
+    int seq;
+    check(open_q.size() > 0, "close token with no slot open");
+    seq = open_q[0];
+    close_slot = seq;
+    check(sl_open[seq] == 1 && sl_summary[seq] == 0, $sformatf("close token for slot %0d", seq));
+    check(int'(tok.slot_seq) == seq && int'(tok.generation) == sl_gen[seq], $sformatf(
+          "close token slot %0d gen %0d, expected %0d gen %0d",
+          tok.slot_seq,
+          tok.generation,
+          seq,
+          sl_gen[seq]
+          ));
+    check(int'(tok.ctx) == sl_ctx[seq], "close token context");
+    case (tok.kind)
+      CLOSE_DECODE: begin
+        check(int'(tok.job.job) == sl_closed[seq] && sl_closed[seq] < sl_prepped[seq], $sformatf(
+              "slot %0d decode close for job %0d", seq, tok.job.job));
+        check_token(tok.job, seq, 1'b0);
+        sl_closed[seq]++;
+      end
+      CLOSE_RETIRE: begin
+        check(int'(tok.job.job) == sl_closed[seq] && sl_closed[seq] >= sl_prepped[seq], $sformatf(
+              "slot %0d retire for job %0d", seq, tok.job.job));
+        check_token(tok.job, seq, 1'b0);
+        if (sl_aborted[seq] == 1) begin
+          check(tok.status == ST_ABORTED, "retire of an aborted slot not ABORTED");
+        end else begin
+          check(tok.status == ST_DEADLINE && sl_expire[seq] < NEVER, "unexpected DEADLINE");
+          n_deadline_closes++;
+        end
+        if (tok.status == ST_ABORTED) sl_aborted_records[seq]++;
+        else sl_deadline_records[seq]++;
+        sl_closed[seq]++;
+      end
+      default: begin
+        check(tok.kind == CLOSE_SUMMARY, "close kind");
+        check(sl_closed[seq] == ex_count[sl_bank[seq]], $sformatf(
+              "slot %0d summary after %0d of %0d jobs", seq, sl_closed[seq], ex_count[sl_bank[seq]]
+              ));
+        check(
+            int'(tok.jobs) == ex_count[sl_bank[seq]] && int'(tok.skipped) == ex_skip[sl_bank[seq]],
+            $sformatf(
+            "slot %0d summary jobs %0d skipped %0d, expected %0d %0d",
+            seq,
+            tok.jobs,
+            tok.skipped,
+            ex_count[sl_bank[seq]],
+            ex_skip[sl_bank[seq]]
+            ));
+        check(tok.short_slot == sb_short[tok.ctx], "summary short flag");
+        sum_summary_beats += int'(tok.beats);
+      end
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      close_ready <= 1'b0;
+      ctx_free <= '0;
+      res_cc_release <= 1'b0;
+      rs_state <= RS_IDLE;
+      cc_rel_due.delete();
+    end else begin
+      res_cc_release <= 1'b0;
+      if (cc_rel_due.size() > 0 && cyc >= cc_rel_due[0]) begin
+        res_cc_release <= 1'b1;
+        void'(cc_rel_due.pop_front());
+      end
+      case (rs_state)
+        RS_IDLE: begin
+          if (close_valid && close_ready) begin
+            rs_tok = close_token;
+            take_close(close_token);
+            close_ready <= 1'b0;
+            if (close_token.kind == CLOSE_DECODE) begin
+              rs_state <= RS_WAIT_CORE;
+            end else if (close_token.kind == CLOSE_SUMMARY) begin
+              rs_state <= RS_POST_SUMMARY;
+            end
+          end else begin
+            close_ready <= !stall && (rnd(1, 100) <= ready_pct);
+          end
+        end
+        RS_WAIT_CORE: begin
+          if (core_res_q.size() > 0) begin
+            job_t   res;
+            longint last;
+            res = core_res_q.pop_front();
+            check(res.ctx == rs_tok.job.ctx && res.job == rs_tok.job.job, "core result order");
+            if (ctx_aborted[res.ctx]) sl_aborted_records[close_slot]++;
+            else sl_decode_records[close_slot]++;
+            last = (cc_rel_due.size() > 0) ? cc_rel_due[$] : 0;
+            cc_rel_due.push_back((cyc + rnd(result_lo, result_hi) > last) ? cyc + rnd(
+                                 result_lo, result_hi) : last + 1);
+            rs_state <= RS_IDLE;
+          end
+        end
+        RS_POST_SUMMARY: begin
+          if (!stall && cc_rel_due.size() == 0) begin
+            sl_summary[close_slot] = 1;
+            void'(open_q.pop_front());
+            ctx_free[rs_tok.ctx] <= 1'b1;
+            rs_state <= RS_FREE;
+          end
+        end
+        default: begin
+          // The entry is read in the release cycle
+          if (overrun[rs_tok.ctx].pending) begin
+            n_overrun_posted++;
+            sum_overrun_beats += int'(overrun[rs_tok.ctx].beats);
+          end
+          ctx_free <= '0;
+          rs_state <= RS_IDLE;
+        end
+      endcase
+    end
+  end
+
+
+  // Stimulus
+  task automatic tick(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic strobe();
+    slot_strobe <= 1'b1;
+    tick(1);
+    slot_strobe <= 1'b0;
+  endtask
+
+  task automatic strobe_abort();
+    slot_strobe <= 1'b1;
+    abort_req   <= 1'b1;
+    tick(1);
+    slot_strobe <= 1'b0;
+    abort_req   <= 1'b0;
+  endtask
+
+  task automatic abort();
+    abort_req <= 1'b1;
+    tick(1);
+    abort_req <= 1'b0;
+  endtask
+
+  task automatic commit(int idx);
+    commit_req <= 1'b1;
+    commit_idx <= idx;
+    tick(1);
+    commit_req <= 1'b0;
+  endtask
+
+  // Waits from the next cycle on, so that the monitor has seen a strobe of this edge
+  task automatic wait_idle();
+    tick(1);
+    while (tb_busy[0] || tb_busy[1] || close_valid || rs_state != RS_IDLE) begin
+      tick(1);
+    end
+    tick(20);
+  endtask
+
+  // Slot run where the slot's packet ends at TLAST
+  task automatic one_slot(int bank_idx);
+    commit(bank_idx);
+    tick(rnd(1, 5));
+    strobe();
+    tick(200);
+    wait_idle();
+  endtask
+
+  task automatic final_checks();
+    wait_idle();
+    tick(600);
+    for (int s = 0; s < n_strobes; s++) begin
+      if (sl_open[s] == 1) begin
+        check(sl_summary[s] == 1, $sformatf("slot %0d has no summary", s));
+        check(sl_closed[s] == ex_count[sl_bank[s]], $sformatf("slot %0d jobs not all closed", s));
+        if (sl_aborted[s] == 1) begin
+          check(
+              sl_decode_records[s] == 0 || mode == "strobe_abort" || mode == "random" || mode == "reset",
+              $sformatf("slot %0d aborted with %0d normal records", s, sl_decode_records[s]));
+        end
+      end
+    end
+    check(ev_open == n_opened && ev_drop == n_dropped && ev_overrun == n_dropped, $sformatf(
+          "slot events %0d %0d %0d", ev_open, ev_drop, ev_overrun));
+    check(ev_skip == exp_skip_total, $sformatf(
+          "skip events %0d, expected %0d", ev_skip, exp_skip_total));
+    check(ev_deadline == n_deadline_closes, "deadline events");
+    check(ev_beats == n_disc, "beat events");
+    check(sum_summary_beats + sum_overrun_beats == n_disc, $sformatf(
+          "discarded beats %0d + %0d, expected %0d", sum_summary_beats, sum_overrun_beats, n_disc));
+    check(!ab_busy, "abort still busy");
+    check(prep_q.size() == 0 && core_res_q.size() == 0, "tokens left over");
+    $display(
+        "slots %0d opened %0d dropped, %0d deadline retirements, %0d aborted records, %0d overrun entries",
+        n_opened, n_dropped, n_deadline_closes, total_aborted(), n_overrun_posted);
+    $display("earliest preparation %0d and core start %0d cycles after the strobe",
+             min_prep_offset, min_core_offset);
+  endtask
+
+  function automatic int total_aborted();
+    int n;
+    n = 0;
+    for (int s = 0; s < n_strobes; s++) n += sl_aborted_records[s];
+    return n;
+  endfunction
+
+  // Everything the model knows is lost with a reset
+  task automatic model_reset();
+    for (int s = 0; s < MAX_SLOTS; s++) begin
+      sl_open[s] = 0;
+      sl_expire[s] = NEVER;
+      sl_aborted[s] = 0;
+      sl_prepped[s] = 0;
+      sl_closed[s] = 0;
+      sl_summary[s] = 0;
+      sl_aborted_records[s] = 0;
+      sl_deadline_records[s] = 0;
+      sl_decode_records[s] = 0;
+    end
+    n_strobes = 0;
+    n_opened = 0;
+    n_dropped = 0;
+    need_ctx = 0;
+    last_open_seq = 0;
+    last_open_ctx = 0;
+    have_open = 0;
+    prev_opened = 0;
+    close_slot = 0;
+    tb_buf = 0;
+    exp_abort_done = 0;
+    exp_skip_total = 0;
+    n_deadline_closes = 0;
+    n_overrun_posted = 0;
+    n_disc = 0;
+    sum_summary_beats = 0;
+    sum_overrun_beats = 0;
+    ev_open = 0;
+    ev_drop = 0;
+    ev_overrun = 0;
+    ev_beats = 0;
+    ev_skip = 0;
+    ev_deadline = 0;
+    ev_abort_done = 0;
+    ab_busy = 0;
+    for (int c = 0; c < 2; c++) begin
+      tb_busy[c] = 0;
+      tb_aborted[c] = 0;
+      ab_wait[c] = 0;
+      ov_pend[c] = 0;
+      ov_first[c] = 0;
+      ov_count[c] = 0;
+      ov_beats[c] = 0;
+      ctx_slot[c] = 0;
+    end
+    prep_q.delete();
+    open_q.delete();
+    min_prep_offset = NEVER;
+    min_core_offset = NEVER;
+  endtask
+
+  // Scenarios
+  task automatic run_expand();
+    for (int b = 0; b < n_banks; b++) begin
+      one_slot(b);
+    end
+  endtask
+
+  task automatic run_merge();
+    // The packet ends a few cycles after the strobe, long before expansion does
+    prep_lo   = 1;
+    prep_hi   = 3;
+    ready_pct = 100;
+    tlast_lo  = 3;
+    tlast_hi  = 6;
+    for (int i = 0; i < 3; i++) begin
+      one_slot(0);
+    end
+    for (int s = 0; s < n_strobes; s++) begin
+      check(sl_decode_records[s] == ex_count[0], "merged jobs not decoded");
+    end
+  endtask
+
+  task automatic run_commit();
+    prep_lo   = 1;
+    prep_hi   = 4;
+    core_lo   = 2;
+    core_hi   = 6;
+    ready_pct = 100;
+    tlast_lo  = 5;
+    tlast_hi  = 120;
+    for (int i = 0; i < 80; i++) begin
+      if (rnd(0, 2) == 0) begin
+        commit(rnd(0, n_banks - 1));
+      end
+      tick(rnd(1, 10));
+      strobe();
+      tick(rnd(10, 100) - 1);
+    end
+    check(n_dropped > 10, "too few dropped slots");
+    check(int'(generation) > 3, "too few commits applied");
+  endtask
+
+  task automatic run_deadline();
+    core_lo = 150;
+    core_hi = 250;
+    commit(1);
+    tick(3);
+    for (int i = 0; i < 8; i++) begin
+      strobe();
+      tick(rnd(300, 500));
+    end
+    check(n_deadline_closes > 0, "no deadline retirement");
+  endtask
+
+  task automatic run_deadline_early();
+    // Deadline below 1: the slot expires while it is still being expanded
+    commit(2);
+    tick(3);
+    for (int i = 0; i < 4; i++) begin
+      strobe();
+      tick(19);
+      strobe();
+      tick(400);
+    end
+    check(n_deadline_closes > 0, "no deadline retirement");
+  endtask
+
+  task automatic run_abort(int offset);
+    int seq;
+    commit(0);
+    tick(3);
+    seq = n_strobes;
+    strobe();
+    tick(offset - 1);
+    abort();
+    tick(300);
+    strobe();
+    tick(300);
+    wait_idle();
+    check(sl_aborted[seq] == 1, "slot not aborted");
+    check(sl_aborted_records[seq] == ex_count[sl_bank[seq]], $sformatf(
+          "%0d of %0d jobs ABORTED", sl_aborted_records[seq], ex_count[sl_bank[seq]]));
+    check(sl_aborted[seq+1] == 0 && sl_aborted_records[seq+1] == 0, "next slot aborted");
+    check(ev_abort_done == 1, "abort done events");
+  endtask
+
+  // Abort in the cycle in which the deadline expires: nothing is retired DEADLINE
+  task automatic run_abort_deadline();
+    int seq;
+    commit(2);
+    tick(3);
+    seq = n_strobes;
+    strobe();
+    tick(19);
+    strobe();
+    tick(1);
+    check(sl_expire[seq] == cyc + 1, $sformatf("expiry predicted at %0d", sl_expire[seq]));
+    abort();
+    tick(300);
+    wait_idle();
+    check(sl_deadline_records[seq] == 0 && ev_deadline == 0, "DEADLINE after a same-cycle abort");
+    check(sl_aborted_records[seq] == ex_count[sl_bank[seq]], "jobs not all ABORTED");
+  endtask
+
+  task automatic run_strobe_abort();
+    core_lo = 100;
+    core_hi = 150;
+    commit(0);
+    tick(3);
+    strobe();
+    tick(400);
+    strobe_abort();
+    tick(300);
+    wait_idle();
+    check(sl_aborted[0] == 1 && sl_aborted[1] == 0, "abort in the strobe cycle");
+    check(sl_aborted_records[1] == 0, "slot opened by the strobe aborted");
+    check(sl_aborted_records[0] > 0, "aborted slot without ABORTED records");
+    // Abort with nothing busy
+    abort();
+    tick(5);
+    check(ev_abort_done == 2, "abort done events");
+  endtask
+
+  task automatic run_overrun();
+    core_lo  = 20;
+    core_hi  = 40;
+    tlast_lo = 20;
+    tlast_hi = 60;
+    disc_pct = 20;
+    commit(3);
+    tick(3);
+    strobe();
+    tick(50);
+    strobe();  // dropped during expansion, so slot 10 lands in B
+    tick(300);
+    for (int i = 2; i < 10; i++) begin
+      strobe();
+      tick(400);
+    end
+    disc_en <= 1'b1;
+    stall   <= 1'b1;
+    strobe();  // slot 10 in B
+    tick(300);
+    strobe();  // slot 11 in A
+    tick(300);
+    strobe();  // slot 12 dropped: B still holds slot 10
+    tick(200);
+    disc_en <= 1'b0;
+    tick(5);
+    stall <= 1'b0;
+    while (tb_busy[1]) tick(1);
+    stall <= 1'b1;
+    tick(10);
+    disc_en <= 1'b1;
+    strobe();  // slot 13 in B
+    tick(300);
+    strobe();  // slot 14 dropped: A still holds slot 11
+    tick(200);
+    disc_en <= 1'b0;
+    tick(5);
+    check(
+        sl_ctx[10] == 1 && sl_ctx[11] == 0 && sl_open[12] == 0 && sl_ctx[13] == 1 &&
+          sl_open[14] == 0,
+        "overrun scenario contexts");
+    check(ov_pend[0] && ov_first[0] == 12 && ov_count[0] == 1, "entry of context A");
+    check(ov_pend[1] && ov_first[1] == 14 && ov_count[1] == 1, "entry of context B");
+    stall <= 1'b0;
+    tick(10);
+    strobe();
+    tick(300);
+    wait_idle();
+    check(n_overrun_posted == 3, $sformatf("%0d overrun entries posted", n_overrun_posted));
+  endtask
+
+  task automatic run_random();
+    run_random_for(150);
+    stall   <= 1'b0;
+    disc_en <= 1'b0;
+    tick(5);
+    strobe();
+  endtask
+
+  task automatic run_random_for(int strobes);
+    disc_pct = 5;
+    tlast_lo = 20;
+    tlast_hi = 3000;
+    for (int i = 0; i < strobes; i++) begin
+      int pick;
+      pick = rnd(0, 99);
+      if (pick < 30) commit(rnd(0, n_banks - 1));
+      if (pick >= 30 && pick < 34) abort();
+      stall   <= (rnd(0, 9) == 0);
+      disc_en <= (rnd(0, 3) == 0);
+      tick(rnd(1, 30));
+      strobe();
+      tick(rnd(50, 1500));
+    end
+  endtask
+
+  // Reset in mid-traffic, then a strobe in the first cycle after it
+  task automatic run_reset();
+    run_random_for(40);
+    tick(rnd(1, 700));
+    rst_n <= 1'b0;
+    slot_strobe <= 1'b0;
+    abort_req <= 1'b0;
+    commit_req <= 1'b0;
+    stall <= 1'b0;
+    disc_en <= 1'b0;
+    tick(1);
+    model_reset();
+    tick(rnd(1, 4));
+    rst_n <= 1'b1;
+    strobe();
+    tick(1);
+    check(n_opened == 1 && sl_ctx[0] == 0 && sl_gen[0] == 0, "first strobe after reset");
+    tick(150);
+    run_random_for(40);
+    stall   <= 1'b0;
+    disc_en <= 1'b0;
+    tick(5);
+    strobe();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("mode=%s", mode)) mode = "expand";
+    if (!$value$plusargs("cases=%s", case_name)) case_name = "expand";
+    if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/sched";
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3000000;
+    load_cases({build_dir, "/cases/", case_name, ".txt"});
+
+    prep_lo   = 2;
+    prep_hi   = 40;
+    core_lo   = 5;
+    core_hi   = 60;
+    result_lo = 1;
+    result_hi = 10;
+    ready_pct = 80;
+    tlast_lo  = 20;
+    tlast_hi  = 400;
+    disc_pct  = 3;
+
+    model_reset();
+    errors = 0;
+
+    rst_n = 1'b0;
+    slot_strobe = 1'b0;
+    abort_req = 1'b0;
+    commit_req = 1'b0;
+    commit_idx = 0;
+    stall = 1'b0;
+    disc_en = 1'b0;
+    tick(5);
+    rst_n <= 1'b1;
+    tick(3);
+
+    case (mode)
+      "expand": run_expand();
+      "merge": run_merge();
+      "commit": run_commit();
+      "deadline": run_deadline();
+      "deadline_early": run_deadline_early();
+      "abort": begin
+        int offset;
+        if (!$value$plusargs("abort_at=%d", offset)) offset = 1;
+        run_abort(offset);
+      end
+      "strobe_abort": run_strobe_abort();
+      "abort_deadline": run_abort_deadline();
+      "overrun": run_overrun();
+      "random": run_random();
+      "reset": run_reset();
+      default: fail({"unknown mode ", mode});
+    endcase
+
+    final_checks();
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

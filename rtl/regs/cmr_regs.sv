@@ -1,0 +1,479 @@
+// Register file: APB4 slave with a shadow bank for firmware and an active bank
+// for the hardware. A COMMIT write arms a copy of the shadow bank into the
+// active bank, which an accepted slot strobe carries out at the end of its cycle
+// together with a generation step. Every access completes without wait states,
+// and status, counters and interrupt bits are fed by one-cycle event pulses.
+module cmr_regs
+  import cmr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    input  logic [11:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic [31:0] o_prdata,
+    output logic        o_pready,
+    output logic        o_pslverr,
+
+    // Commit at the slot strobe
+    input  logic  i_slot_strobe,
+    input  logic  i_slot_accept,
+    output bank_t o_active,
+    output gen_t  o_generation,
+
+    // Abort and status
+    output logic            o_abort_req,
+    input  logic            i_abort_busy,
+    input  logic      [1:0] i_ctx_busy,
+    input  slot_seq_t       i_slot_seq,
+    input  event_t          i_events,
+    output logic            o_irq
+);
+
+  localparam int unsigned WORD_W = 10;
+  localparam int unsigned INDEX_W = 8;
+  localparam int unsigned IRQ_W = 5;
+  localparam int unsigned ERR_W = 4;
+  localparam int unsigned CNT_W = 32;
+  localparam int unsigned NUM_CNT = 7;
+
+  localparam logic [31:0] ID_VALUE = 32'h434D_5253;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // Word addresses of the global registers
+  localparam logic [WORD_W-1:0] W_ID = 10'h000;
+  localparam logic [WORD_W-1:0] W_VERSION = 10'h001;
+  localparam logic [WORD_W-1:0] W_CTRL = 10'h002;
+  localparam logic [WORD_W-1:0] W_STATUS = 10'h003;
+  localparam logic [WORD_W-1:0] W_IRQ_STATUS = 10'h004;
+  localparam logic [WORD_W-1:0] W_IRQ_ENABLE = 10'h005;
+  localparam logic [WORD_W-1:0] W_SLOT_SEQ = 10'h006;
+  localparam logic [WORD_W-1:0] W_ERR_STATUS = 10'h007;
+  localparam logic [WORD_W-1:0] W_CNT_FIRST = 10'h008;
+
+  // Word indices inside a bank, the active bank at 0x400 above the shadow bank
+  localparam logic [INDEX_W-1:0] I_CFG = 8'h10;
+  localparam logic [INDEX_W-1:0] I_GUARD = 8'h11;
+  localparam logic [INDEX_W-1:0] I_CPMS = 8'h12;
+  localparam logic [INDEX_W-1:0] I_CINIT = 8'h14;
+  localparam logic [INDEX_W-1:0] I_SIZE = 8'h18;
+  localparam logic [INDEX_W-1:0] I_RNTI = 8'h20;
+  localparam logic [INDEX_W-1:0] I_DESC = 8'h40;
+
+  // CTRL bits
+  localparam int unsigned CTRL_COMMIT = 0;
+  localparam int unsigned CTRL_CANCEL = 1;
+  localparam int unsigned CTRL_ABORT = 2;
+
+  // IRQ_STATUS and ERR_STATUS bits
+  localparam int unsigned IRQ_SUMMARY = 0;
+  localparam int unsigned IRQ_DCI = 1;
+  localparam int unsigned IRQ_COMMIT = 2;
+  localparam int unsigned IRQ_ABORT_DONE = 3;
+  localparam int unsigned IRQ_ERROR = 4;
+  localparam int unsigned ERR_BEATS = 0;
+  localparam int unsigned ERR_SKIP = 1;
+  localparam int unsigned ERR_SLOT = 2;
+  localparam int unsigned ERR_DEADLINE = 3;
+
+  // Counter order, from SLOTS_OPENED at 0x020
+  localparam int unsigned CNT_OPENED = 0;
+  localparam int unsigned CNT_DROPPED = 1;
+  localparam int unsigned CNT_RECORDS = 2;
+  localparam int unsigned CNT_DCIS = 3;
+  localparam int unsigned CNT_BEATS = 4;
+  localparam int unsigned CNT_SKIPPED = 5;
+  localparam int unsigned CNT_DEADLINE = 6;
+
+  // Field limits
+  localparam int unsigned DESC_CCE_MAX = MAX_CCE - 1;
+  localparam int unsigned DESC_AL_MAX = 4;
+
+  // Bank fields at reset
+  localparam glob_cfg_t GLOB_RESET = '{
+      list_code: LIST_8,
+      mu: 2'd0,
+      et_en: 1'b0,
+      deadline_guard: GUARD_W'(16'h0800),
+      cycles_per_ms: CPMS_W'(20'h61A80)
+  };
+
+  function automatic bank_t bank_reset();
+    bank_t bank;
+    bank = '0;
+    bank.glob = GLOB_RESET;
+    return bank;
+  endfunction
+
+  localparam bank_t BANK_RESET = bank_reset();
+
+  typedef struct packed {
+    logic hit;
+    logic [31:0] data;
+  } bank_word_t;
+
+  // State
+  logic pready_r;
+  bank_t shadow_r;
+  bank_t shadow_nxt;
+  bank_t active_r;
+  gen_t generation_r;
+  logic pending_r;
+  logic pending_nxt;
+  logic [IRQ_W-1:0] irq_status_r;
+  logic [IRQ_W-1:0] irq_status_nxt;
+  logic [IRQ_W-1:0] irq_enable_r;
+  logic [IRQ_W-1:0] irq_enable_nxt;
+  logic [ERR_W-1:0] err_status_r;
+  logic [ERR_W-1:0] err_status_nxt;
+  logic irq_r;
+  logic [NUM_CNT-1:0][CNT_W-1:0] count_r;
+
+  // Access decode
+  logic access;
+  logic [WORD_W-1:0] word;
+  logic [INDEX_W-1:0] index;
+  logic in_bank_range;
+  logic active_half;
+  logic is_global;
+  logic global_hit;
+  logic global_ro;
+  logic [31:0] global_data;
+  bank_word_t shadow_word;
+  bank_word_t active_word;
+  logic bank_hit;
+  logic value_ok;
+  logic mapped;
+  logic read_only;
+  logic ctrl_conflict;
+  logic refused;
+  logic write_ok;
+  logic shadow_write;
+  logic ctrl_write;
+  logic commit_write;
+  logic cancel_write;
+  logic apply;
+  logic [31:0] read_data;
+
+  // Events
+  logic [ERR_W-1:0] err_set;
+  logic [IRQ_W-1:0] irq_set;
+  logic [NUM_CNT-1:0] count_inc;
+
+  // One bank word, the same layout in the shadow and active halves
+  function automatic bank_word_t read_bank(bank_t bank, logic [INDEX_W-1:0] idx);
+    bank_word_t result;
+    result = '0;
+    if (idx == I_CFG) begin
+      result.hit = 1'b1;
+      result.data[1:0] = bank.glob.list_code;
+      result.data[5:4] = bank.glob.mu;
+      result.data[8] = bank.glob.et_en;
+    end else if (idx == I_GUARD) begin
+      result.hit = 1'b1;
+      result.data[GUARD_W-1:0] = bank.glob.deadline_guard;
+    end else if (idx == I_CPMS) begin
+      result.hit = 1'b1;
+      result.data[CPMS_W-1:0] = bank.glob.cycles_per_ms;
+    end
+    for (int s = 0; s < NUM_SEED; s++) begin
+      if (idx == I_CINIT + INDEX_W'(s)) begin
+        result.hit = 1'b1;
+        result.data[CINIT_W-1:0] = bank.cinit[s];
+      end
+    end
+    for (int s = 0; s < NUM_SIZE; s++) begin
+      if (idx == I_SIZE + INDEX_W'(s)) begin
+        result.hit = 1'b1;
+        result.data[7:0] = bank.size[s];
+      end
+    end
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      if (idx == I_RNTI + INDEX_W'(r)) begin
+        result.hit = 1'b1;
+        result.data[RNTI_W-1:0] = bank.rnti[r];
+      end
+    end
+    for (int d = 0; d < NUM_DESC; d++) begin
+      if (idx == I_DESC + INDEX_W'(d)) begin
+        result.hit = 1'b1;
+        result.data[0] = bank.desc[d].valid;
+        result.data[1] = bank.desc[d].css;
+        result.data[2] = bank.desc[d].seed_sel;
+        result.data[10:4] = bank.desc[d].cce;
+        result.data[14:12] = bank.desc[d].al;
+        result.data[19:16] = bank.desc[d].size_mask;
+        result.data[31:24] = bank.desc[d].rnti_mask;
+      end
+    end
+    return result;
+  endfunction
+
+  // Address decode
+  // Gated by reset so that no access completes in the first reset cycle
+  assign access = i_psel && i_penable && pready_r && i_rst_n;
+  assign word = i_paddr[11:2];
+  assign index = i_paddr[9:2];
+  assign active_half = i_paddr[10];
+  assign in_bank_range = !i_paddr[11] && (index >= I_CFG);
+  assign is_global = (i_paddr[11:10] == 2'b00) && (index < I_CFG);
+
+  assign shadow_word = read_bank(shadow_r, index);
+  assign active_word = read_bank(active_r, index);
+  assign bank_hit = in_bank_range && shadow_word.hit;
+
+  // Global registers
+  always_comb begin
+    global_hit  = 1'b1;
+    global_ro   = 1'b1;
+    global_data = '0;
+    case (word)
+      W_ID: global_data = ID_VALUE;
+      W_VERSION: global_data = VERSION_VALUE;
+      W_CTRL: global_ro = 1'b0;
+      W_STATUS: begin
+        global_data[0] = pending_r;
+        global_data[1] = i_abort_busy;
+        global_data[2] = i_ctx_busy[0];
+        global_data[3] = i_ctx_busy[1];
+        global_data[31:16] = generation_r;
+      end
+      W_IRQ_STATUS: begin
+        global_ro = 1'b0;
+        global_data[IRQ_W-1:0] = irq_status_r;
+      end
+      W_IRQ_ENABLE: begin
+        global_ro = 1'b0;
+        global_data[IRQ_W-1:0] = irq_enable_r;
+      end
+      W_SLOT_SEQ: global_data[SEQ_W-1:0] = i_slot_seq;
+      W_ERR_STATUS: begin
+        global_ro = 1'b0;
+        global_data[ERR_W-1:0] = err_status_r;
+      end
+      default: begin
+        global_hit = 1'b0;
+        for (int c = 0; c < NUM_CNT; c++) begin
+          if (word == W_CNT_FIRST + WORD_W'(c)) begin
+            global_hit  = 1'b1;
+            global_data = count_r[c];
+          end
+        end
+      end
+    endcase
+  end
+
+  // Field values that a shadow write may carry
+  always_comb begin
+    value_ok = 1'b1;
+    if (index == I_CFG) begin
+      value_ok = (i_pwdata[1:0] != LIST_RSVD);
+    end
+    for (int s = 0; s < NUM_SIZE; s++) begin
+      if (index == I_SIZE + INDEX_W'(s)) begin
+        value_ok = (i_pwdata[7:0] == 8'd0) ||
+                   ((i_pwdata[7:0] >= 8'(A_MIN)) && (i_pwdata[7:0] <= 8'(A_MAX)));
+      end
+    end
+    if ((index >= I_DESC) && (index < I_DESC + INDEX_W'(NUM_DESC))) begin
+      value_ok = (i_pwdata[10:4] <= 7'(DESC_CCE_MAX)) && (i_pwdata[14:12] <= 3'(DESC_AL_MAX));
+    end
+  end
+
+  // Access checks
+  assign mapped = (i_paddr[1:0] == 2'b00) && ((is_global && global_hit) || bank_hit);
+  assign read_only = (is_global && global_ro) || (bank_hit && active_half);
+  assign ctrl_conflict = (word == W_CTRL) && i_pwdata[CTRL_COMMIT] && i_pwdata[CTRL_CANCEL];
+
+  always_comb begin
+    refused = !mapped;
+    if (i_pwrite) begin
+      if ((i_pstrb != 4'hF) || read_only || ctrl_conflict) refused = 1'b1;
+      if (bank_hit && !active_half && (pending_r || !value_ok)) refused = 1'b1;
+    end
+  end
+
+  assign write_ok = access && i_pwrite && !refused;
+  assign shadow_write = write_ok && bank_hit && !active_half;
+  assign ctrl_write = write_ok && is_global && (word == W_CTRL);
+  assign commit_write = ctrl_write && i_pwdata[CTRL_COMMIT];
+  assign cancel_write = ctrl_write && i_pwdata[CTRL_CANCEL];
+
+  // Read data, 0 for writes and refused accesses
+  always_comb begin
+    read_data = '0;
+    if (is_global) read_data = global_data;
+    else if (active_half) read_data = active_word.data;
+    else read_data = shadow_word.data;
+  end
+
+  assign o_prdata = (access && !i_pwrite && !refused) ? read_data : '0;
+  assign o_pslverr = access && refused;
+  assign o_pready = pready_r && i_rst_n;
+
+  // Commit and abort
+  assign apply = i_slot_strobe && i_slot_accept && pending_r;
+  assign pending_nxt = commit_write || (pending_r && !apply && !cancel_write);
+  assign o_abort_req = ctrl_write && i_pwdata[CTRL_ABORT];
+
+  // Shadow bank writes
+  always_comb begin
+    shadow_nxt = shadow_r;
+    if (shadow_write) begin
+      if (index == I_CFG) begin
+        shadow_nxt.glob.list_code = list_code_e'(i_pwdata[1:0]);
+        shadow_nxt.glob.mu = i_pwdata[5:4];
+        shadow_nxt.glob.et_en = i_pwdata[8];
+      end
+      if (index == I_GUARD) shadow_nxt.glob.deadline_guard = i_pwdata[GUARD_W-1:0];
+      if (index == I_CPMS) shadow_nxt.glob.cycles_per_ms = i_pwdata[CPMS_W-1:0];
+      for (int s = 0; s < NUM_SEED; s++) begin
+        if (index == I_CINIT + INDEX_W'(s)) shadow_nxt.cinit[s] = i_pwdata[CINIT_W-1:0];
+      end
+      for (int s = 0; s < NUM_SIZE; s++) begin
+        if (index == I_SIZE + INDEX_W'(s)) shadow_nxt.size[s] = i_pwdata[7:0];
+      end
+      for (int r = 0; r < NUM_RNTI; r++) begin
+        if (index == I_RNTI + INDEX_W'(r)) shadow_nxt.rnti[r] = i_pwdata[RNTI_W-1:0];
+      end
+      for (int d = 0; d < NUM_DESC; d++) begin
+        if (index == I_DESC + INDEX_W'(d)) begin
+          shadow_nxt.desc[d].valid = i_pwdata[0];
+          shadow_nxt.desc[d].css = i_pwdata[1];
+          shadow_nxt.desc[d].seed_sel = i_pwdata[2];
+          shadow_nxt.desc[d].cce = i_pwdata[10:4];
+          shadow_nxt.desc[d].al = i_pwdata[14:12];
+          shadow_nxt.desc[d].size_mask = i_pwdata[19:16];
+          shadow_nxt.desc[d].rnti_mask = i_pwdata[31:24];
+        end
+      end
+    end
+  end
+
+  // Event sources
+  assign err_set[ERR_BEATS] = i_events.err_beats;
+  assign err_set[ERR_SKIP] = i_events.err_skip;
+  assign err_set[ERR_SLOT] = i_events.slot_drop || i_events.err_overrun;
+  assign err_set[ERR_DEADLINE] = i_events.err_deadline;
+
+  assign irq_set[IRQ_SUMMARY] = i_events.summary;
+  assign irq_set[IRQ_DCI] = i_events.dci;
+  assign irq_set[IRQ_COMMIT] = apply;
+  assign irq_set[IRQ_ABORT_DONE] = i_events.abort_done;
+  assign irq_set[IRQ_ERROR] = |err_set;
+
+  assign count_inc[CNT_OPENED] = i_events.slot_open;
+  assign count_inc[CNT_DROPPED] = i_events.slot_drop;
+  assign count_inc[CNT_RECORDS] = i_events.record;
+  assign count_inc[CNT_DCIS] = i_events.dci;
+  assign count_inc[CNT_BEATS] = i_events.err_beats;
+  assign count_inc[CNT_SKIPPED] = i_events.err_skip;
+  assign count_inc[CNT_DEADLINE] = i_events.err_deadline;
+
+  // Status bits, an event in the cycle of a W1C write wins
+  always_comb begin
+    irq_status_nxt = irq_status_r;
+    err_status_nxt = err_status_r;
+    irq_enable_nxt = irq_enable_r;
+    if (write_ok && is_global && (word == W_IRQ_STATUS)) begin
+      irq_status_nxt = irq_status_r & ~i_pwdata[IRQ_W-1:0];
+    end
+    if (write_ok && is_global && (word == W_ERR_STATUS)) begin
+      err_status_nxt = err_status_r & ~i_pwdata[ERR_W-1:0];
+    end
+    if (write_ok && is_global && (word == W_IRQ_ENABLE)) begin
+      irq_enable_nxt = i_pwdata[IRQ_W-1:0];
+    end
+    irq_status_nxt = irq_status_nxt | irq_set;
+    err_status_nxt = err_status_nxt | err_set;
+  end
+
+  // Registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r <= 1'b0;
+      shadow_r <= BANK_RESET;
+      active_r <= BANK_RESET;
+      generation_r <= '0;
+      pending_r <= 1'b0;
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+      err_status_r <= '0;
+      irq_r <= 1'b0;
+      count_r <= '0;
+    end else begin
+      pready_r <= 1'b1;
+      shadow_r <= shadow_nxt;
+      if (apply) begin
+        active_r <= shadow_r;
+        generation_r <= generation_r + 1'b1;
+      end
+      pending_r <= pending_nxt;
+      irq_status_r <= irq_status_nxt;
+      irq_enable_r <= irq_enable_nxt;
+      err_status_r <= err_status_nxt;
+      irq_r <= |(irq_status_nxt & irq_enable_nxt);
+      for (int c = 0; c < NUM_CNT; c++) begin
+        if (count_inc[c]) count_r[c] <= count_r[c] + 1'b1;
+      end
+    end
+  end
+
+  assign o_active = active_r;
+  assign o_generation = generation_r;
+  assign o_irq = irq_r && i_rst_n;
+
+  // PPROT carries nothing for this slave, and both halves share one hit map
+  logic unused_inputs;
+  assign unused_inputs = ^{i_pprot, active_word.hit};
+
+`ifndef SYNTHESIS
+  // APB protocol
+  a_penable_needs_psel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_psel && !i_penable |=> i_psel && i_penable);
+  a_stable_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && $stable(
+      i_pwdata
+  ) && $stable(
+      i_pstrb
+  ));
+  a_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_pready);
+  a_error_only_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access);
+  a_error_reads_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> (o_prdata == '0));
+
+  // Commit
+  a_shadow_frozen_while_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r |=> $stable(shadow_r));
+  a_generation_steps_on_apply :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (generation_r == $past(
+      generation_r
+  ) + gen_t'($past(
+      apply
+  ))));
+  a_active_only_on_apply :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !apply |=> $stable(active_r));
+  a_abort_is_a_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort_req |-> access && i_pwrite);
+
+  // Interrupt line
+  a_irq_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
+`endif
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/common/cmr_pkg.sv
+rtl/regs/cmr_regs.sv

@@ -1,0 +1,354 @@
+// Result unit: turns close tokens, in their order, into records on the result
+// stream. A decode token waits for its job's core result, which the extract
+// stage reduces to a status, metric and payload. Every record is built whole
+// and enters the FIFO in one cycle once there is room for all its beats, and
+// the abort flag of its context is checked in that cycle. After a summary we
+// post the context's overrun entry, if any, and then release the context.
+module cmr_result
+  import cmr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Close tokens
+    input  logic   i_close_valid,
+    output logic   o_close_ready,
+    input  close_t i_close,
+
+    // Core result and code tables
+    input  logic                            i_core_valid,
+    output logic                            o_core_ready,
+    input  core_res_t                       i_core_res,
+    input  logic      [1:0][K_MAX-1:0][7:0] i_pi,
+    output logic                            o_cc_release,
+
+    // Contexts
+    input  logic      [1:0] i_ctx_aborted,
+    input  slot_cfg_t [1:0] i_ctx_cfg,
+    input  overrun_t  [1:0] i_overrun,
+    output logic      [1:0] o_ctx_free,
+
+    // Result stream
+    output logic             o_res_tvalid,
+    input  logic             i_res_tready,
+    output logic [RES_W-1:0] o_res_tdata,
+    output logic             o_res_tlast,
+
+    output event_t o_events
+);
+
+  localparam int unsigned PAY_BEATS = REC_MAX_BEATS - 2;
+  localparam int unsigned BEAT_W = RES_W + 1;
+  localparam int unsigned WCOUNT_W = $clog2(REC_MAX_BEATS + 1);
+  localparam int unsigned FREE_W = $clog2(RES_FIFO_DEPTH + 1);
+  localparam int unsigned SUM_CNT_W = 6;
+  localparam logic [3:0] NO_RNTI_INDEX = 4'hF;
+
+  // Extract stage
+  logic ext_done;
+  logic ext_take;
+  job_t ext_job;
+  logic ext_aborted;
+  logic ext_found;
+  logic [3:0] ext_rnti_index;
+  rnti_t ext_rnti;
+  logic [METRIC_OUT_W-1:0] ext_metric;
+  logic [CYC_W-1:0] ext_cycles;
+  logic [PAY_BEATS-1:0][RES_W-1:0] ext_payload;
+
+  // Record under construction
+  logic is_decode;
+  logic is_retire;
+  logic is_summary;
+  job_t job;
+  logic job_ctx;
+  logic sum_ctx;
+  status_e status;
+  logic [1:0] pay_beats;
+  logic [3:0] rnti_index;
+  rnti_t rnti;
+  logic [METRIC_OUT_W-1:0] metric;
+  logic [CYC_W-1:0] cycles;
+  logic [RES_W-1:0] job_beat0;
+  logic [RES_W-1:0] job_beat1;
+  logic [RES_W-1:0] sum_beat0;
+  logic [RES_W-1:0] sum_beat1;
+  logic [RES_W-1:0] ovr_beat0;
+  logic [RES_W-1:0] ovr_beat1;
+  logic [REC_MAX_BEATS-1:0][RES_W-1:0] rec_data;
+  logic [WCOUNT_W-1:0] rec_count;
+  logic [REC_MAX_BEATS-1:0][BEAT_W-1:0] rec_beats;
+  logic rec_valid;
+  logic fire;
+  logic job_fire;
+  logic sum_fire;
+  logic ovr_fire;
+
+  // Per-slot counts and the pending overrun summary
+  logic [1:0][SUM_CNT_W-1:0] dci_count_r;
+  logic [1:0][SUM_CNT_W-1:0] deadline_count_r;
+  logic [1:0][SUM_CNT_W-1:0] abort_count_r;
+  logic ovr_pend_r;
+  logic ovr_ctx_r;
+  gen_t ovr_gen_r;
+
+  // FIFO
+  logic [FREE_W-1:0] fifo_free;
+  logic fifo_rd_valid;
+  logic [BEAT_W-1:0] fifo_rd_data;
+
+  event_t events_r;
+
+  cmr_result_extract u_extract (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_core_valid(i_core_valid),
+      .o_core_ready(o_core_ready),
+      .i_core_res  (i_core_res),
+      .i_pi        (i_pi),
+      .i_ctx_cfg   (i_ctx_cfg),
+      .o_cc_release(o_cc_release),
+      .o_done      (ext_done),
+      .i_take      (ext_take),
+      .o_job       (ext_job),
+      .o_aborted   (ext_aborted),
+      .o_found     (ext_found),
+      .o_rnti_index(ext_rnti_index),
+      .o_rnti      (ext_rnti),
+      .o_metric    (ext_metric),
+      .o_cycles    (ext_cycles),
+      .o_payload   (ext_payload)
+  );
+
+  // Head token
+  assign is_decode = (i_close.kind == CLOSE_DECODE);
+  assign is_retire = (i_close.kind == CLOSE_RETIRE);
+  assign is_summary = !is_decode && !is_retire;
+  assign job = is_decode ? ext_job : i_close.job;
+  assign job_ctx = job.ctx;
+  assign sum_ctx = i_close.ctx;
+
+  // Job record status, with the abort flag as it stood before this edge
+  always_comb begin
+    if (i_ctx_aborted[job_ctx] || (is_decode && ext_aborted)) status = ST_ABORTED;
+    else if (is_decode) status = ext_found ? ST_DCI : ST_NO_DCI;
+    else status = i_close.status;
+  end
+
+  always_comb begin
+    rnti_index = NO_RNTI_INDEX;
+    rnti = '0;
+    metric = '0;
+    cycles = '0;
+    pay_beats = '0;
+    if (status == ST_DCI) begin
+      rnti_index = ext_rnti_index;
+      rnti = ext_rnti;
+      metric = ext_metric;
+      pay_beats = (job.a > pay_len_t'(2 * RES_W)) ? 2'd3 : (job.a > pay_len_t'(RES_W)) ? 2'd2 : 2'd1;
+    end
+    if ((status == ST_DCI) || (status == ST_NO_DCI)) cycles = ext_cycles;
+  end
+
+  // Job record
+  always_comb begin
+    job_beat0 = '0;
+    job_beat0[63:60] = REC_JOB;
+    job_beat0[59:58] = status;
+    job_beat0[55:40] = i_ctx_cfg[job_ctx].slot_seq;
+    job_beat0[39:24] = i_ctx_cfg[job_ctx].generation;
+    job_beat0[23:18] = job.job;
+    job_beat0[17:12] = job.desc;
+    job_beat0[11:5] = job.cce;
+    job_beat0[4:2] = job.al;
+    job_beat0[1:0] = job.size_idx;
+
+    job_beat1 = '0;
+    job_beat1[63:56] = job.a;
+    job_beat1[55:52] = rnti_index;
+    job_beat1[51:36] = rnti;
+    job_beat1[35:16] = metric;
+    job_beat1[15:0] = cycles;
+  end
+
+  // Slot summary
+  always_comb begin
+    sum_beat0 = '0;
+    sum_beat0[63:60] = REC_SUMMARY;
+    sum_beat0[58] = i_ctx_aborted[sum_ctx];
+    sum_beat0[56] = i_close.short_slot;
+    sum_beat0[55:40] = i_close.slot_seq;
+    sum_beat0[39:24] = i_close.generation;
+    sum_beat0[23:18] = i_close.jobs;
+    sum_beat0[17:12] = dci_count_r[sum_ctx];
+    sum_beat0[11:6] = deadline_count_r[sum_ctx];
+    sum_beat0[5:0] = abort_count_r[sum_ctx];
+
+    sum_beat1 = '0;
+    sum_beat1[63:48] = i_close.beats;
+    sum_beat1[47:38] = i_close.skipped;
+  end
+
+  // Overrun summary, read from the entry in its own cycle. The scheduler keeps
+  // adding discarded beats to the entry until the context is released.
+  always_comb begin
+    ovr_beat0 = '0;
+    ovr_beat0[63:60] = REC_SUMMARY;
+    ovr_beat0[57] = 1'b1;
+    ovr_beat0[55:40] = i_overrun[ovr_ctx_r].first_seq;
+    ovr_beat0[39:24] = ovr_gen_r;
+
+    ovr_beat1 = '0;
+    ovr_beat1[63:48] = i_overrun[ovr_ctx_r].beats;
+    ovr_beat1[31:16] = i_overrun[ovr_ctx_r].count;
+  end
+
+  // Record selection and its beats
+  always_comb begin
+    rec_data = '0;
+    if (ovr_pend_r) begin
+      rec_valid   = 1'b1;
+      rec_count   = WCOUNT_W'(2);
+      rec_data[0] = ovr_beat0;
+      rec_data[1] = ovr_beat1;
+    end else if (is_summary) begin
+      rec_valid   = i_close_valid;
+      rec_count   = WCOUNT_W'(2);
+      rec_data[0] = sum_beat0;
+      rec_data[1] = sum_beat1;
+    end else begin
+      rec_valid   = i_close_valid && (is_retire || ext_done);
+      rec_count   = WCOUNT_W'(2) + WCOUNT_W'(pay_beats);
+      rec_data[0] = job_beat0;
+      rec_data[1] = job_beat1;
+      for (int b = 0; b < PAY_BEATS; b++) rec_data[2+b] = ext_payload[b];
+    end
+    for (int b = 0; b < REC_MAX_BEATS; b++) begin
+      rec_beats[b] = {(WCOUNT_W'(b + 1) == rec_count), rec_data[b]};
+    end
+  end
+
+  assign fire = rec_valid && (FREE_W'(rec_count) <= fifo_free);
+  assign ovr_fire = fire && ovr_pend_r;
+  assign sum_fire = fire && !ovr_pend_r && is_summary;
+  assign job_fire = fire && !ovr_pend_r && !is_summary;
+  assign ext_take = job_fire && is_decode;
+  assign o_close_ready = fire && !ovr_pend_r;
+
+  // Context release after its last record
+  always_comb begin
+    o_ctx_free = '0;
+    if (ovr_fire) o_ctx_free[ovr_ctx_r] = 1'b1;
+    if (sum_fire && !i_overrun[sum_ctx].pending) o_ctx_free[sum_ctx] = 1'b1;
+  end
+
+  // Counts and overrun state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dci_count_r <= '0;
+      deadline_count_r <= '0;
+      abort_count_r <= '0;
+      ovr_pend_r <= 1'b0;
+      ovr_ctx_r <= 1'b0;
+      ovr_gen_r <= '0;
+      events_r <= '0;
+    end else begin
+      if (job_fire) begin
+        if (status == ST_DCI) dci_count_r[job_ctx] <= dci_count_r[job_ctx] + 1'b1;
+        if (status == ST_DEADLINE) deadline_count_r[job_ctx] <= deadline_count_r[job_ctx] + 1'b1;
+        if (status == ST_ABORTED) abort_count_r[job_ctx] <= abort_count_r[job_ctx] + 1'b1;
+      end
+      if (sum_fire) begin
+        dci_count_r[sum_ctx] <= '0;
+        deadline_count_r[sum_ctx] <= '0;
+        abort_count_r[sum_ctx] <= '0;
+        ovr_pend_r <= i_overrun[sum_ctx].pending;
+        ovr_ctx_r <= sum_ctx;
+        ovr_gen_r <= i_close.generation;
+      end
+      if (ovr_fire) ovr_pend_r <= 1'b0;
+      events_r <= '0;
+      events_r.summary <= sum_fire || ovr_fire;
+      events_r.record <= job_fire;
+      events_r.dci <= job_fire && (status == ST_DCI);
+    end
+  end
+
+  assign o_events = events_r;
+
+  cmr_fifo #(
+      .WIDTH    (BEAT_W),
+      .DEPTH    (RES_FIFO_DEPTH),
+      .WRITE_MAX(REC_MAX_BEATS)
+  ) u_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(fire),
+      .i_wr_count(rec_count),
+      .i_wr_data (rec_beats),
+      .o_free    (fifo_free),
+      .o_rd_valid(fifo_rd_valid),
+      .i_rd_ready(i_res_tready),
+      .o_rd_data (fifo_rd_data)
+  );
+
+  // Quiet from the first cycle of a reset, when the FIFO flags still hold old state
+  assign o_res_tvalid = fifo_rd_valid && i_rst_n;
+  assign o_res_tdata  = fifo_rd_data[RES_W-1:0];
+  assign o_res_tlast  = fifo_rd_data[RES_W];
+
+  // Token fields that the job record takes from elsewhere
+  logic unused_close;
+  assign unused_close = ^{job.css, job.k, job.e, job.n_log, job.cinit, job.rnti_mask,
+                          job.list_code, job.et_en, job.buf_sel, i_overrun[0].pending,
+                          i_overrun[1].pending, i_ctx_cfg[0].glob,
+                          i_ctx_cfg[1].glob};
+
+`ifndef SYNTHESIS
+  // Result stream
+  a_stream_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_res_tvalid && !i_res_tready |=> o_res_tvalid && $stable(
+      o_res_tdata
+  ) && $stable(
+      o_res_tlast
+  ));
+
+  // Close tokens
+  a_close_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_close_valid && !o_close_ready |=> i_close_valid && $stable(
+      i_close
+  ));
+  a_close_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_close_valid |-> (i_close.kind != close_kind_e'(2'd3)));
+  a_token_per_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (fire && !ovr_pend_r) == (i_close_valid && o_close_ready));
+  a_decode_matches_core :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ext_take |-> (ext_job.ctx == i_close.job.ctx) &&
+                   (ext_job.job == i_close.job.job));
+  a_retire_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_close_valid && is_retire |->
+                   (i_close.status == ST_DEADLINE) || (i_close.status == ST_ABORTED));
+
+  // A record enters whole, with TLAST on its last beat only
+  a_record_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   fire |-> (rec_count >= WCOUNT_W'(2)) &&
+                   (rec_count <= WCOUNT_W'(REC_MAX_BEATS)) &&
+                   (FREE_W'(rec_count) <= fifo_free));
+  a_record_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rec_valid && (FREE_W'(rec_count) > fifo_free) |-> !fire);
+  a_overrun_still_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ovr_pend_r |-> i_overrun[ovr_ctx_r].pending);
+  a_ctx_free_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ctx_free));
+`endif
+
+endmodule

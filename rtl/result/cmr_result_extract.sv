@@ -1,0 +1,271 @@
+// Output path and payload of one decoded job. The core result is taken in one
+// cycle, and only the winning path (best stored metric among occupied, alive
+// slots, ties to the lower slot) is kept. We then walk the constructor's pi
+// table PI_PER_CYCLE entries per cycle and scatter each information bit to its
+// payload position, release the code tables and hold the result until taken.
+module cmr_result_extract
+  import cmr_pkg::*;
+#(
+    localparam int unsigned PAY_BEATS = REC_MAX_BEATS - 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Core result
+    input  logic      i_core_valid,
+    output logic      o_core_ready,
+    input  core_res_t i_core_res,
+
+    // Code tables and slot configuration
+    input  logic      [1:0][K_MAX-1:0][7:0] i_pi,
+    input  slot_cfg_t [1:0]                 i_ctx_cfg,
+    output logic                            o_cc_release,
+
+    // Finished result
+    output logic                                o_done,
+    input  logic                                i_take,
+    output job_t                                o_job,
+    output logic                                o_aborted,
+    output logic                                o_found,
+    output logic  [             3:0]            o_rnti_index,
+    output rnti_t                               o_rnti,
+    output logic  [METRIC_OUT_W-1:0]            o_metric,
+    output logic  [       CYC_W-1:0]            o_cycles,
+    output logic  [   PAY_BEATS-1:0][RES_W-1:0] o_payload
+);
+
+  localparam int unsigned PI_PER_CYCLE = 16;
+  localparam int unsigned NUM_CHUNK = (K_MAX + PI_PER_CYCLE - 1) / PI_PER_CYCLE;
+  localparam int unsigned CHUNK_W = $clog2(NUM_CHUNK);
+  localparam int unsigned SUM_W = OFFSET_W + 1;
+  localparam logic [3:0] NO_RNTI_INDEX = 4'hF;
+
+  typedef enum logic [1:0] {
+    ST_IDLE    = 2'd0,
+    ST_SUM     = 2'd1,
+    ST_SCATTER = 2'd2,
+    ST_DONE    = 2'd3
+  } state_e;
+
+  state_e state_r;
+  state_e state_nxt;
+
+  // Winner of the accept cycle
+  logic [LMAX-1:0] cand;
+  logic [LMAX-1:0] win;
+  logic [K_MAX-1:0] win_info;
+  logic [PM_W-1:0] win_metric;
+  rnti_mask_t win_mask;
+  logic [A_MAX-1:0] a_mask_nxt;
+
+  job_t job_r;
+  logic aborted_r;
+  logic found_r;
+  logic [CYC_W-1:0] cycles_r;
+  logic [OFFSET_W-1:0] offset_r;
+  logic [PM_W-1:0] metric_r;
+  rnti_mask_t mask_r;
+  logic [K_MAX-1:0] info_r;
+  logic [A_MAX-1:0] a_mask_r;
+
+  // Sums of the SUM cycle
+  logic [SUM_W-1:0] metric_sum;
+  logic [3:0] ridx;
+  logic [METRIC_OUT_W-1:0] metric_out_r;
+  logic [3:0] ridx_r;
+  rnti_t rnti_r;
+
+  // Scatter
+  logic [CHUNK_W-1:0] chunk_r;
+  logic [CHUNK_W-1:0] chunk_count;
+  logic chunk_last;
+  logic [PI_PER_CYCLE-1:0][7:0] pi_chunk;
+  logic [PI_PER_CYCLE-1:0] k_ok;
+  logic [A_MAX-1:0][PI_PER_CYCLE-1:0] hit;
+  logic [A_MAX-1:0] place;
+  logic [A_MAX-1:0] payload_r;
+  logic release_r;
+
+  logic accept;
+
+  assign accept = (state_r == ST_IDLE) && i_core_valid;
+
+  // Path selection, slot s wins over t on a smaller metric or on a tie with s < t
+  always_comb begin
+    cand = i_core_res.occupied & i_core_res.alive;
+    for (int s = 0; s < LMAX; s++) begin
+      win[s] = cand[s];
+      for (int t = 0; t < LMAX; t++) begin
+        if (t < s) begin
+          if (cand[t] && (i_core_res.metric[t] <= i_core_res.metric[s])) win[s] = 1'b0;
+        end else if (t > s) begin
+          if (cand[t] && (i_core_res.metric[t] < i_core_res.metric[s])) win[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    win_info   = '0;
+    win_metric = '0;
+    win_mask   = '0;
+    for (int s = 0; s < LMAX; s++) begin
+      if (win[s]) begin
+        win_info   = win_info | i_core_res.info[s];
+        win_metric = win_metric | i_core_res.metric[s];
+        win_mask   = win_mask | i_core_res.rnti_mask[s];
+      end
+    end
+    for (int i = 0; i < A_MAX; i++) begin
+      a_mask_nxt[i] = (i < int'(i_core_res.job.a));
+    end
+  end
+
+  // Metric and RNTI index
+  assign metric_sum = SUM_W'(offset_r) + SUM_W'(metric_r);
+
+  always_comb begin
+    ridx = NO_RNTI_INDEX;
+    for (int r = NUM_RNTI - 1; r >= 0; r--) begin
+      if (mask_r[r]) ridx = 4'(r);
+    end
+  end
+
+  // pi entries of the current chunk
+  always_comb begin
+    for (int j = 0; j < PI_PER_CYCLE; j++) begin
+      pi_chunk[j] = '0;
+      k_ok[j] = 1'b0;
+      for (int c = 0; c < NUM_CHUNK; c++) begin
+        if ((chunk_r == CHUNK_W'(c)) && (c * PI_PER_CYCLE + j < K_MAX)) begin
+          pi_chunk[j] = i_pi[job_r.buf_sel][c*PI_PER_CYCLE+j];
+          k_ok[j] = ((c * PI_PER_CYCLE + j) < int'(job_r.k));
+        end
+      end
+    end
+  end
+
+  // Payload bit i takes information bit k when pi[k] = i
+  always_comb begin
+    for (int i = 0; i < A_MAX; i++) begin
+      for (int j = 0; j < PI_PER_CYCLE; j++) begin
+        hit[i][j] = k_ok[j] && (pi_chunk[j] == 8'(i));
+      end
+      place[i] = a_mask_r[i] && |(hit[i] & info_r[PI_PER_CYCLE-1:0]);
+    end
+  end
+
+  // Chunks for K information bits
+  assign chunk_count = CHUNK_W'((int'(job_r.k) + PI_PER_CYCLE - 1) / PI_PER_CYCLE);
+  assign chunk_last  = (chunk_r + 1'b1 >= chunk_count);
+
+  // Sequence
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: if (i_core_valid) state_nxt = ST_SUM;
+      ST_SUM: state_nxt = found_r ? ST_SCATTER : ST_DONE;
+      ST_SCATTER: if (chunk_last) state_nxt = ST_DONE;
+      ST_DONE: if (i_take) state_nxt = ST_IDLE;
+      default: state_nxt = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r   <= ST_IDLE;
+      release_r <= 1'b0;
+    end else begin
+      state_r   <= state_nxt;
+      release_r <= (state_r != ST_DONE) && (state_nxt == ST_DONE);
+    end
+  end
+
+  // Datapath
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      job_r <= i_core_res.job;
+      aborted_r <= i_core_res.aborted;
+      found_r <= !i_core_res.aborted && |cand;
+      cycles_r <= i_core_res.cycles;
+      offset_r <= i_core_res.offset;
+      metric_r <= win_metric;
+      mask_r <= win_mask;
+      info_r <= win_info;
+      a_mask_r <= a_mask_nxt;
+      payload_r <= '0;
+      chunk_r <= '0;
+    end
+    if (state_r == ST_SUM) begin
+      metric_out_r <= metric_sum[SUM_W-1:METRIC_OUT_W] != '0 ? '1 : metric_sum[METRIC_OUT_W-1:0];
+      ridx_r <= ridx;
+      rnti_r <= i_ctx_cfg[job_r.ctx].rnti[ridx[SLOT_W-1:0]];
+    end
+    if (state_r == ST_SCATTER) begin
+      payload_r <= payload_r | place;
+      info_r <= info_r >> PI_PER_CYCLE;
+      chunk_r <= chunk_r + 1'b1;
+    end
+  end
+
+  // Outputs
+  assign o_core_ready = (state_r == ST_IDLE);
+  assign o_cc_release = release_r;
+  assign o_done = (state_r == ST_DONE);
+  assign o_job = job_r;
+  assign o_aborted = aborted_r;
+  assign o_found = found_r;
+  assign o_rnti_index = ridx_r;
+  assign o_rnti = rnti_r;
+  assign o_metric = metric_out_r;
+  assign o_cycles = cycles_r;
+
+  // Payload bit a_i goes to beat i/64, bit 63 - i mod 64
+  always_comb begin
+    o_payload = '0;
+    for (int i = 0; i < A_MAX; i++) begin
+      o_payload[i/RES_W][RES_W-1-(i%RES_W)] = payload_r[i];
+    end
+  end
+
+  // Fields of the core result that selection does not use
+  logic unused_core;
+  assign unused_core = i_core_res.early_term;
+
+`ifndef SYNTHESIS
+  logic [A_MAX-1:0] written_r;
+  logic [A_MAX-1:0] written_now;
+  logic [PI_PER_CYCLE-1:0] pi_in_range;
+
+  always_comb begin
+    for (int i = 0; i < A_MAX; i++) written_now[i] = a_mask_r[i] && |hit[i];
+    for (int j = 0; j < PI_PER_CYCLE; j++) pi_in_range[j] = !k_ok[j] || (pi_chunk[j] < job_r.k);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) written_r <= '0;
+    else if (state_r == ST_SCATTER) written_r <= written_r | written_now;
+  end
+
+  a_core_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_core_valid && !o_core_ready |=> i_core_valid && $stable(
+      i_core_res
+  ));
+  a_one_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> $onehot0(win));
+  a_winner_has_rnti :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && |cand |-> (win_mask != '0));
+  a_pi_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_SCATTER |-> &pi_in_range);
+  a_pi_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_SCATTER |-> (written_r & written_now) == '0);
+  a_payload_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_SCATTER && chunk_last |=> (written_r == a_mask_r));
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cc_release |-> o_done);
+`endif
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/common/cmr_pkg.sv
+rtl/common/cmr_fifo.sv
+rtl/result/cmr_result_extract.sv
+rtl/result/cmr_result.sv

@@ -1,0 +1,193 @@
+// Candidate scheduler. Slot control opens contexts A and B at strobes and keeps
+// the snapshot, deadline, abort and overrun state, expansion turns the active
+// descriptors into each slot's job list, and the sequencer issues the jobs in
+// order to preparation and the core and sends close tokens to the result unit.
+module cmr_sched
+  import cmr_pkg::*;
+  import cmr_sched_pkg::*;
+(
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_slot_strobe,
+    output logic            o_slot_accept,
+    output logic            o_open_ctx,
+    output slot_seq_t       o_strobe_seq,
+    output slot_seq_t       o_slot_seq,
+    input  bank_t           i_active,
+    input  gen_t            i_generation,
+    input  logic            i_abort_req,
+    output slot_cfg_t [1:0] o_ctx_cfg,
+    output logic      [1:0] o_ctx_aborted,
+    output logic      [1:0] o_ctx_busy,
+    output logic            o_abort_busy,
+    input  logic      [1:0] i_sb_frozen,
+    input  logic      [1:0] i_sb_short,
+    input  logic            i_disc_open,
+    input  logic            i_disc_drop,
+    output logic            o_prep_start,
+    output job_t            o_prep_job,
+    input  logic            i_rr_ready,
+    input  logic            i_rr_done,
+    input  logic            i_cc_ready,
+    input  logic            i_cc_done,
+    output logic            o_core_start,
+    output job_t            o_core_job,
+    input  logic            i_core_ready,
+    input  logic            i_core_llr_release,
+    output logic            o_close_valid,
+    input  logic            i_close_ready,
+    output close_t          o_close,
+    input  logic            i_res_cc_release,
+    input  logic      [1:0] i_ctx_free,
+    output overrun_t  [1:0] o_overrun,
+    output event_t          o_events
+);
+
+  // Slot control
+  logic slot_accept;
+  logic open_ctx;
+  logic expanding;
+  logic [1:0] expired;
+  logic summary_take;
+  logic [BEAT_CNT_W-1:0] summary_beats;
+  slot_cfg_t [1:0] ctx_cfg;
+  logic [1:0] ctx_aborted;
+  logic [1:0] halt_abort;
+  logic ev_slot_open;
+  logic ev_slot_drop;
+  logic ev_beats;
+  logic ev_abort_done;
+
+  // Job lists
+  job_entry_t [1:0][MAX_JOBS-1:0] jobs;
+  job_cnt_t [1:0] job_count;
+  logic [1:0] exp_done;
+  logic [1:0][SKIP_CNT_W-1:0] skipped;
+  logic ev_skip;
+
+  // Close tokens
+  logic close_push;
+  close_t close_token;
+  logic close_room;
+  logic ev_deadline;
+
+  cmr_sched_slots u_slots (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_slot_strobe  (i_slot_strobe),
+      .o_slot_accept  (slot_accept),
+      .o_open_ctx     (open_ctx),
+      .o_strobe_seq   (o_strobe_seq),
+      .o_slot_seq     (o_slot_seq),
+      .i_glob         (i_active.glob),
+      .i_rnti         (i_active.rnti),
+      .i_generation   (i_generation),
+      .i_expanding    (expanding),
+      .i_abort_req    (i_abort_req),
+      .o_ctx_cfg      (ctx_cfg),
+      .o_ctx_aborted  (ctx_aborted),
+      .o_halt_abort   (halt_abort),
+      .o_ctx_busy     (o_ctx_busy),
+      .o_abort_busy   (o_abort_busy),
+      .o_expired      (expired),
+      .i_disc_open    (i_disc_open),
+      .i_disc_drop    (i_disc_drop),
+      .i_summary_take (summary_take),
+      .o_summary_beats(summary_beats),
+      .i_ctx_free     (i_ctx_free),
+      .o_overrun      (o_overrun),
+      .o_ev_slot_open (ev_slot_open),
+      .o_ev_slot_drop (ev_slot_drop),
+      .o_ev_beats     (ev_beats),
+      .o_ev_abort_done(ev_abort_done)
+  );
+
+  cmr_sched_expand u_expand (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_open      (slot_accept),
+      .i_open_ctx  (open_ctx),
+      .i_desc      (i_active.desc),
+      .i_size      (i_active.size),
+      .i_cinit     (i_active.cinit),
+      .o_running   (expanding),
+      .o_jobs      (jobs),
+      .o_count     (job_count),
+      .o_done      (exp_done),
+      .o_skipped   (skipped),
+      .o_skip_event(ev_skip)
+  );
+
+  cmr_sched_seq u_seq (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_open            (slot_accept),
+      .i_open_ctx        (open_ctx),
+      .i_jobs            (jobs),
+      .i_count           (job_count),
+      .i_exp_done        (exp_done),
+      .i_skipped         (skipped),
+      .i_ctx_cfg         (ctx_cfg),
+      .i_halt_abort      (halt_abort),
+      .i_expired         (expired),
+      .i_sb_frozen       (i_sb_frozen),
+      .i_sb_short        (i_sb_short),
+      .i_summary_beats   (summary_beats),
+      .o_summary_take    (summary_take),
+      .o_prep_start      (o_prep_start),
+      .o_prep_job        (o_prep_job),
+      .i_rr_ready        (i_rr_ready),
+      .i_rr_done         (i_rr_done),
+      .i_cc_ready        (i_cc_ready),
+      .i_cc_done         (i_cc_done),
+      .o_core_start      (o_core_start),
+      .o_core_job        (o_core_job),
+      .i_core_ready      (i_core_ready),
+      .i_core_llr_release(i_core_llr_release),
+      .i_res_cc_release  (i_res_cc_release),
+      .o_close_push      (close_push),
+      .o_close           (close_token),
+      .i_close_room      (close_room),
+      .o_ev_deadline     (ev_deadline)
+  );
+
+  cmr_sched_close_queue u_close_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (close_push),
+      .i_token(close_token),
+      .o_room (close_room),
+      .o_valid(o_close_valid),
+      .i_ready(i_close_ready),
+      .o_token(o_close)
+  );
+
+  // Events; summary, record and DCI come from the result unit
+  always_comb begin
+    o_events = '0;
+    o_events.slot_open = ev_slot_open;
+    o_events.slot_drop = ev_slot_drop;
+    o_events.err_overrun = ev_slot_drop;
+    o_events.err_beats = ev_beats;
+    o_events.err_skip = ev_skip;
+    o_events.err_deadline = ev_deadline;
+    o_events.abort_done = ev_abort_done;
+  end
+
+  assign o_slot_accept = slot_accept;
+  assign o_open_ctx = open_ctx;
+  assign o_ctx_cfg = ctx_cfg;
+  assign o_ctx_aborted = ctx_aborted;
+
+`ifndef SYNTHESIS
+  a_accept_strobe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_accept |-> i_slot_strobe)
+  else $error("slot accepted without a strobe");
+
+  a_close_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_close_valid && !i_close_ready |=> o_close_valid)
+  else $error("close valid dropped without ready");
+`endif
+
+endmodule

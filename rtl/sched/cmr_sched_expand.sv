@@ -1,0 +1,435 @@
+// Expansion of the active descriptors into the job list of a slot context.
+// One descriptor enters per cycle, CSS descriptors in the first pass and the
+// others in the second, so a slot takes exactly 96 cycles. Stage 0 reads the
+// descriptor and applies the skip rules, stage 1 compares its four pairs with
+// the list, and stage 2 merges or appends them. Stage 2 also checks the
+// previous descriptor's appends, which were not yet in the list for stage 1.
+module cmr_sched_expand
+  import cmr_pkg::*;
+  import cmr_sched_pkg::*;
+(
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_open,
+    input  logic                                      i_open_ctx,
+    input  desc_t      [NUM_DESC-1:0]                 i_desc,
+    input  pay_len_t   [NUM_SIZE-1:0]                 i_size,
+    input  logic       [NUM_SEED-1:0][   CINIT_W-1:0] i_cinit,
+    output logic                                      o_running,
+    output job_entry_t [         1:0][  MAX_JOBS-1:0] o_jobs,
+    output job_cnt_t   [         1:0]                 o_count,
+    output logic       [         1:0]                 o_done,
+    output logic       [         1:0][SKIP_CNT_W-1:0] o_skipped,
+    output logic                                      o_skip_event
+);
+
+  localparam int unsigned LAST_DESC = NUM_DESC - 1;
+  localparam int unsigned IDX_W = JOB_CNT_W + 1;
+
+  typedef logic [NUM_SIZE-1:0] pair_vec_t;
+  typedef logic [CINIT_W-1:0] cinit_t;
+
+  // Descriptor walk
+  logic running_r;
+  logic ctx_r;
+  logic pass_r;
+  desc_idx_t desc_idx_r;
+  logic first_r;
+
+  // Stage 0
+  desc_idx_t s0_read_idx;
+  desc_t s0_desc;
+  logic s0_in_pass;
+  logic s0_range_bad;
+  e_len_t s0_e;
+  pair_vec_t s0_pair;
+  pair_vec_t s0_skip;
+  pay_len_t [NUM_SIZE-1:0] s0_a;
+  pair_vec_t [NUM_SIZE-1:0] s0_dup_of;
+  logic [7:0] s0_cce_end;
+  logic [8:0] s0_k;
+
+  // Stage 1 registers
+  logic s1_valid_r;
+  logic s1_ctx_r;
+  logic s1_first_r;
+  logic s1_last_r;
+  desc_idx_t s1_desc_r;
+  logic s1_css_r;
+  cce_t s1_cce_r;
+  al_code_t s1_al_r;
+  cinit_t s1_cinit_r;
+  rnti_mask_t s1_mask_r;
+  pair_vec_t s1_pair_r;
+  pair_vec_t s1_skip_r;
+  pay_len_t [NUM_SIZE-1:0] s1_a_r;
+  pair_vec_t [NUM_SIZE-1:0] s1_dup_of_r;
+
+  // Stage 1 compare
+  job_entry_t [MAX_JOBS-1:0] s1_list;
+  logic [MAX_JOBS-1:0] s1_key_hit;
+  logic [NUM_SIZE-1:0][MAX_JOBS-1:0] s1_hit;
+  logic [NUM_SIZE-1:0] s1_hit_any;
+  logic s1_prev_key;
+  pair_vec_t [NUM_SIZE-1:0] s1_prev_hit;
+  n_log_t [NUM_SIZE-1:0] s1_n_log;
+  e_len_t s1_e;
+
+  // Stage 2 registers
+  logic s2_valid_r;
+  logic s2_ctx_r;
+  logic s2_last_r;
+  desc_idx_t s2_desc_r;
+  logic s2_css_r;
+  cce_t s2_cce_r;
+  al_code_t s2_al_r;
+  cinit_t s2_cinit_r;
+  rnti_mask_t s2_mask_r;
+  pair_vec_t s2_pair_r;
+  pair_vec_t s2_skip_r;
+  pay_len_t [NUM_SIZE-1:0] s2_a_r;
+  pair_vec_t [NUM_SIZE-1:0] s2_dup_of_r;
+  logic [NUM_SIZE-1:0][MAX_JOBS-1:0] s2_hit_r;
+  pair_vec_t s2_hit_any_r;
+  pair_vec_t [NUM_SIZE-1:0] s2_prev_hit_r;
+  n_log_t [NUM_SIZE-1:0] s2_n_log_r;
+
+  // Stage 2 merge and append
+  job_cnt_t s2_count;
+  pair_vec_t s2_live;
+  pair_vec_t s2_dup;
+  pair_vec_t s2_prev_merge;
+  pair_vec_t s2_new;
+  pair_vec_t s2_append;
+  pair_vec_t s2_limit;
+  pair_vec_t s2_skip;
+  logic [NUM_SIZE-1:0][IDX_W-1:0] s2_idx;
+  pair_vec_t s2_prev_target;
+  logic [MAX_JOBS-1:0] s2_or_en;
+  logic [MAX_JOBS-1:0] s2_app_en;
+  logic [MAX_JOBS-1:0][1:0] s2_app_pair;
+  logic [2:0] s2_app_count;
+  logic [2:0] s2_skip_count;
+
+  // Previous descriptor's appends
+  pair_vec_t last_append_r;
+  job_idx_t [NUM_SIZE-1:0] last_idx_r;
+
+  // Job lists
+  job_entry_t [1:0][MAX_JOBS-1:0] jobs_r;
+  job_cnt_t [1:0] count_r;
+  logic [1:0] done_r;
+  logic [1:0][SKIP_CNT_W-1:0] skipped_r;
+  logic [SKIP_PEND_W-1:0] skip_pend_r;
+  logic [SKIP_PEND_W:0] skip_pend_sum;
+
+  // Descriptor walk
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+      ctx_r <= 1'b0;
+      pass_r <= 1'b0;
+      desc_idx_r <= '0;
+      first_r <= 1'b0;
+    end else if (i_open) begin
+      running_r <= 1'b1;
+      ctx_r <= i_open_ctx;
+      pass_r <= 1'b0;
+      desc_idx_r <= '0;
+      first_r <= 1'b1;
+    end else if (running_r) begin
+      first_r <= 1'b0;
+      if (desc_idx_r == desc_idx_t'(LAST_DESC)) begin
+        desc_idx_r <= '0;
+        pass_r <= 1'b1;
+        if (pass_r) begin
+          running_r <= 1'b0;
+        end
+      end else begin
+        desc_idx_r <= desc_idx_r + desc_idx_t'(1);
+      end
+    end
+  end
+
+  // Stage 0: descriptor read and skip rules
+  always_comb begin
+    s0_read_idx = (desc_idx_r <= desc_idx_t'(LAST_DESC)) ? desc_idx_r : desc_idx_t'(0);
+    s0_desc = i_desc[s0_read_idx];
+    s0_in_pass = running_r && s0_desc.valid && (s0_desc.css != pass_r);
+    s0_cce_end = {1'b0, s0_desc.cce} + (8'd1 << s0_desc.al);
+    s0_range_bad = (s0_desc.al > 3'd4) || (s0_cce_end > 8'(MAX_CCE));
+    s0_e = e_len_t'(SB_PER_CCE) << s0_desc.al;
+    s0_k = '0;
+    for (int s = 0; s < NUM_SIZE; s++) begin
+      s0_a[s] = i_size[s];
+      s0_k = {1'b0, s0_a[s]} + 9'(CRC_W);
+      s0_pair[s] = s0_in_pass && s0_desc.size_mask[s];
+      s0_skip[s] = s0_range_bad || (s0_a[s] == '0) || (s0_desc.rnti_mask == '0) ||
+                   ({2'b00, s0_k} > s0_e);
+    end
+    for (int s = 0; s < NUM_SIZE; s++) begin
+      for (int u = 0; u < NUM_SIZE; u++) begin
+        s0_dup_of[s][u] = (u < s) && s0_desc.size_mask[u] && (s0_a[u] == s0_a[s]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_first_r <= 1'b0;
+      s1_last_r  <= 1'b0;
+      s1_pair_r  <= '0;
+    end else begin
+      s1_valid_r <= running_r;
+      s1_first_r <= running_r && first_r;
+      s1_last_r  <= running_r && pass_r && (desc_idx_r == desc_idx_t'(LAST_DESC));
+      s1_pair_r  <= s0_pair;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_ctx_r <= ctx_r;
+    s1_desc_r <= desc_idx_r;
+    s1_css_r <= s0_desc.css;
+    s1_cce_r <= s0_desc.cce;
+    s1_al_r <= s0_desc.al;
+    s1_cinit_r <= i_cinit[s0_desc.seed_sel];
+    s1_mask_r <= s0_desc.rnti_mask;
+    s1_skip_r <= s0_skip;
+    s1_a_r <= s0_a;
+    s1_dup_of_r <= s0_dup_of;
+  end
+
+  // Stage 1: compare against the list and the previous descriptor
+  always_comb begin
+    s1_list = jobs_r[s1_ctx_r];
+    for (int j = 0; j < MAX_JOBS; j++) begin
+      s1_key_hit[j] = (JOB_CNT_W'(j) < count_r[s1_ctx_r]) &&
+                      (s1_list[j].cce == s1_cce_r) &&
+                      (s1_list[j].al == s1_al_r) &&
+                      (s1_list[j].cinit == s1_cinit_r);
+    end
+    for (int s = 0; s < NUM_SIZE; s++) begin
+      for (int j = 0; j < MAX_JOBS; j++) begin
+        s1_hit[s][j] = s1_key_hit[j] && (s1_list[j].a == s1_a_r[s]);
+      end
+      s1_hit_any[s] = |s1_hit[s];
+    end
+
+    s1_prev_key = s2_valid_r && !s1_first_r && (s2_ctx_r == s1_ctx_r) &&
+                  (s2_cce_r == s1_cce_r) && (s2_al_r == s1_al_r) &&
+                  (s2_cinit_r == s1_cinit_r);
+    for (int s = 0; s < NUM_SIZE; s++) begin
+      for (int t = 0; t < NUM_SIZE; t++) begin
+        s1_prev_hit[s][t] = s1_prev_key && s2_pair_r[t] && (s2_a_r[t] == s1_a_r[s]);
+      end
+    end
+
+    s1_e = e_len_t'(SB_PER_CCE) << s1_al_r;
+    for (int s = 0; s < NUM_SIZE; s++) begin
+      s1_n_log[s] = n_log_of(s1_a_r[s] + k_len_t'(CRC_W), s1_e);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_last_r  <= 1'b0;
+      s2_pair_r  <= '0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+      s2_last_r  <= s1_last_r;
+      s2_pair_r  <= s1_pair_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_ctx_r <= s1_ctx_r;
+    s2_desc_r <= s1_desc_r;
+    s2_css_r <= s1_css_r;
+    s2_cce_r <= s1_cce_r;
+    s2_al_r <= s1_al_r;
+    s2_cinit_r <= s1_cinit_r;
+    s2_mask_r <= s1_mask_r;
+    s2_skip_r <= s1_skip_r;
+    s2_a_r <= s1_a_r;
+    s2_dup_of_r <= s1_dup_of_r;
+    s2_hit_r <= s1_hit;
+    s2_hit_any_r <= s1_hit_any;
+    s2_prev_hit_r <= s1_prev_hit;
+    s2_n_log_r <= s1_n_log;
+  end
+
+  // Stage 2: merge or append in size order
+  always_comb begin
+    logic [IDX_W-1:0] next_idx;
+    s2_count = count_r[s2_ctx_r];
+    next_idx = {1'b0, s2_count};
+    s2_app_count = '0;
+    for (int s = 0; s < NUM_SIZE; s++) begin
+      s2_live[s] = s2_pair_r[s] && !s2_skip_r[s];
+      s2_dup[s] = |s2_dup_of_r[s];
+      s2_prev_merge[s] = |(s2_prev_hit_r[s] & last_append_r);
+      s2_new[s] = s2_live[s] && !s2_dup[s] && !s2_hit_any_r[s] && !s2_prev_merge[s];
+      s2_idx[s] = next_idx;
+      s2_append[s] = s2_new[s] && (next_idx < IDX_W'(MAX_JOBS));
+      s2_limit[s] = s2_new[s] && !s2_append[s];
+      if (s2_new[s]) begin
+        next_idx = next_idx + IDX_W'(1);
+      end
+      if (s2_append[s]) begin
+        s2_app_count = s2_app_count + 3'd1;
+      end
+    end
+
+    // A repeated size value takes the outcome of its first occurrence
+    s2_skip_count = '0;
+    for (int s = 0; s < NUM_SIZE; s++) begin
+      s2_skip[s] = (s2_pair_r[s] && s2_skip_r[s]) || s2_limit[s] ||
+                   (s2_live[s] && |(s2_dup_of_r[s] & s2_limit));
+      if (s2_skip[s]) begin
+        s2_skip_count = s2_skip_count + 3'd1;
+      end
+    end
+
+    for (int t = 0; t < NUM_SIZE; t++) begin
+      s2_prev_target[t] = 1'b0;
+      for (int s = 0; s < NUM_SIZE; s++) begin
+        if (s2_live[s] && !s2_dup[s] && s2_prev_hit_r[s][t] && last_append_r[t]) begin
+          s2_prev_target[t] = 1'b1;
+        end
+      end
+    end
+
+    for (int j = 0; j < MAX_JOBS; j++) begin
+      s2_or_en[j] = 1'b0;
+      s2_app_en[j] = 1'b0;
+      s2_app_pair[j] = '0;
+      for (int s = 0; s < NUM_SIZE; s++) begin
+        if (s2_live[s] && !s2_dup[s] && s2_hit_r[s][j]) begin
+          s2_or_en[j] = 1'b1;
+        end
+        if (s2_prev_target[s] && (last_idx_r[s] == job_idx_t'(j))) begin
+          s2_or_en[j] = 1'b1;
+        end
+        if (s2_append[s] && (s2_idx[s] == IDX_W'(j))) begin
+          s2_app_en[j]   = 1'b1;
+          s2_app_pair[j] = 2'(s);
+        end
+      end
+    end
+  end
+
+  // Job list writes
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r) begin
+      for (int j = 0; j < MAX_JOBS; j++) begin
+        if (s2_app_en[j]) begin
+          jobs_r[s2_ctx_r][j].desc <= s2_desc_r;
+          jobs_r[s2_ctx_r][j].css <= s2_css_r;
+          jobs_r[s2_ctx_r][j].cce <= s2_cce_r;
+          jobs_r[s2_ctx_r][j].al <= s2_al_r;
+          jobs_r[s2_ctx_r][j].size_idx <= s2_app_pair[j];
+          jobs_r[s2_ctx_r][j].a <= s2_a_r[s2_app_pair[j]];
+          jobs_r[s2_ctx_r][j].n_log <= s2_n_log_r[s2_app_pair[j]];
+          jobs_r[s2_ctx_r][j].cinit <= s2_cinit_r;
+          jobs_r[s2_ctx_r][j].rnti_mask <= s2_mask_r;
+        end else if (s2_or_en[j]) begin
+          jobs_r[s2_ctx_r][j].rnti_mask <= jobs_r[s2_ctx_r][j].rnti_mask | s2_mask_r;
+        end
+      end
+    end
+  end
+
+  // Counts, per context
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      done_r <= '0;
+      skipped_r <= '0;
+      last_append_r <= '0;
+      last_idx_r <= '0;
+    end else begin
+      if (s2_valid_r) begin
+        count_r[s2_ctx_r]   <= s2_count + JOB_CNT_W'(s2_app_count);
+        skipped_r[s2_ctx_r] <= skipped_r[s2_ctx_r] + SKIP_CNT_W'(s2_skip_count);
+        if (s2_last_r) begin
+          done_r[s2_ctx_r] <= 1'b1;
+        end
+        last_append_r <= s2_append;
+        for (int s = 0; s < NUM_SIZE; s++) begin
+          last_idx_r[s] <= s2_idx[s][JOB_CNT_W-1:0];
+        end
+      end else begin
+        last_append_r <= '0;
+      end
+      if (i_open) begin
+        count_r[i_open_ctx] <= '0;
+        done_r[i_open_ctx] <= 1'b0;
+        skipped_r[i_open_ctx] <= '0;
+      end
+    end
+  end
+
+  // Skip events, one per cycle
+  always_comb begin
+    skip_pend_sum = {1'b0, skip_pend_r} + (SKIP_PEND_W + 1)'(s2_valid_r ? s2_skip_count : 3'd0);
+    if (skip_pend_r != '0) begin
+      skip_pend_sum = skip_pend_sum - (SKIP_PEND_W + 1)'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_pend_r <= '0;
+    end else if (skip_pend_sum[SKIP_PEND_W]) begin
+      skip_pend_r <= '1;
+    end else begin
+      skip_pend_r <= skip_pend_sum[SKIP_PEND_W-1:0];
+    end
+  end
+
+  assign o_running = running_r;
+  assign o_jobs = jobs_r;
+  assign o_count = count_r;
+  assign o_done = done_r;
+  assign o_skipped = skipped_r;
+  assign o_skip_event = (skip_pend_r != '0);
+
+`ifndef SYNTHESIS
+  // Expansion length and list bounds
+  property p_length;
+    @(posedge i_clk) disable iff (!i_rst_n) $rose(
+        running_r
+    ) |-> running_r [* 96] ##1 !running_r;
+  endproperty
+  a_length :
+  assert property (p_length)
+  else $error("expansion did not take 96 cycles");
+
+  a_open_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_open |-> !running_r)
+  else $error("slot opened while expansion runs");
+
+  a_open_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_open && s2_valid_r |-> i_open_ctx != s2_ctx_r)
+  else $error("slot opened in the context being expanded");
+
+  a_count_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_r[0] <= job_cnt_t'(MAX_JOBS) && count_r[1] <= job_cnt_t'(MAX_JOBS))
+  else $error("job list past 40 entries");
+
+  a_skip_saturate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !skip_pend_sum[SKIP_PEND_W])
+  else $error("skip event backlog saturated");
+
+  a_single_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> (s2_app_en & s2_or_en) == '0)
+  else $error("job appended and merged in one cycle");
+`endif
+
+endmodule

@@ -1,0 +1,294 @@
+// Slot control: strobes, contexts A and B, the configuration snapshot, the
+// deadline, abort and the dropped-slot entries. A strobe opens the context
+// after the latest opened one when that context is free and no expansion is
+// running, and otherwise joins the overrun entry of the latest opened context.
+module cmr_sched_slots
+  import cmr_pkg::*;
+  import cmr_sched_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_slot_strobe,
+    output logic                       o_slot_accept,
+    output logic                       o_open_ctx,
+    output slot_seq_t                  o_strobe_seq,
+    output slot_seq_t                  o_slot_seq,
+    input  glob_cfg_t                  i_glob,
+    input  rnti_t     [  NUM_RNTI-1:0] i_rnti,
+    input  gen_t                       i_generation,
+    input  logic                       i_expanding,
+    input  logic                       i_abort_req,
+    output slot_cfg_t [           1:0] o_ctx_cfg,
+    output logic      [           1:0] o_ctx_aborted,
+    output logic      [           1:0] o_halt_abort,
+    output logic      [           1:0] o_ctx_busy,
+    output logic                       o_abort_busy,
+    output logic      [           1:0] o_expired,
+    input  logic                       i_disc_open,
+    input  logic                       i_disc_drop,
+    input  logic                       i_summary_take,
+    output logic      [BEAT_CNT_W-1:0] o_summary_beats,
+    input  logic      [           1:0] i_ctx_free,
+    output overrun_t  [           1:0] o_overrun,
+    output logic                       o_ev_slot_open,
+    output logic                       o_ev_slot_drop,
+    output logic                       o_ev_beats,
+    output logic                       o_ev_abort_done
+);
+
+  localparam logic [BEAT_CNT_W-1:0] BEATS_SAT = '1;
+  localparam logic [SEQ_W-1:0] COUNT_SAT = '1;
+
+  // Strobes and contexts
+  slot_seq_t strobe_cnt_r;
+  slot_seq_t slot_seq_r;
+  logic need_r;
+  logic last_ctx_r;
+  logic prev_open_r;
+  logic [1:0] busy_r;
+  logic accept;
+  logic drop;
+
+  // Snapshot
+  logic snap_pend_r;
+  logic snap_ctx_r;
+  slot_seq_t snap_seq_r;
+  slot_cfg_t [1:0] cfg_r;
+
+  // Deadline
+  logic dl_load_r;
+  logic dl_ctx_r;
+  logic signed [DEADLINE_W-1:0] dl_value;
+  logic [1:0] dl_armed_r;
+  logic [1:0][CPMS_W-1:0] dl_cnt_r;
+
+  // Abort
+  logic [1:0] aborted_r;
+  logic [1:0] abort_wait_r;
+  logic [1:0] abort_wait_nxt;
+  logic abort_busy_r;
+  logic abort_done;
+
+  // Overrun entries and summary beats
+  overrun_t [1:0] overrun_r;
+  overrun_t [1:0] overrun_nxt;
+  logic drop_to_entry;
+  logic [1:0] beats_add;
+  logic [BEAT_CNT_W:0] beats_sum;
+  logic [BEAT_CNT_W-1:0] beats_r;
+
+  // A strobe in the first cycle of a reset sees stale flags, so it is ignored
+  assign accept = i_rst_n && i_slot_strobe && !busy_r[need_r] && !i_expanding;
+  assign drop   = i_rst_n && i_slot_strobe && !accept;
+
+  // Strobe bookkeeping
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strobe_cnt_r <= '0;
+      slot_seq_r <= '0;
+      need_r <= 1'b0;
+      last_ctx_r <= 1'b0;
+      prev_open_r <= 1'b0;
+      dl_load_r <= 1'b0;
+      dl_ctx_r <= 1'b0;
+      snap_pend_r <= 1'b0;
+      snap_ctx_r <= 1'b0;
+      snap_seq_r <= '0;
+    end else begin
+      dl_load_r   <= 1'b0;
+      snap_pend_r <= 1'b0;
+      if (i_slot_strobe) begin
+        strobe_cnt_r <= strobe_cnt_r + slot_seq_t'(1);
+        slot_seq_r <= strobe_cnt_r;
+        prev_open_r <= accept;
+        dl_load_r <= prev_open_r;
+        dl_ctx_r <= last_ctx_r;
+      end
+      if (accept) begin
+        need_r <= !need_r;
+        last_ctx_r <= need_r;
+        snap_pend_r <= 1'b1;
+        snap_ctx_r <= need_r;
+        snap_seq_r <= strobe_cnt_r;
+      end
+    end
+  end
+
+  // Busy flags: a release in cycle t frees the context from t+1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        if (i_ctx_free[c]) begin
+          busy_r[c] <= 1'b0;
+        end
+      end
+      if (accept) begin
+        busy_r[need_r] <= 1'b1;
+      end
+    end
+  end
+
+  // Snapshot, taken after the commit of the strobe cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r <= '0;
+    end else if (snap_pend_r) begin
+      cfg_r[snap_ctx_r].generation <= i_generation;
+      cfg_r[snap_ctx_r].slot_seq <= snap_seq_r;
+      cfg_r[snap_ctx_r].glob <= i_glob;
+      cfg_r[snap_ctx_r].rnti <= i_rnti;
+    end
+  end
+
+  // Deadline of the previous slot, from the bank after this strobe's commit
+  assign dl_value = $signed(
+      {1'b0, i_glob.cycles_per_ms >> i_glob.mu}
+  ) - $signed(
+      {{(DEADLINE_W - GUARD_W) {1'b0}}, i_glob.deadline_guard}
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dl_armed_r <= '0;
+      dl_cnt_r   <= '0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        if (i_ctx_free[c]) begin
+          dl_armed_r[c] <= 1'b0;
+        end else if (dl_load_r && (dl_ctx_r == 1'(c))) begin
+          dl_armed_r[c] <= busy_r[c];
+          dl_cnt_r[c]   <= (dl_value < 1) ? '0 : dl_value[CPMS_W-1:0];
+        end else if (dl_armed_r[c] && (dl_cnt_r[c] != '0)) begin
+          dl_cnt_r[c] <= dl_cnt_r[c] - CPMS_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      o_expired[c] = dl_armed_r[c] && (dl_cnt_r[c] == '0);
+    end
+  end
+
+  // Abort marks the contexts busy before a same-cycle strobe
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      abort_wait_nxt[c] = (abort_wait_r[c] || (i_abort_req && busy_r[c])) && !i_ctx_free[c];
+    end
+    abort_done = abort_busy_r && (abort_wait_r == '0) && !i_abort_req;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aborted_r <= '0;
+      abort_wait_r <= '0;
+      abort_busy_r <= 1'b0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        aborted_r[c] <= (aborted_r[c] || (i_abort_req && busy_r[c])) && !i_ctx_free[c];
+      end
+      abort_wait_r <= abort_wait_nxt;
+      abort_busy_r <= i_abort_req || (abort_busy_r && (abort_wait_r != '0));
+    end
+  end
+
+  // Overrun entries. A beat of a dropped slot that arrives after its entry was
+  // posted with the release goes to the next summary, so it is never lost.
+  always_comb begin
+    overrun_nxt = overrun_r;
+    if (drop) begin
+      if (overrun_r[last_ctx_r].pending) begin
+        if (overrun_r[last_ctx_r].count != COUNT_SAT) begin
+          overrun_nxt[last_ctx_r].count = overrun_r[last_ctx_r].count + SEQ_W'(1);
+        end
+      end else begin
+        overrun_nxt[last_ctx_r].pending = 1'b1;
+        overrun_nxt[last_ctx_r].first_seq = strobe_cnt_r;
+        overrun_nxt[last_ctx_r].count = SEQ_W'(1);
+        overrun_nxt[last_ctx_r].beats = '0;
+      end
+    end
+    drop_to_entry = i_disc_drop && overrun_nxt[last_ctx_r].pending && !i_ctx_free[last_ctx_r];
+    if (drop_to_entry && (overrun_nxt[last_ctx_r].beats != BEATS_SAT)) begin
+      overrun_nxt[last_ctx_r].beats = overrun_nxt[last_ctx_r].beats + BEAT_CNT_W'(1);
+    end
+    for (int c = 0; c < 2; c++) begin
+      if (i_ctx_free[c]) begin
+        overrun_nxt[c] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overrun_r <= '0;
+    end else begin
+      overrun_r <= overrun_nxt;
+    end
+  end
+
+  // Beats discarded since the previous summary
+  always_comb begin
+    beats_add = 2'(i_disc_open) + 2'(i_disc_drop && !drop_to_entry);
+    beats_sum = {1'b0, beats_r} + (BEAT_CNT_W + 1)'(beats_add);
+    o_summary_beats = beats_sum[BEAT_CNT_W] ? BEATS_SAT : beats_sum[BEAT_CNT_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beats_r <= '0;
+    end else if (i_summary_take) begin
+      beats_r <= '0;
+    end else begin
+      beats_r <= o_summary_beats;
+    end
+  end
+
+  assign o_slot_accept = accept;
+  assign o_open_ctx = need_r;
+  assign o_strobe_seq = strobe_cnt_r;
+  assign o_slot_seq = slot_seq_r;
+  assign o_ctx_cfg = cfg_r;
+  assign o_ctx_aborted = aborted_r;
+  assign o_halt_abort = aborted_r | (busy_r & {2{i_abort_req}});
+  assign o_ctx_busy = busy_r;
+  assign o_abort_busy = abort_busy_r;
+  assign o_overrun = overrun_r;
+  assign o_ev_slot_open = accept;
+  assign o_ev_slot_drop = drop;
+  assign o_ev_beats = i_disc_open || i_disc_drop;
+  assign o_ev_abort_done = abort_done;
+
+`ifndef SYNTHESIS
+  a_accept_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !busy_r[need_r])
+  else $error("context opened while busy");
+
+  a_free_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_ctx_free[0] || busy_r[0]) && (!i_ctx_free[1] || busy_r[1]))
+  else $error("release of a free context");
+
+  a_drop_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drop |-> busy_r[last_ctx_r] && !i_ctx_free[last_ctx_r])
+  else $error("dropped slot without a busy latest context");
+
+  a_disc_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_disc_open && i_disc_drop))
+  else $error("two discarded beats in one cycle");
+
+  a_aborted_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!aborted_r[0] || busy_r[0]) && (!aborted_r[1] || busy_r[1]))
+  else $error("aborted flag on a free context");
+
+  a_abort_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_done |=> !abort_busy_r)
+  else $error("abort busy after abort done");
+`endif
+
+endmodule

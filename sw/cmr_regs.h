@@ -1,0 +1,123 @@
+/* Cormorant-SCL register map: byte offsets from the instance base, fields and reset values */
+#ifndef CMR_REGS_H
+#define CMR_REGS_H
+
+/* Identification */
+#define CMR_ID                      0x000u
+#define CMR_ID_RESET                0x434D5253u
+#define CMR_VERSION                 0x004u
+#define CMR_VERSION_RESET           0x00010000u
+
+/* Control, write only */
+#define CMR_CTRL                    0x008u
+#define CMR_CTRL_COMMIT             (1u << 0)
+#define CMR_CTRL_CANCEL             (1u << 1)
+#define CMR_CTRL_ABORT              (1u << 2)
+
+/* Status */
+#define CMR_STATUS                  0x00Cu
+#define CMR_STATUS_RESET            0x00000000u
+#define CMR_STATUS_COMMIT_PENDING   (1u << 0)
+#define CMR_STATUS_ABORT_BUSY       (1u << 1)
+#define CMR_STATUS_CTX_A_BUSY       (1u << 2)
+#define CMR_STATUS_CTX_B_BUSY       (1u << 3)
+#define CMR_STATUS_GENERATION_SHIFT 16
+#define CMR_STATUS_GENERATION_MASK  (0xFFFFu << CMR_STATUS_GENERATION_SHIFT)
+
+/* Interrupts, IRQ_STATUS is write-one-to-clear */
+#define CMR_IRQ_STATUS              0x010u
+#define CMR_IRQ_STATUS_RESET        0x00000000u
+#define CMR_IRQ_ENABLE              0x014u
+#define CMR_IRQ_ENABLE_RESET        0x00000000u
+#define CMR_IRQ_SUMMARY             (1u << 0)
+#define CMR_IRQ_DCI                 (1u << 1)
+#define CMR_IRQ_COMMIT              (1u << 2)
+#define CMR_IRQ_ABORT_DONE          (1u << 3)
+#define CMR_IRQ_ERROR               (1u << 4)
+#define CMR_IRQ_ALL                 0x1Fu
+
+/* Slot sequence number of the latest strobe */
+#define CMR_SLOT_SEQ                0x018u
+#define CMR_SLOT_SEQ_RESET          0x00000000u
+#define CMR_SLOT_SEQ_MASK           0xFFFFu
+
+/* Error causes, write-one-to-clear */
+#define CMR_ERR_STATUS              0x01Cu
+#define CMR_ERR_STATUS_RESET        0x00000000u
+#define CMR_ERR_BEATS_DROPPED       (1u << 0)
+#define CMR_ERR_PAIRS_SKIPPED       (1u << 1)
+#define CMR_ERR_SLOT_DROPPED        (1u << 2)
+#define CMR_ERR_DEADLINE            (1u << 3)
+#define CMR_ERR_ALL                 0xFu
+
+/* Counters, 32 bits, wrapping, reset 0 */
+#define CMR_SLOTS_OPENED            0x020u
+#define CMR_SLOTS_DROPPED           0x024u
+#define CMR_RECORDS                 0x028u
+#define CMR_DCIS                    0x02Cu
+#define CMR_BEATS_DROPPED           0x030u
+#define CMR_PAIRS_SKIPPED           0x034u
+#define CMR_DEADLINE_JOBS           0x038u
+
+/* The active bank reads at the shadow offset plus this, read only */
+#define CMR_ACTIVE_OFFSET           0x400u
+
+/* Global configuration, shadow bank */
+#define CMR_CFG                     0x040u
+#define CMR_CFG_RESET               0x00000003u
+#define CMR_CFG_LIST_SHIFT          0
+#define CMR_CFG_LIST_MASK           (0x3u << CMR_CFG_LIST_SHIFT)
+#define CMR_CFG_LIST_2              1u
+#define CMR_CFG_LIST_4              2u
+#define CMR_CFG_LIST_8              3u
+#define CMR_CFG_MU_SHIFT            4
+#define CMR_CFG_MU_MASK             (0x3u << CMR_CFG_MU_SHIFT)
+#define CMR_CFG_ET_EN               (1u << 8)
+
+#define CMR_DEADLINE_GUARD          0x044u
+#define CMR_DEADLINE_GUARD_RESET    0x00000800u
+#define CMR_DEADLINE_GUARD_MASK     0xFFFFu
+
+#define CMR_CYCLES_PER_MS           0x048u
+#define CMR_CYCLES_PER_MS_RESET     0x00061A80u
+#define CMR_CYCLES_PER_MS_MASK      0xFFFFFu
+
+/* Scrambling seeds */
+#define CMR_NUM_SEED                2
+#define CMR_CINIT(i)                (0x050u + 4u * (i))
+#define CMR_CINIT_RESET             0x00000000u
+#define CMR_CINIT_MASK              0x7FFFFFFFu
+
+/* DCI payload sizes, 0 or 12 to 140 */
+#define CMR_NUM_SIZE                4
+#define CMR_DCI_SIZE(i)             (0x060u + 4u * (i))
+#define CMR_DCI_SIZE_RESET          0x00000000u
+#define CMR_DCI_SIZE_MASK           0xFFu
+#define CMR_DCI_SIZE_MIN            12u
+#define CMR_DCI_SIZE_MAX            140u
+
+/* RNTIs */
+#define CMR_NUM_RNTI                8
+#define CMR_RNTI(i)                 (0x080u + 4u * (i))
+#define CMR_RNTI_RESET              0x00000000u
+#define CMR_RNTI_MASK               0xFFFFu
+
+/* Candidate descriptors */
+#define CMR_NUM_DESC                48
+#define CMR_DESC(i)                 (0x100u + 4u * (i))
+#define CMR_DESC_RESET              0x00000000u
+#define CMR_DESC_VALID              (1u << 0)
+#define CMR_DESC_CSS                (1u << 1)
+#define CMR_DESC_SEED               (1u << 2)
+#define CMR_DESC_CCE_SHIFT          4
+#define CMR_DESC_CCE_MASK           (0x7Fu << CMR_DESC_CCE_SHIFT)
+#define CMR_DESC_CCE_MAX            95u
+#define CMR_DESC_AL_SHIFT           12
+#define CMR_DESC_AL_MASK            (0x7u << CMR_DESC_AL_SHIFT)
+#define CMR_DESC_AL_MAX             4u
+#define CMR_DESC_SIZE_MASK_SHIFT    16
+#define CMR_DESC_SIZE_MASK_MASK     (0xFu << CMR_DESC_SIZE_MASK_SHIFT)
+#define CMR_DESC_RNTI_MASK_SHIFT    24
+#define CMR_DESC_RNTI_MASK_MASK     (0xFFu << CMR_DESC_RNTI_MASK_SHIFT)
+
+#endif /* CMR_REGS_H */
