@@ -15,7 +15,8 @@ TOP_F := rtl/top/top.f
 BUILD := build
 
 # Suites that run in make test (each has tb.f and tests.txt)
-UNIT_SUITES := dv/unit/sorter dv/unit/tracker
+UNIT_SUITES := dv/unit/ram dv/unit/regs dv/unit/sched dv/unit/softbit dv/unit/rate dv/unit/code \
+	dv/unit/sorter dv/unit/tracker dv/unit/result
 TOP_SUITES :=
 SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 
