@@ -57,7 +57,8 @@ CONTROL_WORDS = re.compile(
     r"\b(if|case|valid|ready|start|done|busy|state|pending|abort|strobe|accept|"
     r"count|last|first|full|empty|enable|en|free|release|stall|idle)\w*", re.IGNORECASE)
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
-                  r"assert|assume|cover|property|endproperty|\$|end\b|begin\b)")
+                  r"assert|assume|cover|property|endproperty|\$|end\b|begin\b|logic|wire|bit|int\b|"
+                  r"genvar|function|for\s*\(|if\s*\(\s*!\s*i_rst_n)|\|->|\|=>|disable iff|\$\w+\(")
 
 
 def read_table():
@@ -103,7 +104,7 @@ def candidates(units):
             lines = open(path).read().split("\n")
             for number, text in enumerate(lines, 1):
                 code = text.split("//")[0]
-                if not code.strip() or SKIP.match(code) or in_assertions(lines, number - 1):
+                if not code.strip() or SKIP.search(code) or in_assertions(lines, number - 1):
                     continue
                 if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                     continue
