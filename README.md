@@ -1,0 +1,84 @@
+# Cormorant-SCL
+
+Cormorant-SCL is a 5G NR downlink control channel (PDCCH) blind decoder in
+SystemVerilog. One instance serves one cell. It takes the demapped soft bits of
+each slot on a 64-bit AXI4-Stream, expands the candidate descriptors written by
+firmware into decode jobs, and runs CRC-aided successive-cancellation list polar
+decoding (list size 2, 4 or 8, mother codes up to 512 bits) on every job. DCIs
+found under the configured RNTIs are posted as records on a 64-bit result
+stream with backpressure, together with one summary per slot.
+
+```
+             APB4                                  slot strobe
+              |                                        |
+        +-----v------+   active bank      +------------v-----------+
+        | cmr_regs   |------------------->| cmr_sched              |--- deadline, abort
+        | shadow/act |   generation       | contexts A and B       |
+        +-----+------+                    +-----+------------------+
+              | irq                             | job tokens, in order
+              v                    +------------+-------------+
+   soft bits  +-----------------+  |                          |
+   AXI-S ---->| cmr_softbit_buf |->| cmr_rate_recovery   cmr_code_constructor
+   64 bit     | banks A / B     |  | (LLR buffers x2)    (node list, CRC tables x2)
+              +-----------------+  +------------+-------------+
+                                                v
+                          +---------------------------------------+
+                          | cmr_scl_core: 64 PEs, LLR memory with |
+                          | lazy copy, partial sums, node units   |
+                          | cmr_path_sorter   cmr_crc_tracker     |
+                          +-------------------+-------------------+
+                                              v
+                                     +-----------------+
+                                     | cmr_result      |---> results AXI-S 64 bit
+                                     | select, FIFO    |
+                                     +-----------------+
+```
+
+## Features
+
+- APB4 register file with shadow and active banks (48 candidate descriptors,
+  eight RNTIs, four DCI sizes, two scrambling seeds, list size, numerology,
+  early-termination enable, deadline guard), commit at the slot strobe with a
+  generation counter, cancel, abort, counters and interrupts.
+- Soft-bit input with slot tags: late, early, duplicate and broken packets are
+  discarded or held without shifting later slots.
+- Expansion of the descriptors into up to 40 jobs per slot in 96 cycles, common
+  search spaces first, with merging of identical candidates across search
+  spaces.
+- Per-job descrambling, repetition combining, puncturing and shortening, and
+  the NR code construction with pre-freezing, a node list of rate-0, rate-1,
+  repetition and parity nodes, and the distributed-CRC tables.
+- Path sorter (2L to L, two stages, deterministic ties, metric normalization)
+  and CRC tracker (per-path syndrome, RNTI hypotheses, early termination).
+- Job records and slot summaries, including separate overrun summaries for runs
+  of dropped slots.
+
+The specification is in `doc/`: the interface (`doc/interface.rst`), the
+microarchitecture, the decoding algorithm, code construction, rate recovery,
+the scheduler, verification, the review table and the known issues. Software
+uses the register header `sw/cmr_regs.h`.
+
+## Running
+
+The tests need Python 3 with the packages of `dv/requirements.txt`, Verilator,
+slang and the simulator and synthesis tool named in `tools/README.rst`.
+
+    make ci
+
+runs what continuous integration runs: `make lint` (Verilator -Wall and slang
+on `rtl/top/top.f`), `make test` (the reference model's own tests, then every
+suite in both simulators), `make elab` (the synthesis lint of the whole design)
+and `make mutants` (the enabled units' rows of the mutant table). `.ci/run`
+installs the packages and calls `make ci`.
+
+py3gpp 0.6.0 supplies the polar tables and the encoding chain where it covers
+the case (rate matching with E at least N). It has no DCI encoder, no rate
+matching for E below N and a plain SC decoder, so the reference model's own
+encoder covers the rest and is cross-checked against py3gpp where both work,
+and the error-rate baseline is the model's floating-point CA-SCL decoder, which
+is checked at L = 1 against py3gpp's SC decoder.
+
+## Measured results
+
+See the known-issues page (`doc/known_issues.rst`) for what is not built or
+not met yet.
