@@ -1,19 +1,5 @@
 #!/usr/bin/env python3
-"""Vectors and result checks of the measurement, stress and error-rate tests.
-
-Usage: perf.py --out DIR [--only NAME ...] [--stress-slots N] [--bler-count N]
-       perf.py bler-batches --out DIR --count N --batches N
-       perf.py bler-check --out DIR --count N --batches N
-
-Every scenario is played by the instance player of the top-level tests
-(cmrmodel.topvec file formats). The measurement testbench reads perf.txt beside
-them: "L name epoch slot job beat limit" asks for the cycles from soft-bit beat
-`beat` of the slot's packet to the end of the job's record, "S name epoch slot
-limit" for the cycles from the packet's TLAST to the end of the slot summary,
-"E name epoch_off epoch_on al limit" compares the job records of two runs and
-gives the ratio of their decode cycles (al = -1 for every level, limit -1 for
-no target), and "D" writes every received record to received.txt.
-"""
+"""Vectors and result checks of the measurement, stress and error-rate tests."""
 
 import argparse
 import hashlib
@@ -34,7 +20,7 @@ ET_LIMIT = 0.60
 BLER_FACTOR = 1.3
 
 # Error-rate operating points, Es/N0 in dB, near a block error rate of 1e-2
-BLER_SNR = {8: -6.5, 16: -9.7}
+BLER_SNR = {8: -7.5, 16: -10.4}
 BLER_COUNT = 5000
 
 RNTIS = [0x4601, 0xFFFF, 0x1234, 0xBEEF, 0x0042, 0x7A31, 0xC0DE, 0x0101]
@@ -141,6 +127,16 @@ class PerfWriter(topvec.Writer):
             if not slot.frozen and not slot.lost:
                 raise ValueError(f"{self.name}: slot {slot.seq} never ends")
 
+    # perf.txt, read by the measurement testbench, one request a line:
+    #   L name epoch slot job beat limit   cycles from soft-bit beat `beat` of the
+    #                                      slot's packet to the end of the job record
+    #   S name epoch slot limit            cycles from the packet's TLAST to the end
+    #                                      of the slot summary
+    #   E name epoch_off epoch_on al limit job records of two runs compared field by
+    #                                      field but CYCLES, and the ratio of their
+    #                                      decode cycles (al -1 for every level)
+    #   D                                  every record received goes to received.txt
+    # A limit of -1 means the figure has no target.
     def write_all(self, folder, processes):
         self.finish()
         self.decodes.prefetch(self.model, processes)
@@ -399,7 +395,8 @@ def stress(name, slot_count, commit_count, abort_count, seed):
     abort_slots = set(generator.choice(np.arange(1, slot_count), abort_count,
                                        replace=False).tolist())
     commits = 1
-    aborts = 0
+    aborts = {"strobe": 0, "expansion": 0, "later": 0}
+    strobe_commits = 0
     strobe_commit = False
     for index in range(slot_count):
         writer.strobe({"gap": 2500, "wait": "older", "delay": 4})
@@ -408,12 +405,14 @@ def stress(name, slot_count, commit_count, abort_count, seed):
             # COMMIT in the strobe cycle, applied at the next opening strobe
             accesses.append((0, slots.CTRL, slots.CTRL_COMMIT))
             strobe_commit = False
+            strobe_commits += 1
         if index in abort_slots:
             choice = generator.random()
             offset = 0 if choice < 0.15 else int(generator.integers(1, 97)) if choice < 0.6 \
                 else int(generator.integers(97, 900))
             accesses.append((offset, slots.CTRL, slots.CTRL_ABORT))
-            aborts += 1
+            region = "strobe" if offset == 0 else "expansion" if offset <= 96 else "later"
+            aborts[region] += 1
         if index in commit_slots:
             writes = topvec.config_writes(random_config(generator, False))
             accesses += [(8 + 4 * i, address, value) for i, (address, value) in enumerate(writes)]
@@ -435,7 +434,9 @@ def stress(name, slot_count, commit_count, abort_count, seed):
     if writer.model.generation != commits:
         raise ValueError(f"{name}: {commits} commits written, generation "
                          f"{writer.model.generation}")
-    log(f"{name}: {commits} commits applied, {aborts} aborts")
+    log(f"{name}: {commits} commits applied ({strobe_commits} written in a strobe cycle), "
+        f"{sum(aborts.values())} aborts ({aborts['strobe']} in a strobe cycle, "
+        f"{aborts['expansion']} during expansion, {aborts['later']} later)")
     return writer
 
 

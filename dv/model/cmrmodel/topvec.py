@@ -267,6 +267,9 @@ class Writer:
             self.apb.append(f"P {event['addr']:03x} {event['expect']:08x} "
                             f"{event.get('mask', 0xFFFFFFFF):08x} {event.get('tries', 1000)}")
             self.mark_untimed(ASAP)
+        elif op == "irq":
+            self.apb.append(f"Q {int(event['expect'])}")
+            self.mark_untimed(ASAP)
         elif op == "idle":
             self.apb.append(f"I {event['cycles']}")
             self.mark_untimed(ASAP)

@@ -1,0 +1,57 @@
+// APB4 master with zero-wait checking
+module cmr_tb_apb (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    output logic        o_psel,
+    output logic        o_penable,
+    output logic        o_pwrite,
+    output logic [11:0] o_paddr,
+    output logic [31:0] o_pwdata,
+    output logic [ 3:0] o_pstrb,
+    output logic [ 2:0] o_pprot,
+    input  logic [31:0] i_prdata,
+    input  logic        i_pready,
+    input  logic        i_pslverr
+);
+
+  int unsigned wait_states = 0;
+
+  initial begin
+    o_psel = 1'b0;
+    o_penable = 1'b0;
+    o_pwrite = 1'b0;
+    o_paddr = '0;
+    o_pwdata = '0;
+    o_pstrb = '0;
+    o_pprot = '0;
+  end
+
+  // One transfer. The setup phase is driven after the current negedge, so the
+  // call must start right after a negedge of the clock.
+  task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] data,
+                          input logic [3:0] strobes, output logic [31:0] rdata, output logic error);
+    o_psel = 1'b1;
+    o_penable = 1'b0;
+    o_pwrite = write;
+    o_paddr = address;
+    o_pwdata = write ? data : 32'h0;
+    o_pstrb = write ? strobes : 4'h0;
+    o_pprot = 3'($urandom_range(7));
+    @(negedge i_clk);
+    o_penable = 1'b1;
+    forever begin
+      @(posedge i_clk);
+      if (i_pready) break;
+      wait_states++;
+    end
+    rdata = i_prdata;
+    error = i_pslverr;
+    @(negedge i_clk);
+    o_psel = 1'b0;
+    o_penable = 1'b0;
+    o_pwrite = 1'b0;
+    o_pwdata = '0;
+    o_pstrb = '0;
+  endtask
+
+endmodule

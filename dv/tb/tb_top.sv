@@ -1,0 +1,812 @@
+// Instance testbench: plays the files that the vector writer made for one scenario
+module tb_top;
+
+  localparam int unsigned MAX_RECORDS = 8192;
+  localparam int unsigned MAX_BEATS = 65536;
+  localparam int unsigned MAX_QUEUES = 1024;
+  localparam int unsigned MAX_CONTROL = 1024;
+  localparam int unsigned MAX_GROUPS = 256;
+  localparam int unsigned RESET_CYCLES = 8;
+
+  // Clock, reset and slot strobe
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic slot_strobe = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Ports
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+  logic        sb_tvalid;
+  logic        sb_tready;
+  logic [63:0] sb_tdata;
+  logic [ 4:0] sb_tuser;
+  logic        sb_tlast;
+  logic        res_tvalid;
+  logic        res_tready;
+  logic [63:0] res_tdata;
+  logic        res_tlast;
+  logic        irq;
+  logic        sink_stall = 1'b0;
+
+  cmr_top dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_pprot      (pprot),
+      .o_prdata     (prdata),
+      .o_pready     (pready),
+      .o_pslverr    (pslverr),
+      .i_slot_strobe(slot_strobe),
+      .i_sb_tvalid  (sb_tvalid),
+      .o_sb_tready  (sb_tready),
+      .i_sb_tdata   (sb_tdata),
+      .i_sb_tuser   (sb_tuser),
+      .i_sb_tlast   (sb_tlast),
+      .o_res_tvalid (res_tvalid),
+      .i_res_tready (res_tready),
+      .o_res_tdata  (res_tdata),
+      .o_res_tlast  (res_tlast),
+      .o_irq        (irq)
+  );
+
+  cmr_tb_apb apb (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr)
+  );
+
+  cmr_tb_sb_source source (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_tvalid(sb_tvalid),
+      .i_tready(sb_tready),
+      .o_tdata (sb_tdata),
+      .o_tuser (sb_tuser),
+      .o_tlast (sb_tlast)
+  );
+
+  cmr_tb_res_sink sink (
+      .i_clk   (clk),
+      .i_stall (sink_stall),
+      .o_tready(res_tready)
+  );
+
+  cmr_tb_port_checks checks (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_psel      (psel),
+      .i_penable   (penable),
+      .i_pready    (pready),
+      .i_pslverr   (pslverr),
+      .i_sb_tready (sb_tready),
+      .i_res_tvalid(res_tvalid),
+      .i_res_tready(res_tready),
+      .i_res_tdata (res_tdata),
+      .i_res_tlast (res_tlast),
+      .i_irq       (irq)
+  );
+
+  // Test parameters
+  string folder;
+  string test_case;
+  int unsigned seed = 1;
+  int unsigned backpressure = 0;
+  int unsigned idle_percent = 0;
+  longint unsigned watchdog = 400000;
+  int unsigned drain = 3000;
+  bit verbose = 0;
+
+  // Control events (strobes and resets) as they happened
+  longint unsigned control_time[MAX_CONTROL];
+  int control_count = 0;
+  int control_known = 0;
+  int apb_lines_done = 0;
+  longint unsigned start_time = 0;
+  int epoch = 0;
+
+  // Expected records
+  logic [63:0] expect_data[MAX_BEATS];
+  logic [63:0] expect_mask[MAX_BEATS];
+  int record_flags[MAX_RECORDS];
+  int record_group[MAX_RECORDS];
+  int record_beats[MAX_RECORDS];
+  int record_alt_beats[MAX_RECORDS];
+  int record_base[MAX_RECORDS];
+  string record_text[MAX_RECORDS];
+  int record_count = 0;
+  int beat_count = 0;
+  int queue_first[MAX_QUEUES];
+  int queue_size[MAX_QUEUES];
+  int queue_next[MAX_QUEUES];
+  int queue_epoch[MAX_QUEUES];
+  bit queue_alt_seen[MAX_QUEUES];
+  int queue_status_count[MAX_QUEUES][4];
+  int queue_count = 0;
+  longint group_expect[MAX_GROUPS];
+  longint group_actual[MAX_GROUPS];
+  bit group_used[MAX_GROUPS];
+
+  localparam int FLAG_OPTIONAL = 1;
+  localparam int FLAG_JOB = 2;
+  localparam int FLAG_SUMMARY = 4;
+
+  // Received record
+  logic [63:0] received[8];
+  int received_beats = 0;
+  int records_seen = 0;
+  int records_retired = 0;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    $fatal(1, "TEST FAILED: %s", reason);
+  endtask
+
+  function automatic string path(input string name);
+    return {folder, "/", test_case, "/", name};
+  endfunction
+
+  // Next line of a file that is not a comment, or "" at its end
+  task automatic next_line(input int file, output string line);
+    line = "";
+    while (!$feof(
+        file
+    )) begin
+      string text;
+      if ($fgets(text, file) == 0) break;
+      if (text.len() > 0 && text[text.len()-1] == "\n") text = text.substr(0, text.len() - 2);
+      if (text.len() == 0 || text[0] == "#") continue;
+      if (text == "end") begin
+        line = "";
+        return;
+      end
+      line = text;
+      return;
+    end
+  endtask
+
+  task automatic open_file(input string name, output int file);
+    file = $fopen(path(name), "r");
+    if (file == 0) fail($sformatf("cannot open %s", path(name)));
+  endtask
+
+  // Parameters and expected records
+
+  task automatic load_params();
+    int file;
+    string line;
+    string key;
+    longint value;
+    open_file("params.txt", file);
+    forever begin
+      next_line(file, line);
+      if (line == "") break;
+      if ($sscanf(line, "%s %d", key, value) != 2) fail({"params.txt: cannot parse ", line});
+      case (key)
+        "seed": seed = int'(value);
+        "backpressure": backpressure = int'(value);
+        "gaps": idle_percent = int'(value);
+        "watchdog": watchdog = value;
+        "drain": drain = int'(value);
+        default: fail({"params.txt: unknown key ", key});
+      endcase
+    end
+    $fclose(file);
+  endtask
+
+  task automatic load_expected();
+    int file;
+    string line;
+    string kind;
+    int q;
+    int e;
+    int n;
+    int flags;
+    int group;
+    int beats;
+    int alt;
+    longint total;
+    logic [63:0] data;
+    logic [63:0] mask;
+    open_file("expect.txt", file);
+    forever begin
+      next_line(file, line);
+      if (line == "") break;
+      void'($sscanf(line, "%s", kind));
+      if (kind == "Q") begin
+        if ($sscanf(line, "Q %d %d %d", q, e, n) != 3 || q != queue_count)
+          fail({"expect.txt: bad queue line ", line});
+        queue_first[q] = record_count;
+        queue_size[q] = n;
+        queue_next[q] = 0;
+        queue_epoch[q] = e;
+        queue_alt_seen[q] = 0;
+        for (int s = 0; s < 4; s++) queue_status_count[q][s] = 0;
+        queue_count++;
+        for (int r = 0; r < n; r++) begin
+          int hash;
+          next_line(file, line);
+          if ($sscanf(line, "R %d %d %d %d", flags, group, beats, alt) != 4)
+            fail({"expect.txt: bad record line ", line});
+          hash = 0;
+          for (int c = 0; c < line.len(); c++)
+          if (line[c] == "#") begin
+            hash = c;
+            break;
+          end
+          record_text[record_count] = hash > 0 ? line.substr(hash + 2, line.len() - 1) : "";
+          record_flags[record_count] = flags;
+          record_group[record_count] = group;
+          record_beats[record_count] = beats;
+          record_alt_beats[record_count] = alt;
+          record_base[record_count] = beat_count;
+          for (int b = 0; b < beats + alt; b++) begin
+            next_line(file, line);
+            if ($sscanf(line, "%h %h", data, mask) != 2) fail({"expect.txt: bad beat ", line});
+            expect_data[beat_count] = data;
+            expect_mask[beat_count] = mask;
+            beat_count++;
+          end
+          record_count++;
+        end
+      end else if (kind == "G") begin
+        if ($sscanf(line, "G %d %d", group, total) != 2) fail({"expect.txt: bad group ", line});
+        group_expect[group] = total;
+        group_used[group]   = 1;
+      end else begin
+        fail({"expect.txt: cannot parse ", line});
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // Record fields for messages
+
+  function automatic string field_name(input int kind, input int beat, input int bit_index);
+    if (kind == 1 && beat == 0) begin
+      if (bit_index >= 60) return "TYPE";
+      if (bit_index >= 58) return "STATUS";
+      if (bit_index >= 56) return "reserved";
+      if (bit_index >= 40) return "SLOT";
+      if (bit_index >= 24) return "GEN";
+      if (bit_index >= 18) return "JOB";
+      if (bit_index >= 12) return "DESC";
+      if (bit_index >= 5) return "CCE";
+      if (bit_index >= 2) return "AL";
+      return "SIZE";
+    end
+    if (kind == 1 && beat == 1) begin
+      if (bit_index >= 56) return "A";
+      if (bit_index >= 52) return "RIDX";
+      if (bit_index >= 36) return "RNTI";
+      if (bit_index >= 16) return "METRIC";
+      return "CYCLES";
+    end
+    if (kind == 1) return $sformatf("PAYLOAD[%0d]", (beat - 2) * 64 + 63 - bit_index);
+    if (kind == 2 && beat == 0) begin
+      if (bit_index >= 60) return "TYPE";
+      if (bit_index == 59) return "reserved";
+      if (bit_index == 58) return "ABORTED";
+      if (bit_index == 57) return "OVERRUN";
+      if (bit_index == 56) return "SHORT";
+      if (bit_index >= 40) return "SLOT";
+      if (bit_index >= 24) return "GEN";
+      if (bit_index >= 18) return "JOBS";
+      if (bit_index >= 12) return "DCIS";
+      if (bit_index >= 6) return "DEADLINE";
+      return "ABORTS";
+    end
+    if (kind == 2 && beat == 1) begin
+      if (bit_index >= 48) return "BEATS";
+      if (bit_index >= 38) return "SKIPPED";
+      if (bit_index >= 32) return "reserved";
+      if (bit_index >= 16) return "DROPPED";
+      return "reserved";
+    end
+    return "beat";
+  endfunction
+
+  function automatic logic [63:0] field_value(input logic [63:0] word, input int kind,
+                                              input int beat, input int bit_index, output int low);
+    string name;
+    int high;
+    name = field_name(kind, beat, bit_index);
+    high = bit_index;
+    while (high < 63 && field_name(kind, beat, high + 1) == name) high++;
+    low = bit_index;
+    while (low > 0 && field_name(kind, beat, low - 1) == name) low--;
+    return (word >> low) & ((64'd1 << (high - low + 1)) - 1);
+  endfunction
+
+  task automatic show_differences(input int record);
+    int kind;
+    int base;
+    int low;
+    string last_name;
+    kind = int'(expect_data[record_base[record]][63:60]);
+    base = record_base[record];
+    $display("  expected: %s", record_text[record]);
+    if (received_beats != record_beats[record])
+      $display("  beats: expected %0d, received %0d", record_beats[record], received_beats);
+    for (int b = 0; b < received_beats && b < record_beats[record]; b++) begin
+      logic [63:0] wrong;
+      wrong = (received[b] ^ expect_data[base+b]) & expect_mask[base+b];
+      last_name = "";
+      for (int i = 63; i >= 0; i--) begin
+        if (wrong[i]) begin
+          string name;
+          name = field_name(kind, b, i);
+          if (name != last_name) begin
+            $display("  beat %0d field %s: expected %0d (0x%0h), received %0d (0x%0h)", b, name,
+                     field_value(expect_data[base+b], kind, b, i, low), field_value(
+                     expect_data[base+b], kind, b, i, low), field_value(
+                     received[b], kind, b, i, low), field_value(received[b], kind, b, i, low));
+            last_name = name;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Scoreboard
+
+  function automatic bit beats_match(input int base, input int count);
+    if (count != received_beats) return 0;
+    for (int b = 0; b < count; b++)
+    if (((received[b] ^ expect_data[base+b]) & expect_mask[base+b]) != 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit queue_done(input int q);
+    if (queue_epoch[q] != epoch) return 1;
+    for (int r = queue_next[q]; r < queue_size[q]; r++)
+    if (!(record_flags[queue_first[q]+r] & FLAG_OPTIONAL)) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit queues_done(input int count);
+    for (int q = 0; q < count && q < queue_count; q++) if (!queue_done(q)) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit jobs_left(input int q);
+    if (queue_epoch[q] != epoch) return 0;
+    for (int r = queue_next[q]; r < queue_size[q]; r++)
+    if (record_flags[queue_first[q]+r] & FLAG_JOB) return 1;
+    return 0;
+  endfunction
+
+  task automatic check_record();
+    int chosen;
+    bit as_alt;
+    int record;
+    logic [63:0] beat0;
+    logic [63:0] beat1;
+    chosen = -1;
+    as_alt = 0;
+    records_seen++;
+    for (int q = 0; q < queue_count && chosen < 0; q++) begin
+      if (queue_epoch[q] != epoch || queue_next[q] >= queue_size[q]) continue;
+      record = queue_first[q] + queue_next[q];
+      if (beats_match(record_base[record], record_beats[record])) chosen = q;
+      else if (record_alt_beats[record] > 0 && beats_match(
+              record_base[record] + record_beats[record], record_alt_beats[record]
+          )) begin
+        chosen = q;
+        as_alt = 1;
+      end
+    end
+
+    if (chosen < 0) begin
+      int guess;
+      guess = -1;
+      for (int q = 0; q < queue_count && guess < 0; q++) begin
+        if (queue_epoch[q] != epoch || queue_next[q] >= queue_size[q]) continue;
+        record = queue_first[q] + queue_next[q];
+        if (expect_data[record_base[record]][63:60] == received[0][63:60] &&
+            expect_data[record_base[record]][55:40] == received[0][55:40])
+          guess = q;
+      end
+      for (int q = 0; q < queue_count && guess < 0; q++)
+      if (queue_epoch[q] == epoch && queue_next[q] < queue_size[q]) guess = q;
+      $display("Received record %0d:", records_seen);
+      for (int b = 0; b < received_beats; b++) $display("  beat %0d %016h", b, received[b]);
+      if (guess < 0) fail("record received where none is expected");
+      show_differences(queue_first[guess] + queue_next[guess]);
+      fail($sformatf(
+           "record %0d does not match the next record of slot queue %0d", records_seen, guess));
+    end
+
+    record = queue_first[chosen] + queue_next[chosen];
+    if (verbose)
+      $display(
+          "%0d: record %0d matches %s%s",
+          cycle,
+          records_seen,
+          record_text[record],
+          as_alt ? " (as retired)" : ""
+      );
+    for (int q = 0; q < chosen; q++)
+      if ((record_flags[record] & FLAG_JOB) && jobs_left(q))
+        fail($sformatf("job record of queue %0d came before job records of queue %0d", chosen, q));
+
+    beat0 = received[0];
+    beat1 = received[1];
+    if (as_alt) records_retired++;
+    if (record_flags[record] & FLAG_JOB) begin
+      if (as_alt) queue_alt_seen[chosen] = 1;
+      else if (queue_alt_seen[chosen] && record_alt_beats[record] > 0)
+        fail("a decoded job record follows a retired one of the same slot");
+      queue_status_count[chosen][beat0[59:58]]++;
+      if (beat0[59:58] <= 1 && beat1[15:0] == 0) fail("CYCLES is 0 in a decoded job record");
+    end
+    if ((record_flags[record] & FLAG_SUMMARY) && !beat0[57]) begin
+      if (beat0[23:18] != queue_status_count[chosen][0] + queue_status_count[chosen][1]
+                         + queue_status_count[chosen][2] + queue_status_count[chosen][3] ||
+          beat0[17:12] != queue_status_count[chosen][0] ||
+          beat0[11:6] != queue_status_count[chosen][2] ||
+          beat0[5:0] != queue_status_count[chosen][3])
+        fail($sformatf(
+             "summary counts %0d/%0d/%0d/%0d differ from the job records received",
+             beat0[23:18],
+             beat0[17:12],
+             beat0[11:6],
+             beat0[5:0]
+             ));
+    end
+    if (record_group[record] >= 0) group_actual[record_group[record]] += beat1[63:48];
+    queue_next[chosen]++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && res_tvalid && res_tready) begin
+      if (received_beats == 8) fail("result packet longer than eight beats");
+      received[received_beats] = res_tdata;
+      received_beats++;
+      if (res_tlast) begin
+        check_record();
+        received_beats = 0;
+      end
+    end
+  end
+
+  // Soft-bit transfers, for the log
+  longint unsigned stream_beats = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sb_tvalid && sb_tready) begin
+      stream_beats++;
+      if (verbose && (sb_tuser[0] || sb_tlast))
+        $display(
+            "%0d: soft-bit beat %0d taken%s%s",
+            cycle,
+            stream_beats,
+            sb_tuser[0] ? $sformatf(
+                ", first with tag %0d", sb_tuser[4:1]
+            ) : "",
+            sb_tlast ? ", last" : ""
+        );
+    end
+  end
+
+  // Reset ends the epoch. Whatever a busy slot had not posted is lost.
+  task automatic end_epoch();
+    for (int q = 0; q < queue_count; q++) begin
+      if (queue_epoch[q] != epoch) continue;
+      if (!queue_done(q))
+        fail($sformatf(
+             "queue %0d still owed a record when reset came: %s",
+             q,
+             record_text[queue_first[q]+queue_next[q]]
+             ));
+    end
+    received_beats = 0;
+    epoch++;
+  endtask
+
+  // Timing helpers. Every driver starts right after a negedge, so a value
+  // driven now is sampled at posedge cycle + 1.
+
+  task automatic wait_until(input longint unsigned target, input string what);
+    if (cycle + 1 > target) fail($sformatf("%s is late: due at cycle %0d", what, target));
+    while (cycle + 1 < target) @(negedge clk);
+  endtask
+
+  // Wait until the time of a control event is known
+  task automatic wait_control(input int index);
+    while (control_known <= index) @(negedge clk);
+  endtask
+
+  task automatic wait_happened(input int index);
+    while (control_count <= index) @(negedge clk);
+  endtask
+
+  // Time of the next control event: the strobe cycle, or the first cycle
+  // after a reset of the given length
+  task automatic announce(input longint unsigned start, input int length);
+    control_time[control_count] = start + length;
+    control_known = control_count + 1;
+  endtask
+
+  function automatic longint unsigned anchor_time(input int index);
+    return index < 0 ? start_time : control_time[index];
+  endfunction
+
+  // Strobes and resets
+
+  task automatic run_control();
+    int file;
+    string line;
+    string kind;
+    longint unsigned gap;
+    int waitq;
+    int delay;
+    int length;
+    int apb_wait;
+    longint unsigned previous;
+    open_file("ctrl.txt", file);
+    previous = start_time;
+    forever begin
+      next_line(file, line);
+      if (line == "") break;
+      if ($sscanf(line, "%s %d %d %d %d %d", kind, gap, waitq, delay, length, apb_wait) != 6)
+        fail({"ctrl.txt: cannot parse ", line});
+      // Publish the time of the event before it comes, so that accesses timed
+      // from it can start their setup phase in the cycle before.
+      while (cycle + 1 < previous + gap) begin
+        if (waitq < 0 && apb_wait < 0) announce(previous + gap + delay, kind == "X" ? length : 0);
+        @(negedge clk);
+      end
+      if (waitq >= 0) begin
+        while (!queues_done(waitq)) @(negedge clk);
+      end
+      while (apb_lines_done < apb_wait) @(negedge clk);
+      announce(cycle + 1 + delay, kind == "X" ? length : 0);
+      repeat (delay) @(negedge clk);
+      if (kind == "S") begin
+        slot_strobe = 1'b1;
+        @(negedge clk);
+        slot_strobe = 1'b0;
+        if (verbose)
+          $display("%0d: strobe, control event %0d", control_time[control_count], control_count);
+      end else if (kind == "X") begin
+        rst_n = 1'b0;
+        @(posedge clk);
+        end_epoch();
+        repeat (length - 1) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b1;
+        if (cycle + 1 != control_time[control_count]) fail("reset release off its time");
+        if (verbose)
+          $display(
+              "%0d: reset released, control event %0d", control_time[control_count], control_count
+          );
+      end else begin
+        fail({"ctrl.txt: unknown event ", line});
+      end
+      previous = control_time[control_count];
+      control_count++;
+      control_known = control_count;
+    end
+    $fclose(file);
+  endtask
+
+  // Register accesses
+
+  task automatic run_apb();
+    int file;
+    string line;
+    string kind;
+    int anchor;
+    longint offset;
+    logic [11:0] address;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [3:0] strobes;
+    int error;
+    int count;
+    logic [31:0] rdata;
+    logic rerror;
+    open_file("apb.txt", file);
+    forever begin
+      next_line(file, line);
+      if (line == "") break;
+      void'($sscanf(line, "%s", kind));
+      if (kind == "W" || kind == "R") begin
+        if (kind == "W")
+          count = $sscanf(
+              line, "W %d %d %h %h %h %d", anchor, offset, address, data, strobes, error
+          );
+        else
+          count = $sscanf(line, "R %d %d %h %h %h %d", anchor, offset, address, data, mask, error);
+        if (count != 6) fail({"apb.txt: cannot parse ", line});
+        if (offset >= 0) begin
+          if (anchor >= 0) wait_control(anchor);
+          wait_until(anchor_time(anchor) + offset - 1, {"APB access ", line});
+        end else begin
+          wait_happened(anchor);
+          while (!rst_n) @(negedge clk);
+        end
+        apb.transfer(kind == "W", address, data, strobes, rdata, rerror);
+        if (rerror !== 1'(error))
+          fail($sformatf(
+               "%s %03h: PSLVERR %0b, expected %0d",
+               kind == "W" ? "write" : "read",
+               address,
+               rerror,
+               error
+               ));
+        if (kind == "R" && ((rdata ^ data) & mask) != 0)
+          fail($sformatf(
+               "read %03h: 0x%08h, expected 0x%08h under mask 0x%08h", address, rdata, data, mask));
+        if (kind == "R" && rerror && rdata != 0)
+          fail($sformatf("read %03h with PSLVERR returned 0x%08h", address, rdata));
+      end else if (kind == "Y") begin
+        if ($sscanf(line, "Y %d", count) != 1) fail({"apb.txt: cannot parse ", line});
+        while (!queues_done(count)) @(negedge clk);
+      end else if (kind == "P") begin
+        if ($sscanf(line, "P %h %h %h %d", address, data, mask, count) != 4)
+          fail({"apb.txt: cannot parse ", line});
+        do begin
+          if (count-- == 0) fail($sformatf("register %03h never reached 0x%08h", address, data));
+          apb.transfer(0, address, 0, 0, rdata, rerror);
+        end while (rerror || ((rdata ^ data) & mask) != 0);
+      end else if (kind == "Q") begin
+        // o_irq is registered, so look two cycles after the last access
+        if ($sscanf(line, "Q %d", count) != 1) fail({"apb.txt: cannot parse ", line});
+        repeat (2) @(negedge clk);
+        if (irq !== 1'(count)) fail($sformatf("o_irq is %b, expected %0d", irq, count));
+      end else if (kind == "I") begin
+        if ($sscanf(line, "I %d", count) != 1) fail({"apb.txt: cannot parse ", line});
+        repeat (count) @(negedge clk);
+      end else begin
+        fail({"apb.txt: cannot parse ", line});
+      end
+      apb_lines_done++;
+    end
+    $fclose(file);
+  endtask
+
+  // Soft-bit packets
+
+  task automatic run_stream();
+    int file;
+    string line;
+    string kind;
+    int anchor;
+    longint offset;
+    int gaps;
+    logic [63:0] data;
+    logic [4:0] user;
+    int last;
+    open_file("sb.txt", file);
+    forever begin
+      next_line(file, line);
+      if (line == "") break;
+      void'($sscanf(line, "%s", kind));
+      if (kind == "B") begin
+        if ($sscanf(line, "B %h %h %d", data, user, last) != 3)
+          fail({"sb.txt: cannot parse ", line});
+        source.send(data, user, 1'(last));
+      end else if (kind == "T") begin
+        if ($sscanf(line, "T %d %d", anchor, offset) != 2) fail({"sb.txt: cannot parse ", line});
+        wait_happened(anchor);
+        if (offset >= 0) while (cycle + 1 < anchor_time(anchor) + offset) @(negedge clk);
+      end else if (kind == "N") begin
+        if ($sscanf(line, "N %d", gaps) != 1) fail({"sb.txt: cannot parse ", line});
+        source.idle_percent = gaps < 0 ? idle_percent : gaps;
+      end else begin
+        fail({"sb.txt: cannot parse ", line});
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // Scheduled sink stalls
+
+  task automatic run_sink();
+    int file;
+    string line;
+    int anchor;
+    longint unsigned offset;
+    int end_anchor;
+    longint unsigned end_offset;
+    open_file("sink.txt", file);
+    forever begin
+      next_line(file, line);
+      if (line == "") break;
+      if ($sscanf(line, "%d %d %d %d", anchor, offset, end_anchor, end_offset) != 4)
+        fail({"sink.txt: cannot parse ", line});
+      if (anchor >= 0) wait_control(anchor);
+      while (cycle + 1 < anchor_time(anchor) + offset) @(negedge clk);
+      sink_stall = 1'b1;
+      if (end_anchor >= 0) wait_control(end_anchor);
+      while (cycle + 1 < anchor_time(end_anchor) + end_offset) @(negedge clk);
+      sink_stall = 1'b0;
+    end
+    $fclose(file);
+  endtask
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > watchdog && watchdog != 0) begin
+      for (int q = 0; q < queue_count; q++)
+      if (queue_epoch[q] == epoch && !queue_done(q))
+        $display("  queue %0d waits for: %s", q, record_text[queue_first[q]+queue_next[q]]);
+      fail($sformatf("watchdog after %0d cycles, %0d records received", watchdog, records_seen));
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("build=%s", folder)) folder = "build/top";
+    if (!$value$plusargs("case=%s", test_case)) begin
+      $display("TEST FAILED: no +case given");
+      $fatal(1, "no +case");
+    end
+    verbose = $test$plusargs("verbose");
+    load_params();
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    load_expected();
+    sink.busy_percent   = backpressure;
+    source.idle_percent = idle_percent;
+    $display("Case %s: %0d slot queues, %0d records expected, seed %0d", test_case, queue_count,
+             record_count, seed);
+
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    start_time = cycle + 1;
+
+    fork
+      run_control();
+      run_apb();
+      run_stream();
+      run_sink();
+    join
+
+    while (!queues_done(queue_count)) @(negedge clk);
+    repeat (drain) @(negedge clk);
+    if (received_beats != 0) fail("a record was left unfinished on the result stream");
+    for (int g = 0; g < MAX_GROUPS; g++) begin
+      if (group_used[g] && group_actual[g] != group_expect[g])
+        fail($sformatf(
+             "beat group %0d: summaries report %0d dropped beats, expected %0d",
+             g,
+             group_actual[g],
+             group_expect[g]
+             ));
+    end
+    $display("%0d records checked, %0d of them retired where a decode could have finished",
+             records_seen, records_retired);
+    $display("%0d source beats, %0d APB wait states", source.beats_sent, apb.wait_states);
+    if (apb.wait_states != 0) fail("the APB slave inserted wait states");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
