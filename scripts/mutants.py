@@ -58,7 +58,7 @@ CONTROL_WORDS = re.compile(
     r"count|last|first|full|empty|enable|en|free|release|stall|idle)\w*", re.IGNORECASE)
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
                   r"assert|assume|cover|property|endproperty|\$|end\b|begin\b|logic|wire|bit|int\b|"
-                  r"genvar|function|for\s*\(|if\s*\(\s*!\s*i_rst_n)|\|->|\|=>|disable iff|\$\w+\(")
+                  r"\w+_t\s*\[|\w+_t\s+\w+;|genvar|function|for\s*\(|if\s*\(\s*!\s*i_rst_n)|\|->|\|=>|disable iff|\$\w+\(")
 
 
 def read_table():
@@ -183,7 +183,7 @@ def run_one(row, jobs):
     work = os.path.join(ROOT, "build", "mutants", f"m{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for folder in ("rtl", "dv", "scripts"):
+    for folder in ("rtl", "dv", "scripts", "sw"):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
     path = os.path.join(work, row["file"])
     lines = open(path).read().split("\n")
@@ -194,15 +194,22 @@ def run_one(row, jobs):
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
     log = os.path.join(work, "run.log")
+    top = next(line.split()[1] for line in open(os.path.join(work, row["suite"], "tests.txt"))
+               if line.startswith("top "))
+    with open(os.path.join(work, "build.log"), "w") as out:
+        check = subprocess.run([os.environ.get("VERILATOR", "verilator"), "--lint-only", "--timing",
+                                "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f",
+                                os.path.join(row["suite"], "tb.f"), "--top-module", top],
+                               cwd=work, stdout=out, stderr=subprocess.STDOUT)
+    if check.returncode != 0:
+        return "NO-BUILD"
     with open(log, "w") as out:
         proc = subprocess.run([sys.executable, os.path.join(work, "scripts", "run_tests.py"),
                                "--sim", "event", "--jobs", str(jobs), "--suite", row["suite"],
                                "--known", os.devnull],
                               cwd=work, stdout=out, stderr=subprocess.STDOUT)
     text = open(log).read()
-    if "FAIL  " in text and "/build" in text.split("FAIL  ", 1)[1].split("\n", 1)[0]:
-        return "NO-BUILD"
-    if "/gen:" in text:
+    if re.search(r"^FAIL  \S+/(build|gen)[ :]", text, re.MULTILINE):
         return "NO-BUILD"
     return "KILLED" if proc.returncode != 0 else "SURVIVED"
 
