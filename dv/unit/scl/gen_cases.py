@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+"""Write the SCL core unit-test cases, with expected reports from the reference model.
+
+Usage: gen_cases.py BUILD_FOLDER
+"""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+try:
+    from cmrmodel import channel, construct, decoder, encode, rate_recovery
+except ImportError as error:
+    sys.exit(f"gen_cases.py: reference model cmrmodel not importable ({error})")
+
+LMAX = 8
+LIST_CODE = {2: 1, 4: 2, 8: 3}
+RNTIS = [0x4601, 0xFFFF, 0x1234, 0xBEEF, 0x0001, 0x8000, 0x5A5A, 0xC3C3]
+
+# Core cycle budgets for N = 512, L = 8, early termination off
+BUDGET = {64: 650, 164: 800}
+
+
+def job_channel(gen, a, al, rnti, snr_db, noise_only, c_init):
+    """Channel LLR buffer of one job through the model's own rate recovery."""
+    e = 108 * al
+    code = construct.construct(a, e)
+    if noise_only:
+        llr = gen.normal(0.0, 1.0, e) * 4.0
+    else:
+        payload = gen.integers(0, 2, a)
+        bits = encode.job_bits(payload, rnti, e, c_init)
+        if snr_db is None:
+            llr = np.where(np.asarray(bits) == 1, -8.0, 8.0)
+        else:
+            llr = channel.qpsk_awgn_llr(bits, snr_db, gen)
+    soft = channel.quantize(llr)
+    buffer = rate_recovery.recover(soft, c_init, code["k"], e, code["n"])
+    return code, buffer
+
+
+def case_lines(gen, spec):
+    a = spec["a"]
+    al = spec["al"]
+    list_size = spec.get("list_size", 8)
+    et_en = spec.get("et_en", 0)
+    rnti_index = spec.get("rnti_index", 0)
+    rnti_mask = spec.get("rnti_mask", 0x0F)
+    c_init = int(gen.integers(0, 1 << 31))
+    code, buffer = job_channel(gen, a, al, RNTIS[rnti_index], spec.get("snr"),
+                               spec.get("noise_only", False), c_init)
+    buffer = np.array(buffer, dtype=np.int64)
+    if spec.get("minus128"):
+        # the buffer may hold -128, which the core reads as -127
+        pick = np.flatnonzero(buffer[: code["n"]] == -127)
+        buffer[pick[: len(pick) // 2]] = -128
+    model_channel = np.maximum(buffer, -127)
+    abort_after = spec.get("abort_after", -1)
+    if abort_after >= 0:
+        report = {"aborted": 1, "early_term": 0, "offset": 0, "occupied": [0] * LMAX,
+                  "alive": [0] * LMAX, "mask": [0] * LMAX, "metric": [0] * LMAX,
+                  "info": [[0] * code["k"]] * LMAX}
+    else:
+        report = decoder.decode(model_channel, code, rnti_mask, RNTIS, list_size, et_en)
+    budget = BUDGET.get(code["k"], 0) if (code["n"] == 512 and list_size == 8 and not et_en) else 0
+    lines = [
+        f"case {code['n_log']} {a} {code['k']} {LIST_CODE[list_size]} {et_en} {rnti_mask} "
+        f"{abort_after} {budget if spec.get('budget') else 0}",
+        "rnti " + " ".join(str(r) for r in RNTIS),
+        "llr " + " ".join(str(int(v)) for v in buffer[: code["n"]]),
+        f"nodes {len(code['nodes'])}",
+    ]
+    for kind, size_log, start, k0 in code["nodes"]:
+        lines.append(f"{kind} {size_log} {start} {k0}")
+    lines.append(f"crc_init {int(code['crc_init'])}")
+    for k in range(code["k"]):
+        lines.append(f"tab {int(code['pi'][k])} {int(code['crc_col'][k])}")
+    occupied = sum(int(v) << s for s, v in enumerate(report["occupied"]))
+    lines.append(f"exp {report['aborted']} {report['early_term']} {report['offset']} {occupied}")
+    for s in range(LMAX):
+        info = decoder.info_word(report["info"][s])
+        lines.append(f"slot {report['alive'][s]} {report['mask'][s]} {report['metric'][s]} {info:x}")
+    return lines
+
+
+def suite():
+    """Test name -> list of case specs."""
+    tests = {}
+    tests["smoke"] = [dict(a=40, al=8, snr=None), dict(a=40, al=8, snr=None, rnti_index=2)]
+    tests["k64"] = [dict(a=40, al=al, snr=snr, rnti_index=i % 4)
+                    for i, (al, snr) in enumerate([(8, 2.0), (16, 0.0), (8, -1.0), (8, 0.5),
+                                                   (16, -2.0), (8, 1.0)])]
+    tests["k164"] = [dict(a=140, al=al, snr=snr, rnti_index=i % 4)
+                     for i, (al, snr) in enumerate([(16, 4.0), (8, 8.0), (16, 2.0), (16, 3.0)])]
+    tests["small_n"] = [dict(a=a, al=al, snr=snr, rnti_index=1)
+                        for a, al, snr in [(12, 1, 4.0), (20, 1, 3.0), (40, 2, 2.0), (12, 2, 0.0),
+                                           (60, 2, 6.0), (30, 4, 1.0), (100, 2, 20.0),
+                                           (80, 4, 4.0)]]
+    tests["list2"] = [dict(a=a, al=al, snr=snr, list_size=2)
+                      for a, al, snr in [(40, 8, 0.5), (40, 4, 1.0), (140, 16, 3.0), (20, 2, 2.0)]]
+    tests["list4"] = [dict(a=a, al=al, snr=snr, list_size=4)
+                      for a, al, snr in [(40, 8, 0.5), (64, 4, 2.0), (140, 16, 3.0), (12, 1, 3.0)]]
+    tests["et"] = [dict(a=40, al=al, noise_only=True, et_en=et) for al in (8, 16) for et in (1, 0)]
+    tests["et"] += [dict(a=40, al=8, snr=1.0, et_en=1), dict(a=140, al=16, snr=3.0, et_en=1),
+                    dict(a=40, al=4, snr=-3.0, et_en=1, list_size=4)]
+    tests["noise"] = [dict(a=a, al=al, noise_only=True, list_size=ls)
+                      for a, al, ls in [(40, 8, 8), (140, 16, 8), (20, 2, 8), (64, 4, 4), (12, 1, 8),
+                                        (100, 8, 8)]]
+    tests["noise"] += [dict(a=a, al=al, snr=-4.0, list_size=8) for a, al in [(40, 8), (140, 16)]]
+    tests["abort"] = [dict(a=40, al=8, snr=2.0, abort_after=t) for t in (0, 3, 37, 250)]
+    tests["abort"] += [dict(a=40, al=8, snr=2.0)]
+    tests["clip"] = [dict(a=40, al=16, snr=12.0, minus128=True),
+                     dict(a=140, al=16, snr=12.0, minus128=True)]
+    tests["budget"] = [dict(a=40, al=16, snr=None, budget=True),
+                       dict(a=140, al=16, snr=None, budget=True),
+                       dict(a=40, al=8, snr=1.0, budget=True),
+                       dict(a=140, al=8, snr=3.0, budget=True),
+                       dict(a=40, al=4, snr=2.0, budget=True),
+                       dict(a=140, al=4, snr=6.0, budget=True)]
+    pick = channel.rng("scl-unit-random-specs")
+    tests["random"] = []
+    for _ in range(12):
+        al = int(pick.choice([1, 2, 4, 8, 16]))
+        a_max = min(140, 108 * al - 24)
+        tests["random"].append(dict(a=int(pick.integers(12, a_max + 1)), al=al,
+                                    snr=float(pick.uniform(-2.0, 6.0)),
+                                    list_size=int(pick.choice([2, 4, 8])),
+                                    et_en=int(pick.integers(0, 2)),
+                                    rnti_index=int(pick.integers(0, 8)),
+                                    rnti_mask=int(pick.integers(1, 256)),
+                                    noise_only=bool(pick.random() < 0.2)))
+    return tests
+
+
+def main(argv):
+    if len(argv) != 2:
+        sys.exit(__doc__)
+    folder = Path(argv[1])
+    folder.mkdir(parents=True, exist_ok=True)
+    for name, specs in suite().items():
+        gen = channel.rng(f"scl-unit-{name}")
+        lines = [f"cases {len(specs)}"]
+        for spec in specs:
+            lines += case_lines(gen, spec)
+        (folder / f"scl_{name}.txt").write_text("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main(sys.argv)

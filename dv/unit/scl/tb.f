@@ -1,0 +1,2 @@
+-f rtl/scl/scl.f
+dv/unit/scl/tb_scl.sv

@@ -1,0 +1,343 @@
+// Unit testbench of the SCL core against the reference model's reports
+module tb_scl;
+  import cmr_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned JOB_CYCLES_MAX = 5000;
+
+  logic clk;
+  logic rst_n;
+
+  // Core ports
+  logic start;
+  job_t job;
+  logic ready;
+  slot_cfg_t [1:0] ctx_cfg;
+  logic [1:0] ctx_aborted;
+  logic llr_buf;
+  logic [LLR_ADDR_W-1:0] llr_addr0;
+  logic [LLR_ADDR_W-1:0] llr_addr1;
+  llr_t [LLR_WORD-1:0] llr_data0;
+  llr_t [LLR_WORD-1:0] llr_data1;
+  logic llr_release;
+  node_t [1:0][NODE_MAX-1:0] nodes;
+  logic [1:0][NODE_IDX_W-1:0] node_count;
+  logic [1:0][K_MAX-1:0][CRC_W-1:0] crc_col;
+  logic [1:0][K_MAX-1:0][7:0] pi;
+  logic [1:0][CRC_W-1:0] crc_init;
+  logic res_valid;
+  logic res_ready;
+  core_res_t res;
+
+  // Channel LLR buffer stand-in
+  llr_t chan[2][NMAX];
+
+  cmr_scl_core u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_start      (start),
+      .i_job        (job),
+      .o_ready      (ready),
+      .i_ctx_cfg    (ctx_cfg),
+      .i_ctx_aborted(ctx_aborted),
+      .o_llr_buf    (llr_buf),
+      .o_llr_addr0  (llr_addr0),
+      .o_llr_addr1  (llr_addr1),
+      .i_llr_data0  (llr_data0),
+      .i_llr_data1  (llr_data1),
+      .o_llr_release(llr_release),
+      .i_nodes      (nodes),
+      .i_node_count (node_count),
+      .i_crc_col    (crc_col),
+      .i_pi         (pi),
+      .i_crc_init   (crc_init),
+      .o_res_valid  (res_valid),
+      .i_res_ready  (res_ready),
+      .o_res        (res)
+  );
+
+  always_comb begin
+    for (int lane = 0; lane < LLR_WORD; lane++) begin
+      llr_data0[lane] = chan[llr_buf][LLR_WORD*llr_addr0+lane];
+      llr_data1[lane] = chan[llr_buf][LLR_WORD*llr_addr1+lane];
+    end
+  end
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Watchdog
+  longint unsigned cycle;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(WATCHDOG_CYCLES)) fail("watchdog expired");
+  end
+
+  int releases;
+  string build;
+  string test_name;
+  int seed;
+  int fd;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, "%s", reason);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && llr_release) releases <= releases + 1;
+  end
+
+  // Expected report of one case
+  typedef struct {
+    int n_log;
+    int a;
+    int k;
+    int list_code;
+    int et_en;
+    int rnti_mask;
+    int abort_after;
+    int budget;
+    int aborted;
+    int early_term;
+    int offset;
+    int occupied;
+    int alive[LMAX];
+    int mask[LMAX];
+    int metric[LMAX];
+    logic [K_MAX-1:0] info[LMAX];
+  } case_t;
+
+  task automatic expect_word(input string want);
+    string word;
+    int code;
+    code = $fscanf(fd, "%s", word);
+    if (code != 1 || word != want)
+      fail($sformatf("case file: expected '%s', read '%s'", want, word));
+  endtask
+
+  function automatic int read_int();
+    int value;
+    int code;
+    code = $fscanf(fd, "%d", value);
+    if (code != 1) begin
+      $display("TEST FAILED: case file: number expected");
+      $fatal(1, "case file");
+    end
+    return value;
+  endfunction
+
+  task automatic read_case(input int buffer, output case_t c);
+    int count;
+    int code;
+    expect_word("case");
+    c.n_log = read_int();
+    c.a = read_int();
+    c.k = read_int();
+    c.list_code = read_int();
+    c.et_en = read_int();
+    c.rnti_mask = read_int();
+    c.abort_after = read_int();
+    c.budget = read_int();
+    expect_word("rnti");
+    for (int h = 0; h < NUM_RNTI; h++) ctx_cfg[buffer].rnti[h] = rnti_t'(read_int());
+    expect_word("llr");
+    for (int i = 0; i < NMAX; i++) chan[buffer][i] = '0;
+    for (int i = 0; i < (1 << c.n_log); i++) chan[buffer][i] = llr_t'(read_int());
+    expect_word("nodes");
+    count = read_int();
+    if (count > NODE_MAX)
+      fail($sformatf("case with %0d nodes, the list holds %0d", count, NODE_MAX));
+    node_count[buffer] = NODE_IDX_W'(count);
+    for (int i = 0; i < NODE_MAX; i++) nodes[buffer][i] = '0;
+    for (int i = 0; i < count; i++) begin
+      nodes[buffer][i].kind = node_type_e'(read_int());
+      nodes[buffer][i].size_log = 4'(read_int());
+      nodes[buffer][i].start = NLOG_MAX'(read_int());
+      nodes[buffer][i].k0 = k_len_t'(read_int());
+    end
+    expect_word("crc_init");
+    crc_init[buffer] = CRC_W'(read_int());
+    for (int i = 0; i < K_MAX; i++) begin
+      pi[buffer][i] = '0;
+      crc_col[buffer][i] = '0;
+    end
+    for (int i = 0; i < c.k; i++) begin
+      expect_word("tab");
+      pi[buffer][i] = 8'(read_int());
+      crc_col[buffer][i] = CRC_W'(read_int());
+    end
+    expect_word("exp");
+    c.aborted = read_int();
+    c.early_term = read_int();
+    c.offset = read_int();
+    c.occupied = read_int();
+    for (int s = 0; s < LMAX; s++) begin
+      expect_word("slot");
+      c.alive[s] = read_int();
+      c.mask[s] = read_int();
+      c.metric[s] = read_int();
+      code = $fscanf(fd, "%h", c.info[s]);
+      if (code != 1) fail("case file: info expected");
+    end
+  endtask
+
+  task automatic check(input int index, input case_t c, input core_res_t r);
+    string where;
+    where = $sformatf("%s case %0d", test_name, index);
+    if (r.aborted !== 1'(c.aborted))
+      fail($sformatf("%s: aborted %0b, expected %0d", where, r.aborted, c.aborted));
+    if (r.early_term !== 1'(c.early_term))
+      fail($sformatf("%s: early_term %0b, expected %0d", where, r.early_term, c.early_term));
+    if (r.offset !== OFFSET_W'(c.offset))
+      fail($sformatf("%s: offset %0d, expected %0d", where, r.offset, c.offset));
+    if (r.occupied !== LMAX'(c.occupied))
+      fail($sformatf("%s: occupied %b, expected %b", where, r.occupied, LMAX'(c.occupied)));
+    for (int s = 0; s < LMAX; s++) begin
+      if (r.alive[s] !== 1'(c.alive[s]))
+        fail($sformatf("%s: slot %0d alive %0b, expected %0d", where, s, r.alive[s], c.alive[s]));
+      if (r.rnti_mask[s] !== rnti_mask_t'(c.mask[s]))
+        fail($sformatf("%s: slot %0d mask %h, expected %h", where, s, r.rnti_mask[s], c.mask[s]));
+      if (r.metric[s] !== PM_W'(c.metric[s]))
+        fail($sformatf("%s: slot %0d metric %0d, expected %0d", where, s, r.metric[s], c.metric[s]
+             ));
+      if (r.info[s] !== c.info[s])
+        fail($sformatf("%s: slot %0d info %h, expected %h", where, s, r.info[s], c.info[s]));
+    end
+  endtask
+
+  // Abort driver
+  int abort_at;
+  logic abort_ctx;
+  logic abort_armed;
+  longint unsigned start_cycle;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_aborted <= '0;
+    end else if (abort_armed && (cycle >= start_cycle + longint'(abort_at))) begin
+      ctx_aborted[abort_ctx] <= 1'b1;
+    end else if (!abort_armed) begin
+      ctx_aborted <= '0;
+    end
+  end
+
+  // Result backpressure
+  int ready_percent;
+  int reset_at;
+  always @(posedge clk) begin
+    res_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  initial begin
+    int cases;
+    case_t c;
+    core_res_t r;
+    int waited;
+    string path;
+
+    releases = 0;
+    cycle = 0;
+    abort_armed = 1'b0;
+    abort_at = 0;
+    abort_ctx = 1'b0;
+    ready_percent = 70;
+    start = 1'b0;
+    job = '0;
+    ctx_cfg = '0;
+    nodes = '0;
+    node_count = '0;
+    crc_col = '0;
+    pi = '0;
+    crc_init = '0;
+    rst_n = 1'b0;
+
+    if (!$value$plusargs("build=%s", build)) build = "build/scl/cases";
+    if (!$value$plusargs("test=%s", test_name)) fail("no +test given");
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+
+    path = $sformatf("%s/scl_%s.txt", build, test_name);
+    fd   = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    expect_word("cases");
+    cases = read_int();
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    for (int index = 0; index < cases; index++) begin
+      int buffer;
+      int released_before;
+      buffer = index % 2;
+      read_case(buffer, c);
+
+      // Job token
+      job = '0;
+      job.ctx = 1'(buffer);
+      job.job = job_idx_t'(index);
+      job.a = pay_len_t'(c.a);
+      job.k = k_len_t'(c.k);
+      job.n_log = n_log_t'(c.n_log);
+      job.rnti_mask = rnti_mask_t'(c.rnti_mask);
+      job.list_code = list_code_e'(c.list_code);
+      job.et_en = 1'(c.et_en);
+      job.buf_sel = 1'(buffer);
+
+      waited = 0;
+      while (!ready) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 100) fail("core not ready");
+      end
+      // Reset in mid-job, then the same job from the first cycle after it
+      if (reset_at > 0) begin
+        start <= 1'b1;
+        @(posedge clk);
+        start <= 1'b0;
+        repeat (reset_at) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+        #1;
+        if (!ready || res_valid || llr_release) fail("core busy in the first cycle after reset");
+      end
+
+      released_before = releases;
+      start <= 1'b1;
+      abort_ctx = 1'(buffer);
+      abort_at = c.abort_after;
+      start_cycle = cycle;
+      abort_armed = c.abort_after >= 0;
+      @(posedge clk);
+      start <= 1'b0;
+
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+        if (waited > JOB_CYCLES_MAX) fail($sformatf("%s case %0d: no result", test_name, index));
+      end while (!(res_valid && res_ready));
+      r = res;
+      abort_armed = 1'b0;
+      if (r.job !== job) fail($sformatf("%s case %0d: job token not echoed", test_name, index));
+      check(index, c, r);
+      @(posedge clk);
+      if (releases != released_before + 1)
+        fail($sformatf(
+             "%s case %0d: %0d buffer releases", test_name, index, releases - released_before));
+      $display("CYCLES test=%s case=%0d N=%0d K=%0d L=%0d et=%0d early=%0b aborted=%0b cycles=%0d",
+               test_name, index, 1 << c.n_log, c.k, list_size(list_code_e'(c.list_code)), c.et_en,
+               r.early_term, r.aborted, r.cycles);
+      if (c.budget != 0 && r.cycles > CYC_W'(c.budget))
+        fail($sformatf("%s case %0d: %0d cycles, budget %0d", test_name, index, r.cycles, c.budget
+             ));
+    end
+    $fclose(fd);
+    repeat (5) @(posedge clk);
+    $display("TEST PASSED: %s, %0d cases", test_name, cases);
+    $finish;
+  end
+
+endmodule

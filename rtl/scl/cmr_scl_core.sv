@@ -1,0 +1,410 @@
+// CRC-aided successive-cancellation list decoder core, L up to 8 and N up to
+// 512. All path slots step through the job's node list together: the
+// controller issues f and g beats to 64 PEs (eight per slot) that read the
+// channel buffer or the lazy-copy LLR memory, the node unit turns each node into
+// sorter rounds, and the survivors' lineage updates the pointers, partial sums
+// and information bits. The CRC tracker follows the decisions and kills paths.
+module cmr_scl_core
+  import cmr_pkg::*;
+  import cmr_scl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Job
+    input  logic            i_start,
+    input  job_t            i_job,
+    output logic            o_ready,
+    input  slot_cfg_t [1:0] i_ctx_cfg,
+    input  logic      [1:0] i_ctx_aborted,
+
+    // Channel LLR buffers
+    output logic                  o_llr_buf,
+    output logic [LLR_ADDR_W-1:0] o_llr_addr0,
+    output logic [LLR_ADDR_W-1:0] o_llr_addr1,
+    input  llr_t [  LLR_WORD-1:0] i_llr_data0,
+    input  llr_t [  LLR_WORD-1:0] i_llr_data1,
+    output logic                  o_llr_release,
+
+    // Code tables
+    input node_t [1:0][  NODE_MAX-1:0]            i_nodes,
+    input logic  [1:0][NODE_IDX_W-1:0]            i_node_count,
+    input logic  [1:0][     K_MAX-1:0][CRC_W-1:0] i_crc_col,
+    input logic  [1:0][     K_MAX-1:0][      7:0] i_pi,
+    input logic  [1:0][     CRC_W-1:0]            i_crc_init,
+
+    // Result
+    output logic      o_res_valid,
+    input  logic      i_res_ready,
+    output core_res_t o_res
+);
+
+  // Job and controller
+  job_t job;
+  logic job_begin;
+  logic [NODE_IDX_W-1:0] node_idx;
+  logic [$clog2(NODE_MAX)-1:0] node_entry;
+  node_t node;
+  step_t step_a;
+  step_t step_b_r;
+  logic capture_r;
+  logic [BEAT_W-1:0] capture_beat_r;
+  logic capture_last_r;
+  logic node_start;
+  node_type_e start_kind;
+  logic [STAGE_W-1:0] start_stage;
+  logic node_done;
+  logic flush;
+  logic finish;
+  logic early_term;
+  logic abort_seen;
+  logic res_valid_r;
+
+  // Datapath
+  lane_word_t [LMAX-1:0] operand_lo;
+  lane_word_t [LMAX-1:0] operand_hi;
+  logic [LMAX-1:0][LANES-1:0] beta_lanes;
+  lane_word_t [LMAX-1:0] pe_result;
+  lane_word_t [LMAX-1:0] pe_result_r;
+
+  // Path state
+  logic [LMAX-1:0] occupied_r;
+  logic [LMAX-1:0][PM_W-1:0] metric_r;
+  logic [OFFSET_W-1:0] offset_r;
+  slot_map_t node_origin;
+  node_beta_t node_beta;
+  logic node_busy;
+  logic [LMAX-1:0][K_MAX-1:0] info;
+
+  // Sorter
+  logic sort_valid;
+  logic [LMAX-1:0][PM_W-1:0] sort_metric;
+  logic [LMAX-1:0] sort_occupied;
+  logic [2*LMAX-1:0] cand_valid;
+  logic [2*LMAX-1:0][PEN_W-1:0] penalty;
+  logic surv_ready;
+  logic [LMAX-1:0] surv_valid;
+  logic [LMAX-1:0][CAND_W-1:0] surv_cand;
+  logic [LMAX-1:0][PM_W-1:0] surv_metric;
+  logic [CMET_W-1:0] best_metric;
+
+  // Tracker
+  logic tracker_start_r;
+  logic ev_out_valid;
+  slot_map_t ev_out_parent;
+  logic [LMAX-1:0] ev_out_occupied;
+  k_len_t ev_out_k0;
+  logic [5:0] ev_out_nbits;
+  logic [LMAX-1:0][SPECIAL_MAX-1:0] ev_out_bits;
+  logic ev_valid_r;
+  slot_map_t ev_parent_r;
+  logic [LMAX-1:0] ev_occupied_r;
+  k_len_t ev_k0_r;
+  logic [5:0] ev_nbits_r;
+  logic [LMAX-1:0][SPECIAL_MAX-1:0] ev_bits_r;
+  logic ev_ready;
+  logic events_seen_r;
+  logic node_done_r;
+  logic hold_r;
+  logic tracker_idle;
+  logic [LMAX-1:0] alive;
+  rnti_mask_t [LMAX-1:0] rnti_mask;
+  logic any_alive;
+
+  // Cycle count
+  logic [CYC_W-1:0] cycles_r;
+
+  cmr_scl_ctrl u_ctrl (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (i_start),
+      .i_job          (i_job),
+      .o_ready        (o_ready),
+      .o_job          (job),
+      .o_job_begin    (job_begin),
+      .o_node_idx     (node_idx),
+      .i_node         (i_nodes[job.buf_sel][node_entry]),
+      .i_node_count   (i_node_count[i_job.buf_sel]),
+      .o_step         (step_a),
+      .o_node_start   (node_start),
+      .o_start_kind   (start_kind),
+      .o_start_stage  (start_stage),
+      .o_node         (node),
+      .i_node_done    (node_done),
+      .o_flush        (flush),
+      .o_llr_release  (o_llr_release),
+      .i_aborted      (i_ctx_aborted[job.ctx]),
+      .i_any_alive    (any_alive),
+      .i_events_seen  (events_seen_r),
+      .i_tracker_idle (tracker_idle),
+      .i_event_pending(ev_valid_r || ev_out_valid),
+      .o_finish       (finish),
+      .o_early_term   (early_term),
+      .o_abort_seen   (abort_seen),
+      .i_res_taken    (o_res_valid && i_res_ready)
+  );
+
+  // The fetch index passes the list end after the last node, where its entry is not used
+  assign node_entry  = (32'(node_idx) < NODE_MAX) ? $clog2(NODE_MAX)'(node_idx) : '0;
+
+  // Channel buffer words of a root beat
+  assign o_llr_buf   = job.buf_sel;
+  assign o_llr_addr0 = LLR_ADDR_W'(step_a.beat);
+  assign o_llr_addr1 = LLR_ADDR_W'(step_a.beat) + LLR_ADDR_W'(step_a.beats);
+
+  // Beat pipeline: A issue, B operands and PEs, C node capture and RAM write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      step_b_r  <= '0;
+      capture_r <= 1'b0;
+    end else begin
+      step_b_r  <= step_a;
+      capture_r <= step_b_r.valid && step_b_r.capture;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pe_result_r <= pe_result;
+    capture_beat_r <= step_b_r.beat;
+    capture_last_r <= step_b_r.last;
+  end
+
+  cmr_scl_llr_mem u_llr_mem (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_step_a     (step_a),
+      .i_chan_lo    (i_llr_data0),
+      .i_chan_hi    (i_llr_data1),
+      .i_step_b     (step_b_r),
+      .o_lo         (operand_lo),
+      .o_hi         (operand_hi),
+      .i_result     (pe_result),
+      .i_copy       (node_done),
+      .i_copy_origin(node_origin)
+  );
+
+  cmr_scl_psum u_psum (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (job_begin),
+      .i_step_b    (step_b_r),
+      .o_beta      (beta_lanes),
+      .i_update    (node_done),
+      .i_origin    (node_origin),
+      .i_node_beta (node_beta),
+      .i_node_stage(node.size_log),
+      .i_node_start(node.start)
+  );
+
+  cmr_scl_pe_array u_pe_array (
+      .i_is_g(step_b_r.is_g),
+      .i_lo  (operand_lo),
+      .i_hi  (operand_hi),
+      .i_beta(beta_lanes),
+      .o_out (pe_result)
+  );
+
+  cmr_scl_node u_node (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (flush),
+      .i_start        (node_start),
+      .i_kind         (start_kind),
+      .i_stage        (start_stage),
+      .i_list_code    (job.list_code),
+      .i_cap_valid    (capture_r),
+      .i_cap_beat     (capture_beat_r),
+      .i_cap_last     (capture_last_r),
+      .i_cap_data     (pe_result_r),
+      .i_occupied     (occupied_r),
+      .i_metric       (metric_r),
+      .i_hold         (hold_r),
+      .o_sort_valid   (sort_valid),
+      .o_sort_metric  (sort_metric),
+      .o_sort_occupied(sort_occupied),
+      .o_cand_valid   (cand_valid),
+      .o_penalty      (penalty),
+      .i_surv_ready   (surv_ready),
+      .i_surv_valid   (surv_valid),
+      .i_surv_cand    (surv_cand),
+      .i_surv_metric  (surv_metric),
+      .o_done         (node_done),
+      .o_origin       (node_origin),
+      .o_beta         (node_beta),
+      .o_busy         (node_busy)
+  );
+
+  cmr_path_sorter u_sorter (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (sort_valid),
+      .i_list_code  (job.list_code),
+      .i_metric     (sort_metric),
+      .i_occupied   (sort_occupied),
+      .i_cand_valid (cand_valid),
+      .i_penalty    (penalty),
+      .o_valid      (surv_ready),
+      .o_surv_valid (surv_valid),
+      .o_surv_cand  (surv_cand),
+      .o_surv_metric(surv_metric),
+      .o_best_metric(best_metric)
+  );
+
+  // Stored metrics, occupancy and offset follow every sort
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || job_begin) begin
+      occupied_r <= LMAX'(1);
+      metric_r   <= '0;
+      offset_r   <= '0;
+    end else if (surv_ready && node_busy) begin
+      occupied_r <= surv_valid;
+      for (int r = 0; r < LMAX; r++) metric_r[r] <= surv_valid[r] ? surv_metric[r] : '0;
+      offset_r <= offset_r + OFFSET_W'(best_metric);
+    end
+  end
+
+  cmr_scl_info u_info (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (job_begin),
+      .i_update     (node_done),
+      .i_origin     (node_origin),
+      .i_occupied   (surv_valid),
+      .i_node_beta  (node_beta),
+      .i_kind       (node.kind),
+      .i_stage      (node.size_log),
+      .i_k0         (node.k0),
+      .o_info       (info),
+      .o_ev_valid   (ev_out_valid),
+      .o_ev_parent  (ev_out_parent),
+      .o_ev_occupied(ev_out_occupied),
+      .o_ev_k0      (ev_out_k0),
+      .o_ev_nbits   (ev_out_nbits),
+      .o_ev_bits    (ev_out_bits)
+  );
+
+  // Event held until the tracker takes it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || job_begin) begin
+      ev_valid_r <= 1'b0;
+      events_seen_r <= 1'b0;
+    end else begin
+      if (ev_out_valid) ev_valid_r <= 1'b1;
+      else if (ev_ready) ev_valid_r <= 1'b0;
+      if (ev_valid_r && ev_ready) events_seen_r <= 1'b1;
+    end
+  end
+
+  // A node's first round waits while the previous node's event is on its way
+  // to the tracker. The flag is set a cycle early to keep it off the sorter's
+  // input path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || job_begin) begin
+      node_done_r <= 1'b0;
+      hold_r <= 1'b0;
+    end else begin
+      node_done_r <= node_done;
+      hold_r <= node_done_r || ev_out_valid || (ev_valid_r && !ev_ready);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ev_out_valid) begin
+      ev_parent_r <= ev_out_parent;
+      ev_occupied_r <= ev_out_occupied;
+      ev_k0_r <= ev_out_k0;
+      ev_nbits_r <= ev_out_nbits;
+      ev_bits_r <= ev_out_bits;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) tracker_start_r <= 1'b0;
+    else tracker_start_r <= job_begin;
+  end
+
+  cmr_crc_tracker u_tracker (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (tracker_start_r),
+      .i_crc_init   (i_crc_init[job.buf_sel]),
+      .i_rnti_mask  (job.rnti_mask),
+      .i_rnti       (i_ctx_cfg[job.ctx].rnti),
+      .i_a          (job.a),
+      .i_ev_valid   (ev_valid_r),
+      .o_ev_ready   (ev_ready),
+      .i_ev_parent  (ev_parent_r),
+      .i_ev_occupied(ev_occupied_r),
+      .i_ev_k0      (ev_k0_r),
+      .i_ev_nbits   (ev_nbits_r),
+      .i_ev_bits    (ev_bits_r),
+      .i_crc_col    (i_crc_col[job.buf_sel]),
+      .i_pi         (i_pi[job.buf_sel]),
+      .o_idle       (tracker_idle),
+      .o_alive      (alive),
+      .o_mask       (rnti_mask),
+      .o_any_alive  (any_alive)
+  );
+
+  // Cycles from the start cycle, held while the result waits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || job_begin) cycles_r <= CYC_W'(1);
+    else if (!res_valid_r && !finish && (cycles_r != '1)) cycles_r <= cycles_r + 1'b1;
+  end
+
+  // Result
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) res_valid_r <= 1'b0;
+    else if (finish) res_valid_r <= 1'b1;
+    else if (i_res_ready) res_valid_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (finish) begin
+      o_res <= '0;
+      o_res.job <= job;
+      o_res.aborted <= abort_seen;
+      o_res.early_term <= early_term && !abort_seen;
+      o_res.cycles <= (cycles_r == '1) ? cycles_r : cycles_r + 1'b1;
+      if (!abort_seen && !early_term) begin
+        o_res.offset   <= offset_r;
+        o_res.occupied <= occupied_r;
+        for (int r = 0; r < LMAX; r++) begin
+          if (occupied_r[r]) begin
+            o_res.alive[r] <= alive[r];
+            o_res.rnti_mask[r] <= rnti_mask[r];
+            o_res.metric[r] <= metric_r[r];
+            o_res.info[r] <= info[r];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_res_valid = res_valid_r;
+
+`ifndef SYNTHESIS
+  a_result_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_res_valid && !i_res_ready) |=> (o_res_valid && $stable(
+      o_res
+  )));
+  a_sorter_in_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sort_valid |-> node_busy);
+  a_event_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_out_valid |-> !ev_valid_r || ev_ready);
+  a_event_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ev_valid_r && !ev_ready) |=> ev_valid_r && $stable(
+      ev_parent_r
+  ) && $stable(
+      ev_bits_r
+  ));
+  a_ready_only_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> !o_res_valid);
+  a_occupied_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((occupied_r + LMAX'(1)) & occupied_r) == '0);
+`endif
+
+endmodule
