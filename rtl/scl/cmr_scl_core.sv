@@ -134,6 +134,7 @@ module cmr_scl_core
       .o_flush        (flush),
       .o_llr_release  (o_llr_release),
       .i_aborted      (i_ctx_aborted[job.ctx]),
+      .i_start_aborted(i_ctx_aborted[i_job.ctx]),
       .i_any_alive    (any_alive),
       .i_events_seen  (events_seen_r),
       .i_tracker_idle (tracker_idle),

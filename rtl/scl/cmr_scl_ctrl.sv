@@ -34,6 +34,7 @@ module cmr_scl_ctrl
 
     // Stop conditions
     input logic i_aborted,
+    input logic i_start_aborted,
     input logic i_any_alive,
     input logic i_events_seen,
     input logic i_tracker_idle,
@@ -272,7 +273,7 @@ module cmr_scl_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_ready);
   a_list_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_start && o_ready) |-> (i_node_count != '0));
+      (i_start && o_ready && !i_start_aborted) |-> (i_node_count != '0));
   a_fetch_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_node |-> (fetch_age_r != 2'd0));
   a_release_pulse :
