@@ -187,9 +187,11 @@ def run_one(row, jobs):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
     path = os.path.join(work, row["file"])
     lines = open(path).read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    # The line may have moved since the draw: take the matching line nearest to it
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return "LINE-GONE"
+    index = min(matches, key=lambda i: abs(i - (int(row["line"]) - 1)))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
