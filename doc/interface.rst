@@ -103,7 +103,9 @@ that ends it. Soft bits past the written length read as zero, so a short slot
 never decodes stale data. Discarded beats are always accepted. Each discarded
 beat is counted exactly once: in the overrun entry when the latest strobe
 dropped its slot, and otherwise in the dropped-beat count of the next slot
-summary that the instance issues. A beat discarded for a dropped slot in or
+summary to be presented for posting. A beat discarded while a summary is
+already presented and waits for room in the result FIFO is counted in the
+following summary. A beat discarded for a dropped slot in or
 after the cycle in which the context holding its overrun entry is released is
 counted in the dropped-beat count of the next slot summary.
 

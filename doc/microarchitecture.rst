@@ -57,8 +57,11 @@ from the sequencer:
   or ABORTED. Such jobs are always after the started jobs of their slot.
 * ``CLOSE_SUMMARY`` is issued once every job of the slot has its close token, the
   slot's expansion has finished and its packet is frozen. It carries the slot
-  sequence number, generation, job count, skipped pairs, dropped beats and the
-  short flag. The result unit adds the DCI, deadline and aborted counts that it
+  sequence number, generation, job count, skipped pairs and the short flag. The
+  dropped-beat count is filled in at the output of the close queue, with the
+  beats discarded up to the cycle before the summary reaches the head of the
+  queue, and stays stable while the summary waits. Tokens are held back while
+  the result unit posts an overrun entry. The result unit adds the DCI, deadline and aborted counts that it
   wrote for the slot, and the aborted flag from ``i_ctx_aborted`` in the cycle
   the summary enters the FIFO.
 

@@ -48,6 +48,7 @@ module cmr_sched
   logic open_ctx;
   logic expanding;
   logic [1:0] expired;
+  logic summary_show;
   logic summary_take;
   logic [BEAT_CNT_W-1:0] summary_beats;
   slot_cfg_t [1:0] ctx_cfg;
@@ -69,6 +70,10 @@ module cmr_sched
   logic close_push;
   close_t close_token;
   logic close_room;
+  logic close_valid;
+  close_t close_head;
+  logic post_r;
+  logic post_ctx_r;
   logic ev_deadline;
 
   cmr_sched_slots u_slots (
@@ -92,6 +97,7 @@ module cmr_sched
       .o_expired      (expired),
       .i_disc_open    (i_disc_open),
       .i_disc_drop    (i_disc_drop),
+      .i_summary_show (summary_show),
       .i_summary_take (summary_take),
       .o_summary_beats(summary_beats),
       .i_ctx_free     (i_ctx_free),
@@ -132,8 +138,6 @@ module cmr_sched
       .i_expired         (expired),
       .i_sb_frozen       (i_sb_frozen),
       .i_sb_short        (i_sb_short),
-      .i_summary_beats   (summary_beats),
-      .o_summary_take    (summary_take),
       .o_prep_start      (o_prep_start),
       .o_prep_job        (o_prep_job),
       .i_rr_ready        (i_rr_ready),
@@ -157,10 +161,33 @@ module cmr_sched
       .i_push (close_push),
       .i_token(close_token),
       .o_room (close_room),
-      .o_valid(o_close_valid),
-      .i_ready(i_close_ready),
-      .o_token(o_close)
+      .o_valid(close_valid),
+      .i_ready(i_close_ready && !post_r),
+      .o_token(close_head)
   );
+
+  // Tokens wait while the result unit posts an overrun entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      post_r <= 1'b0;
+      post_ctx_r <= 1'b0;
+    end else if (post_r) begin
+      if (i_ctx_free[post_ctx_r]) post_r <= 1'b0;
+    end else if (summary_take) begin
+      post_r <= o_overrun[close_head.ctx].pending;
+      post_ctx_r <= close_head.ctx;
+    end
+  end
+
+  // Summary beats, counted up to the cycle before it is shown
+  assign summary_show  = close_valid && !post_r && (close_head.kind == CLOSE_SUMMARY);
+  assign summary_take  = summary_show && i_close_ready;
+  assign o_close_valid = close_valid && !post_r;
+
+  always_comb begin
+    o_close = close_head;
+    if (close_head.kind == CLOSE_SUMMARY) o_close.beats = summary_beats;
+  end
 
   // Events; summary, record and DCI come from the result unit
   always_comb begin
@@ -183,6 +210,10 @@ module cmr_sched
   a_accept_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_accept |-> i_slot_strobe)
   else $error("slot accepted without a strobe");
+
+  a_post_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) post_r |-> o_overrun[post_ctx_r].pending)
+  else $error("waiting for an overrun entry that is not pending");
 
   a_close_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,36 +8,34 @@ module cmr_sched_seq
   import cmr_pkg::*;
   import cmr_sched_pkg::*;
 (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  logic                                        i_open,
-    input  logic                                        i_open_ctx,
-    input  job_entry_t [           1:0][  MAX_JOBS-1:0] i_jobs,
-    input  job_cnt_t   [           1:0]                 i_count,
-    input  logic       [           1:0]                 i_exp_done,
-    input  logic       [           1:0][SKIP_CNT_W-1:0] i_skipped,
-    input  slot_cfg_t  [           1:0]                 i_ctx_cfg,
-    input  logic       [           1:0]                 i_halt_abort,
-    input  logic       [           1:0]                 i_expired,
-    input  logic       [           1:0]                 i_sb_frozen,
-    input  logic       [           1:0]                 i_sb_short,
-    input  logic       [BEAT_CNT_W-1:0]                 i_summary_beats,
-    output logic                                        o_summary_take,
-    output logic                                        o_prep_start,
-    output job_t                                        o_prep_job,
-    input  logic                                        i_rr_ready,
-    input  logic                                        i_rr_done,
-    input  logic                                        i_cc_ready,
-    input  logic                                        i_cc_done,
-    output logic                                        o_core_start,
-    output job_t                                        o_core_job,
-    input  logic                                        i_core_ready,
-    input  logic                                        i_core_llr_release,
-    input  logic                                        i_res_cc_release,
-    output logic                                        o_close_push,
-    output close_t                                      o_close,
-    input  logic                                        i_close_room,
-    output logic                                        o_ev_deadline
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_open,
+    input  logic                             i_open_ctx,
+    input  job_entry_t [1:0][  MAX_JOBS-1:0] i_jobs,
+    input  job_cnt_t   [1:0]                 i_count,
+    input  logic       [1:0]                 i_exp_done,
+    input  logic       [1:0][SKIP_CNT_W-1:0] i_skipped,
+    input  slot_cfg_t  [1:0]                 i_ctx_cfg,
+    input  logic       [1:0]                 i_halt_abort,
+    input  logic       [1:0]                 i_expired,
+    input  logic       [1:0]                 i_sb_frozen,
+    input  logic       [1:0]                 i_sb_short,
+    output logic                             o_prep_start,
+    output job_t                             o_prep_job,
+    input  logic                             i_rr_ready,
+    input  logic                             i_rr_done,
+    input  logic                             i_cc_ready,
+    input  logic                             i_cc_done,
+    output logic                             o_core_start,
+    output job_t                             o_core_job,
+    input  logic                             i_core_ready,
+    input  logic                             i_core_llr_release,
+    input  logic                             i_res_cc_release,
+    output logic                             o_close_push,
+    output close_t                           o_close,
+    input  logic                             i_close_room,
+    output logic                             o_ev_deadline
 );
 
   // Slot walk
@@ -118,7 +116,6 @@ module cmr_sched_seq
       o_close.job.ctx = cur_r;
       o_close.jobs = i_count[cur_r];
       o_close.skipped = i_skipped[cur_r];
-      o_close.beats = i_summary_beats;
       o_close.short_slot = i_sb_short[cur_r];
     end else if (retire) begin
       o_close.kind = CLOSE_RETIRE;
@@ -257,7 +254,6 @@ module cmr_sched_seq
   assign o_prep_start = prep;
   assign o_prep_job = token;
   assign o_close_push = prep || retire || summary;
-  assign o_summary_take = summary;
   assign o_ev_deadline = retire && !i_halt_abort[cur_r];
 
 `ifndef SYNTHESIS

@@ -26,6 +26,7 @@ module cmr_sched_slots
     output logic      [           1:0] o_expired,
     input  logic                       i_disc_open,
     input  logic                       i_disc_drop,
+    input  logic                       i_summary_show,
     input  logic                       i_summary_take,
     output logic      [BEAT_CNT_W-1:0] o_summary_beats,
     input  logic      [           1:0] i_ctx_free,
@@ -75,7 +76,11 @@ module cmr_sched_slots
   logic drop_to_entry;
   logic [1:0] beats_add;
   logic [BEAT_CNT_W:0] beats_sum;
+  logic [BEAT_CNT_W:0] spill_sum;
   logic [BEAT_CNT_W-1:0] beats_r;
+  logic [BEAT_CNT_W-1:0] beats_nxt;
+  logic [BEAT_CNT_W-1:0] spill_r;
+  logic [BEAT_CNT_W-1:0] spill_nxt;
 
   // A strobe in the first cycle of a reset sees stale flags, so it is ignored
   assign accept = i_rst_n && i_slot_strobe && !busy_r[need_r] && !i_expanding;
@@ -230,22 +235,35 @@ module cmr_sched_slots
     end
   end
 
-  // Beats discarded since the previous summary
+  // Beats for the next summary; while a shown summary waits, new beats spill
+  // into the count of the one after it
   always_comb begin
     beats_add = 2'(i_disc_open) + 2'(i_disc_drop && !drop_to_entry);
     beats_sum = {1'b0, beats_r} + (BEAT_CNT_W + 1)'(beats_add);
-    o_summary_beats = beats_sum[BEAT_CNT_W] ? BEATS_SAT : beats_sum[BEAT_CNT_W-1:0];
+    spill_sum = {1'b0, spill_r} + (BEAT_CNT_W + 1)'(beats_add);
+    beats_nxt = beats_sum[BEAT_CNT_W] ? BEATS_SAT : beats_sum[BEAT_CNT_W-1:0];
+    spill_nxt = spill_r;
+    if (i_summary_show) begin
+      beats_nxt = beats_r;
+      spill_nxt = spill_sum[BEAT_CNT_W] ? BEATS_SAT : spill_sum[BEAT_CNT_W-1:0];
+      if (i_summary_take) begin
+        beats_nxt = spill_nxt;
+        spill_nxt = '0;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beats_r <= '0;
-    end else if (i_summary_take) begin
-      beats_r <= '0;
+      spill_r <= '0;
     end else begin
-      beats_r <= o_summary_beats;
+      beats_r <= beats_nxt;
+      spill_r <= spill_nxt;
     end
   end
+
+  assign o_summary_beats = beats_r;
 
   assign o_slot_accept = accept;
   assign o_open_ctx = need_r;
@@ -285,6 +303,40 @@ module cmr_sched_slots
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!aborted_r[0] || busy_r[0]) && (!aborted_r[1] || busy_r[1]))
   else $error("aborted flag on a free context");
+
+  a_take_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_summary_take |-> i_summary_show)
+  else $error("summary taken without being shown");
+
+  a_spill_while_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_summary_show |-> (spill_r == '0))
+  else $error("spilled beats without a waiting summary");
+
+  // Each discarded beat is in exactly one count, posted or pending
+  int unsigned chk_disc_r;
+  int unsigned chk_posted_r;
+  logic chk_sat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_disc_r <= 0;
+      chk_posted_r <= 0;
+      chk_sat_r <= 1'b0;
+    end else begin
+      chk_disc_r <= chk_disc_r + 32'(i_disc_open) + 32'(i_disc_drop);
+      chk_posted_r <= chk_posted_r + (i_summary_take ? 32'(beats_r) : 0) +
+          ((i_ctx_free[0] && overrun_r[0].pending) ? 32'(overrun_r[0].beats) : 0) +
+          ((i_ctx_free[1] && overrun_r[1].pending) ? 32'(overrun_r[1].beats) : 0);
+      chk_sat_r <= chk_sat_r || (beats_nxt == BEATS_SAT) || (spill_nxt == BEATS_SAT) ||
+          (overrun_nxt[0].beats == BEATS_SAT) || (overrun_nxt[1].beats == BEATS_SAT);
+    end
+  end
+
+  a_beats_counted_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !chk_sat_r |-> (chk_disc_r == chk_posted_r + 32'(beats_r) + 32'(spill_r) +
+      32'(overrun_r[0].beats) + 32'(overrun_r[1].beats)))
+  else $error("discarded beat lost or counted twice");
 
   a_abort_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_done |=> !abort_busy_r)

@@ -270,6 +270,15 @@ module tb_sched;
   int n_disc;
   int sum_summary_beats;
   int sum_overrun_beats;
+  int sl_sum_beats[MAX_SLOTS];
+
+  // Beats for the next summary: a summary carries the beats discarded before
+  // the cycle in which it is first shown, and holds while it waits
+  int nx_beats;
+  int sh_beats;
+  bit sh_on;
+  bit cl_wait;
+  close_t cl_prev;
 
   // Event counts
   int ev_open;
@@ -344,6 +353,9 @@ module tb_sched;
       disc_drop <= 1'b0;
       freeze_at[0] = NEVER;
       freeze_at[1] = NEVER;
+      nx_beats = 0;
+      sh_on = 0;
+      cl_wait = 0;
     end else begin
       if (cyc > watchdog) fail("watchdog");
       for (int c = 0; c < 2; c++) begin
@@ -440,14 +452,39 @@ module tb_sched;
         ab_busy = abort_req || (ab_busy && !wait_empty);
       end
 
+      // Close token held while it waits, summary beats read when first shown
+      if (cl_wait)
+        check(close_valid && close_token == cl_prev, "close token changed while waiting");
+      cl_wait = close_valid && !close_ready;
+      cl_prev = close_token;
+      if (close_valid && close_token.kind == CLOSE_SUMMARY) begin
+        if (!sh_on) begin
+          sh_beats = nx_beats;
+          nx_beats = 0;
+          sh_on = 1;
+        end
+        if (close_ready) begin
+          check(int'(close_token.beats) == sh_beats, $sformatf(
+                "summary of context %0d: %0d beats, expected %0d",
+                close_token.ctx,
+                close_token.beats,
+                sh_beats
+                ));
+          sh_on = 0;
+        end
+      end
+
       // Discarded beats
       if (disc_open) begin
         n_disc++;
+        nx_beats++;
       end
       if (disc_drop) begin
         n_disc++;
         if (ov_pend[last_open_ctx] && !ctx_free[last_open_ctx]) begin
           ov_beats[last_open_ctx]++;
+        end else begin
+          nx_beats++;
         end
       end
 
@@ -663,6 +700,7 @@ module tb_sched;
             ));
         check(tok.short_slot == sb_short[tok.ctx], "summary short flag");
         sum_summary_beats += int'(tok.beats);
+        sl_sum_beats[seq] = int'(tok.beats);
       end
     endcase
   endtask
@@ -831,6 +869,7 @@ module tb_sched;
       sl_aborted_records[s] = 0;
       sl_deadline_records[s] = 0;
       sl_decode_records[s] = 0;
+      sl_sum_beats[s] = -1;
     end
     n_strobes = 0;
     n_opened = 0;
@@ -1047,6 +1086,38 @@ module tb_sched;
     check(n_overrun_posted == 3, $sformatf("%0d overrun entries posted", n_overrun_posted));
   endtask
 
+  // Beats discarded after the summary token is queued, while it waits behind
+  // its slot's decodes, belong to that summary
+  task automatic run_late_beats();
+    int seq;
+    int n_before;
+    prep_lo   = 1;
+    prep_hi   = 3;
+    core_lo   = 400;
+    core_hi   = 400;
+    ready_pct = 100;
+    tlast_lo  = 3;
+    tlast_hi  = 6;
+    disc_pct  = 100;
+    commit(0);
+    tick(3);
+    seq = n_strobes;
+    strobe();
+    tick(150);
+    check(ex_count[0] <= 2 && sl_prepped[seq] == ex_count[0] && sl_sum_beats[seq] < 0,
+          "slot not waiting on its decodes");
+    n_before = n_disc;
+    disc_en <= 1'b1;
+    tick(60);
+    disc_en <= 1'b0;
+    tick(2);
+    check(sl_sum_beats[seq] < 0, "summary taken while beats were discarded");
+    wait_idle();
+    check(n_disc - n_before == 60, $sformatf("%0d beats discarded", n_disc - n_before));
+    check(sl_sum_beats[seq] == n_disc, $sformatf(
+          "slot summary %0d beats, expected %0d", sl_sum_beats[seq], n_disc));
+  endtask
+
   task automatic run_random();
     run_random_for(150);
     stall   <= 1'b0;
@@ -1143,6 +1214,7 @@ module tb_sched;
       "strobe_abort": run_strobe_abort();
       "abort_deadline": run_abort_deadline();
       "overrun": run_overrun();
+      "late_beats": run_late_beats();
       "random": run_random();
       "reset": run_reset();
       default: fail({"unknown mode ", mode});
