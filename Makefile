@@ -5,6 +5,7 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
 JOBS ?= $(shell nproc)
+TEST_ROOT ?= build/tests
 
 include tools/tools.mk
 
@@ -17,7 +18,7 @@ BUILD := build
 # Suites that run in make test (each has tb.f and tests.txt)
 UNIT_SUITES := dv/unit/ram dv/unit/regs dv/unit/sched dv/unit/softbit dv/unit/rate dv/unit/code \
 	dv/unit/sorter dv/unit/tracker dv/unit/scl dv/unit/result
-TOP_SUITES :=
+TOP_SUITES := dv/top
 SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 
 # Units whose mutants run in make mutants
@@ -44,10 +45,10 @@ test-model:
 	$(PYTHON) dv/model/tests/run_all.py
 
 test-event:
-	$(PYTHON) scripts/run_tests.py --sim event --jobs $(JOBS) $(addprefix --suite ,$(SUITES))
+	$(PYTHON) scripts/run_tests.py --sim event --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
 
 test-verilator:
-	VERILATOR=$(VERILATOR) $(PYTHON) scripts/run_tests.py --sim verilator --jobs $(JOBS) $(addprefix --suite ,$(SUITES))
+	VERILATOR=$(VERILATOR) $(PYTHON) scripts/run_tests.py --sim verilator --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
 
 elab:
 	mkdir -p $(BUILD)/elab

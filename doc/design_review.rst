@@ -28,40 +28,40 @@ First review
      - TUSER marks the first beat and carries a slot tag. An open packet is
        ended at the strobe and its rest discarded, a beat without a start marker
        where one is expected is discarded, and late packets are discarded by tag.
-     - softbit unit tests; top-level framing tests (*planned*)
+     - softbit: straddle, spurious_tlast, missing_tuser, reset_mid_packet; top: framing, framing_repeat, framing_inside, reset_traffic
    * - 2
      - ABORT lands during expansion. Jobs appended afterwards decode the old
        bandwidth part's candidates.
      - medium
      - Abort marks whole contexts, and jobs appended later inherit the mark.
-     - sched unit test of abort during expansion (*planned*)
+     - sched: abort_exp_1 to abort_exp_96; top: abort
    * - 3
      - The sink stalls for eight slots and every dropped slot owes a summary, so
        summary storage is unbounded.
      - medium
      - Dropped slots are counted in one overrun entry per context and posted as
        one summary.
-     - sched and top-level overrun tests (*planned*)
+     - sched: overrun_two_entries; top: overrun_stall
    * - 4
      - A multi-beat DCI record is half in a full FIFO when ABORT lands.
      - medium
      - Records enter the FIFO whole in one cycle, and the abort check is made in
        that cycle.
-     - result unit test of abort as a record enters (*planned*)
+     - result: abort; top: abort_fifo_full
    * - 5
      - A strobe 100 cycles after the last one applies a commit while expansion
        still reads the descriptors, mixing generations in one slot.
      - low
      - Expansion takes 96 cycles and a strobe during it drops the slot with the
        commit left pending.
-     - sched unit test with strobes 10 to 100 cycles apart (*planned*)
+     - sched: strobe_commit; top: overrun, commit_timing
    * - 6
      - TLAST comes before expansion ends, job 0 starts, and a later UE-specific
        descriptor ORs C-RNTI into a job that has already left.
      - high
      - Jobs may be prepared early, but the core starts a job only after
        expansion and reads the merged mask then.
-     - sched unit test and top-level merge test (*planned*)
+     - sched: merge_short_packet; top: merge_short
    * - 7
      - The early-termination target of 60 % cannot be met exactly, because for
        A = 40 at N = 512 the first CRC rows are decided at u positions 445, 477
@@ -83,7 +83,7 @@ First review
      - high
      - 800-cycle core budget with two-cycle step and decision loops and rate-1
        and parity nodes of up to 32 bits.
-     - core cycle figures for (512, 64) and (512, 164) (*planned*)
+     - scl: budget (498 and 790 cycles)
    * - 10
      - py3gpp has no DCI encoder, partial rate matching and an SC decoder, so a
        bound against it would pass a broken list decoder.
@@ -91,7 +91,7 @@ First review
      - Tables and the E >= N chain come from py3gpp. The model's own encoder
        covers the rest and is cross-checked where both work. The error-rate
        baseline is the model's floating-point CA-SCL decoder.
-     - model cross-check tests (*planned*), error-rate run (*planned*)
+     - model: test_encoder_against_py3gpp_at_512, test_rate_matching_against_py3gpp_below_512, test_list_of_one_equals_py3gpp_sc; error-rate run (*planned*)
    * - 11
      - Ten thousand decodes do not fit the per-landing test time.
      - medium
@@ -125,7 +125,7 @@ Second review
      - The stream carries scrambled soft bits. Rate recovery descrambles each
        job from c(0) at its own first soft bit with the c_init of the
        descriptor's seed, and merging compares c_init too.
-     - rate recovery unit tests with overlapping candidates (*planned*)
+     - rate: al_sweep, boundaries; top: expansion (no merge across seeds); overlapping candidates (*planned*)
    * - 2
      - A packet that starts after the next strobe is written as the next slot's
        data, and every later slot shifts by one until reset.
@@ -133,7 +133,7 @@ Second review
      - TUSER carries the low four bits of the slot number. Late packets are
        discarded, early ones held until their strobe, and a start marker ends
        any discard.
-     - softbit unit tests of late and early tags (*planned*)
+     - softbit: late_tag, early_tag, duplicate; top: framing
    * - 3
      - With strong soft bits and 60 inverted positions at AL 16, the penalty of
        the first rate-0 node exceeds 4095, every later candidate ties at the
@@ -142,7 +142,7 @@ Second review
      - Candidate metrics are exact. Survivors are stored as their distance to
        the best candidate, and the subtracted amount accumulates in a 24-bit
        offset that the reported metric includes.
-     - sorter unit tests of normalization (*planned*)
+     - sorter: directed (saturation and normalization); the review's own case (*planned*)
    * - 4
      - The RNTI was compared least significant bit first, which misses every
        RNTI that is not a bit palindrome while an encoder written from the same
@@ -151,18 +151,18 @@ Second review
      - CRC row j (8 to 23) is compared with RNTI bit 23-j. The model's CRC is
        cross-checked against py3gpp's CRC with the RNTI as its mask, an
        independent implementation, using RNTI 0x4601.
-     - model CRC cross-check and tracker unit tests (*planned*)
+     - model: test_dci_crc_against_py3gpp, test_rnti_scrambles_msb_first; tracker: directed
    * - 5
      - Shadow writes made while a commit is pending are copied with it, so a
        never-committed mix of two configurations becomes active.
      - medium
      - Shadow writes are refused with PSLVERR while COMMIT_PENDING is set, and
        CANCEL withdraws a pending commit.
-     - register unit tests (*planned*)
+     - regs: commit; top: commit_timing
    * - 6
      - One overrun entry cannot hold two separate runs of dropped slots that
        straddle an opened slot.
      - medium
      - One overrun entry per context, for the drops that follow its slot, posted
        after its summary. The context is released only after both.
-     - sched unit test of two overrun runs (*planned*)
+     - sched: overrun_two_entries; top: overrun

@@ -82,6 +82,7 @@ def main():
     parser.add_argument("--only", default=None, help="run only this test name")
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.txt"))
+    parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "tests"))
     args = parser.parse_args()
 
     run_template = os.environ.get("CMR_SIM_RUN")
@@ -94,7 +95,7 @@ def main():
     for suite_dir in args.suite:
         suite = read_suite(os.path.join(ROOT, suite_dir))
         name = os.path.basename(suite_dir.rstrip("/"))
-        gen_dir = os.path.join(ROOT, "build", "tests", name)
+        gen_dir = os.path.join(os.path.abspath(args.build_root), name)
         sim_dir = os.path.join(gen_dir, args.sim)
         os.makedirs(sim_dir, exist_ok=True)
         for command in suite["gen"]:
