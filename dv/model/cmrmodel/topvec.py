@@ -75,21 +75,55 @@ def payload_bits(a, generator):
     return generator.integers(0, 2, a)
 
 
+def check_crc_against_py3gpp(payload, rnti, c):
+    """The model's scrambled CRC must equal py3gpp's CRC24C over the leading
+    ones and the payload with the RNTI as its mask."""
+    import py3gpp
+
+    block = np.concatenate([np.ones(slots.CRC_LEN, dtype=int), np.asarray(payload, dtype=int)])
+    reference = np.asarray(py3gpp.nrCRCEncode(block, "24C", mask=int(rnti))).reshape(-1)
+    if not np.array_equal(reference[len(block):], np.asarray(c)[len(payload):]):
+        raise ValueError(f"model CRC differs from py3gpp under RNTI {rnti:#06x}")
+
+
+def inverted_bits(encoded, positions, e):
+    """Rate-matched bits with the mother-code bits at the given natural-order
+    positions inverted before rate matching, so every repetition is inverted."""
+    x = np.array(encoded["x"], dtype=int, copy=True)
+    x[np.asarray(positions, dtype=int)] ^= 1
+    return encode.bit_select(encode.subblock_interleave(x), encoded["code"]["k"], e)
+
+
 def dci_soft_bits(bank, spec, name):
-    """Scrambled channel soft bits of one DCI, with its payload."""
+    """Scrambled channel soft bits of one DCI, with its payload.
+
+    Optional keys: "invert" lists mother-code positions sent inverted,
+    "tie_rnti" erases the soft bits where the codeword differs from that of the
+    same payload under that RNTI index, and "crc_check" compares the CRC with
+    py3gpp's.
+    """
     a = bank.sizes[spec.get("size", 0)]
     al = spec.get("al", 1)
     e = slots.SB_PER_CCE * al
     generator = channel.rng(f"{name}/payload")
     payload = payload_bits(a, generator)
     rnti = bank.rntis[spec.get("rnti", 0)]
-    bits = encode.encode_dci(payload, rnti, e)["e_bits"]
+    encoded = encode.encode_dci(payload, rnti, e)
+    bits = encoded["e_bits"]
+    if spec.get("crc_check"):
+        check_crc_against_py3gpp(payload, rnti, encoded["c"])
+    if "invert" in spec:
+        bits = inverted_bits(encoded, spec["invert"], e)
+    plain = bits
     bits = scramble.scramble_bits(bits, bank.cinits[spec.get("seed", 0)])
     if "snr" in spec:
         llr = channel.qpsk_awgn_llr(bits, spec["snr"], channel.rng(f"{name}/noise"))
         soft = channel.quantize(llr)
     else:
         soft = channel.noiseless(bits, spec.get("amplitude", channel.CH_MAX))
+    if "tie_rnti" in spec:
+        other = encode.encode_dci(payload, bank.rntis[spec["tie_rnti"]], e)["e_bits"]
+        soft = np.where(plain == other, soft, 0)
     return soft, payload
 
 
