@@ -125,7 +125,7 @@ Second review
      - The stream carries scrambled soft bits. Rate recovery descrambles each
        job from c(0) at its own first soft bit with the c_init of the
        descriptor's seed, and merging compares c_init too.
-     - rate: al_sweep, boundaries; top: expansion (no merge across seeds); overlapping candidates (*planned*)
+     - rate: al_sweep, boundaries; top: expansion, overlap_scramble
    * - 2
      - A packet that starts after the next strobe is written as the next slot's
        data, and every later slot shifts by one until reset.
@@ -142,7 +142,7 @@ Second review
      - Candidate metrics are exact. Survivors are stored as their distance to
        the best candidate, and the subtracted amount accumulates in a 24-bit
        offset that the reported metric includes.
-     - sorter: directed (saturation and normalization); the review's own case (*planned*)
+     - sorter: directed; top: metric_saturation
    * - 4
      - The RNTI was compared least significant bit first, which misses every
        RNTI that is not a bit palindrome while an encoder written from the same
@@ -151,14 +151,14 @@ Second review
      - CRC row j (8 to 23) is compared with RNTI bit 23-j. The model's CRC is
        cross-checked against py3gpp's CRC with the RNTI as its mask, an
        independent implementation, using RNTI 0x4601.
-     - model: test_dci_crc_against_py3gpp, test_rnti_scrambles_msb_first; tracker: directed
+     - model: test_dci_crc_against_py3gpp, test_rnti_scrambles_msb_first; tracker: directed; top: rnti_bit_order
    * - 5
      - Shadow writes made while a commit is pending are copied with it, so a
        never-committed mix of two configurations becomes active.
      - medium
      - Shadow writes are refused with PSLVERR while COMMIT_PENDING is set, and
        CANCEL withdraws a pending commit.
-     - regs: commit; top: commit_timing
+     - regs: commit; top: commit_timing, commit_at_boundary
    * - 6
      - One overrun entry cannot hold two separate runs of dropped slots that
        straddle an opened slot.
