@@ -1,0 +1,12 @@
+# Synthesis at the slow corner, of cmr_top or of the unit named by TOP and SYNTH_F
+
+TOP ?= cmr_top
+TOP_F ?= rtl/top/top.f
+SYNTH_F ?= $(TOP_F)
+SYNTH_SDC ?= syn/cmr_top.sdc
+GATESYN ?= gatesyn
+
+.PHONY: synth
+
+synth:
+	GATESYN=$(GATESYN) bash tools/synth.sh $(TOP) $(SYNTH_F) $(SYNTH_SDC)
