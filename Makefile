@@ -8,6 +8,7 @@ JOBS ?= $(shell nproc)
 TEST_ROOT ?= build/tests
 
 include tools/tools.mk
+include tools/synth.mk
 
 export PYTHON
 
