@@ -121,6 +121,11 @@ def suite():
                        dict(a=140, al=8, snr=3.0, budget=True),
                        dict(a=40, al=4, snr=2.0, budget=True),
                        dict(a=140, al=4, snr=6.0, budget=True)]
+    # Runs of 32-bit rate-1 nodes, back to back
+    tests["r1_run"] = [dict(a=a, al=1, snr=snr, list_size=ls)
+                       for a, snr, ls in [(84, 12.0, 2), (84, 8.0, 4), (84, 6.0, 8), (83, 8.0, 2),
+                                          (82, 10.0, 2)]]
+    tests["r1_run"] += [dict(a=84, al=1, noise_only=True, list_size=2)]
     pick = channel.rng("scl-unit-random-specs")
     tests["random"] = []
     for _ in range(12):

@@ -11,6 +11,9 @@ module tb_scl;
   // Core ports
   logic start;
   job_t job;
+  job_t job_want;
+  job_t job_junk = '0;
+  logic job_noise = 1'b0;
   logic ready;
   slot_cfg_t [1:0] ctx_cfg;
   logic [1:0] ctx_aborted;
@@ -65,6 +68,13 @@ module tb_scl;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // Job port: the token in the start cycle, else held or random garbage
+  always @(posedge clk) begin
+    if (job_noise)
+      for (int w = 0; w < ($bits(job_t) + 31) / 32; w++) job_junk[32*w+:32] <= $urandom();
+  end
+  assign job = (job_noise && !start) ? job_junk : job_want;
 
   // Watchdog
   longint unsigned cycle;
@@ -242,7 +252,7 @@ module tb_scl;
     abort_ctx = 1'b0;
     ready_percent = 70;
     start = 1'b0;
-    job = '0;
+    job_want = '0;
     ctx_cfg = '0;
     nodes = '0;
     node_count = '0;
@@ -256,6 +266,7 @@ module tb_scl;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    job_noise = $test$plusargs("job_noise");
 
     path = $sformatf("%s/scl_%s.txt", build, test_name);
     fd   = $fopen(path, "r");
@@ -274,16 +285,16 @@ module tb_scl;
       read_case(buffer, c);
 
       // Job token
-      job = '0;
-      job.ctx = 1'(buffer);
-      job.job = job_idx_t'(index);
-      job.a = pay_len_t'(c.a);
-      job.k = k_len_t'(c.k);
-      job.n_log = n_log_t'(c.n_log);
-      job.rnti_mask = rnti_mask_t'(c.rnti_mask);
-      job.list_code = list_code_e'(c.list_code);
-      job.et_en = 1'(c.et_en);
-      job.buf_sel = 1'(buffer);
+      job_want = '0;
+      job_want.ctx = 1'(buffer);
+      job_want.job = job_idx_t'(index);
+      job_want.a = pay_len_t'(c.a);
+      job_want.k = k_len_t'(c.k);
+      job_want.n_log = n_log_t'(c.n_log);
+      job_want.rnti_mask = rnti_mask_t'(c.rnti_mask);
+      job_want.list_code = list_code_e'(c.list_code);
+      job_want.et_en = 1'(c.et_en);
+      job_want.buf_sel = 1'(buffer);
 
       waited = 0;
       while (!ready) begin
@@ -321,7 +332,7 @@ module tb_scl;
       end while (!(res_valid && res_ready));
       r = res;
       abort_armed = 1'b0;
-      if (r.job !== job) fail($sformatf("%s case %0d: job token not echoed", test_name, index));
+      if (r.job !== job_want) fail($sformatf("%s case %0d: job token not echoed", test_name, index));
       check(index, c, r);
       @(posedge clk);
       if (releases != released_before + 1)
