@@ -23,7 +23,7 @@ TOP_SUITES := dv/top
 SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 
 # Units whose mutants run in make mutants
-MUTANT_UNITS := regs sched softbit rate code result sorter tracker
+MUTANT_UNITS := regs sched softbit rate code result sorter tracker scl
 
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-event test-verilator elab mutants mutants-draw clean
 

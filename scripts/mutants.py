@@ -224,11 +224,19 @@ def run(args):
     for row in rows:
         result = run_one(row, args.jobs)
         note = ""
+        proof = os.path.join(ROOT, "dv", "mutants", "eqy", f"m{row['id']}", "run.sh")
+        if result == "SURVIVED" and os.path.exists(proof):
+            # A survivor with an equivalence proof passes only when the proof passes now
+            with open(os.path.join(ROOT, "build", "mutants", f"m{row['id']}", "proof.log"), "w") as out:
+                code = subprocess.run(["sh", proof], cwd=ROOT, stdout=out,
+                                      stderr=subprocess.STDOUT).returncode
+            result = "EQUIVALENT" if code == 0 else "SURVIVED"
+            note = f"proof {os.path.relpath(proof, ROOT)}" + ("" if code == 0 else " failed")
         if result == "SURVIVED" and row["id"] in waived:
             result, note = "WAIVED", waived[row["id"]]
         if result in ("SURVIVED", "LINE-GONE", "NO-BUILD"):
             bad += 1
-        print(f"{result:9} m{row['id']} {row['file']}:{row['line']} {row['operator']} "
+        print(f"{result:10} m{row['id']} {row['file']}:{row['line']} {row['operator']} "
               f"[{row['suite']}] {note}", flush=True)
     print(f"{len(rows)} mutants run, {bad} not killed")
     return 1 if bad else 0
