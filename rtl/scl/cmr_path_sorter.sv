@@ -1,8 +1,8 @@
 // Path sorter: picks L survivors out of 2L candidates on (metric, candidate index).
-// Stage 1 adds each penalty to its parent metric and compares every pair of
-// candidates. Stage 2 counts the candidates ahead of each one to get its rank,
-// places rank r in survivor slot r, and subtracts the best candidate metric so
-// that stored metrics stay within 12 bits.
+// Stage 1 adds each penalty to its parent metric, compares every pair of
+// candidates, keeping which of each pair goes first. Stage 2 counts the candidates ahead of
+// each one to get its rank, places rank r in survivor slot r, and subtracts the
+// best candidate metric so that stored metrics stay within 12 bits.
 module cmr_path_sorter
   import cmr_pkg::*;
 (
@@ -27,17 +27,48 @@ module cmr_path_sorter
 
   typedef logic [CMET_W-1:0] cmet_t;
 
+  // Parallel-prefix adder: a + b + cin, modulo 2^CMET_W
+  function automatic cmet_t fast_add(cmet_t a, cmet_t b, logic cin);
+    cmet_t g;
+    cmet_t p;
+    cmet_t gn;
+    cmet_t pn;
+    cmet_t sum;
+    g = a & b;
+    p = a ^ b;
+    for (int d = 1; d < CMET_W; d = d * 2) begin
+      for (int i = 0; i < CMET_W; i++) begin
+        if (i >= d) begin
+          gn[i] = g[i] | (p[i] & g[i-d]);
+          pn[i] = p[i] & p[i-d];
+        end else begin
+          gn[i] = g[i];
+          pn[i] = p[i];
+        end
+      end
+      g = gn;
+      p = pn;
+    end
+    sum = a ^ b;
+    for (int i = 0; i < CMET_W; i++) begin
+      if (i == 0) sum[i] = sum[i] ^ cin;
+      else sum[i] = sum[i] ^ (g[i-1] | (p[i-1] & cin));
+    end
+    return sum;
+  endfunction
+
   // Stage 1: candidate metrics and compare matrix
   logic [NUM_CAND-1:0] s1_compete_nxt;
   cmet_t [NUM_CAND-1:0] s1_cmet_nxt;
   logic [NUM_CAND-1:0][NUM_CAND-1:0] s1_le_nxt;
   logic [LMAX-1:0] s1_slot_ok_nxt;
+  logic [NUM_CAND-1:0][NUM_CAND-1:0] s1_ahead_nxt;
 
   logic s1_valid_r;
   logic [NUM_CAND-1:0] s1_compete_r;
   cmet_t [NUM_CAND-1:0] s1_cmet_r;
-  logic [NUM_CAND-1:0][NUM_CAND-1:0] s1_le_r;
   logic [LMAX-1:0] s1_slot_ok_r;
+  logic [NUM_CAND-1:0][NUM_CAND-1:0] s1_ahead_r;
 
   // Stage 2: ranks, compaction and normalization
   logic [NUM_CAND-1:0][NUM_CAND-1:0] ahead;
@@ -68,7 +99,7 @@ module cmr_path_sorter
   always_comb begin
     for (int c = 0; c < NUM_CAND; c++) begin
       s1_compete_nxt[c] = i_cand_valid[c] && i_occupied[c/2] && s1_slot_ok_nxt[c/2];
-      s1_cmet_nxt[c] = CMET_W'(i_metric[c/2]) + CMET_W'(i_penalty[c]);
+      s1_cmet_nxt[c] = fast_add(CMET_W'(i_metric[c/2]), CMET_W'(i_penalty[c]), 1'b0);
     end
   end
 
@@ -78,6 +109,20 @@ module cmr_path_sorter
     for (int a = 0; a < NUM_CAND; a++) begin
       for (int b = a + 1; b < NUM_CAND; b++) begin
         s1_le_nxt[a][b] = (s1_cmet_nxt[a] <= s1_cmet_nxt[b]);
+      end
+    end
+  end
+
+  // s1_ahead_nxt[j][c]: candidate j competes and goes before candidate c
+  always_comb begin
+    s1_ahead_nxt = '0;
+    for (int j = 0; j < NUM_CAND; j++) begin
+      for (int c = 0; c < NUM_CAND; c++) begin
+        if (j < c) begin
+          s1_ahead_nxt[j][c] = s1_compete_nxt[j] && s1_le_nxt[j][c];
+        end else if (j > c) begin
+          s1_ahead_nxt[j][c] = s1_compete_nxt[j] && !s1_le_nxt[c][j];
+        end
       end
     end
   end
@@ -94,24 +139,12 @@ module cmr_path_sorter
     if (i_valid) begin
       s1_compete_r <= s1_compete_nxt;
       s1_cmet_r <= s1_cmet_nxt;
-      s1_le_r <= s1_le_nxt;
       s1_slot_ok_r <= s1_slot_ok_nxt;
+      s1_ahead_r <= s1_ahead_nxt;
     end
   end
 
-  // ahead[j][c]: candidate j competes and goes before candidate c
-  always_comb begin
-    ahead = '0;
-    for (int j = 0; j < NUM_CAND; j++) begin
-      for (int c = 0; c < NUM_CAND; c++) begin
-        if (j < c) begin
-          ahead[j][c] = s1_compete_r[j] && s1_le_r[j][c];
-        end else if (j > c) begin
-          ahead[j][c] = s1_compete_r[j] && !s1_le_r[c][j];
-        end
-      end
-    end
-  end
+  assign ahead = s1_ahead_r;
 
   // Ranks
   always_comb begin
@@ -143,7 +176,7 @@ module cmr_path_sorter
   always_comb begin
     for (int c = 0; c < NUM_CAND; c++) begin
       cmet_t diff;
-      diff = s1_cmet_r[c] - best;
+      diff = fast_add(s1_cmet_r[c], ~best, 1'b1);
       norm[c] = (diff > cmet_t'(PM_SAT)) ? PM_SAT : diff[PM_W-1:0];
     end
   end
@@ -237,6 +270,21 @@ module cmr_path_sorter
       end
     end
   end
+
+  // Order matrix: at most one of each pair goes first, no candidate before itself
+  logic chk_ahead_ok;
+  always_comb begin
+    chk_ahead_ok = 1'b1;
+    for (int j = 0; j < NUM_CAND; j++) begin
+      if (s1_ahead_r[j][j]) chk_ahead_ok = 1'b0;
+      for (int c = 0; c < NUM_CAND; c++) begin
+        if (s1_ahead_r[j][c] && s1_ahead_r[c][j]) chk_ahead_ok = 1'b0;
+      end
+    end
+  end
+
+  a_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> chk_ahead_ok);
 
   // Fixed two-cycle latency
   a_latency :

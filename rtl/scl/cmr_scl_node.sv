@@ -54,6 +54,7 @@ module cmr_scl_node
   localparam int unsigned SUM_W = 11;
   localparam int unsigned RANK_W = NODE_POS_W;
   localparam int unsigned ROUND_W = 4;
+  localparam int unsigned TRI = POS * (POS - 1) / 2;
 
   typedef logic [MAG_W-1:0] mag_t;
 
@@ -67,10 +68,10 @@ module cmr_scl_node
   logic is_spc;
 
   // Penalty sums for rate-0 and repetition nodes
-  logic [LMAX-1:0][SUM_W-1:0] beat_sum0;
-  logic [LMAX-1:0][SUM_W-1:0] beat_sum1;
-  logic [LMAX-1:0][SUM_W-1:0] beat_sum0_r;
-  logic [LMAX-1:0][SUM_W-1:0] beat_sum1_r;
+  logic [LMAX-1:0][1:0][SUM_W-1:0] beat_sum0;
+  logic [LMAX-1:0][1:0][SUM_W-1:0] beat_sum1;
+  logic [LMAX-1:0][1:0][SUM_W-1:0] beat_sum0_r;
+  logic [LMAX-1:0][1:0][SUM_W-1:0] beat_sum1_r;
   logic sum_valid_r;
   logic sum_first_r;
   logic sum_last_r;
@@ -83,7 +84,8 @@ module cmr_scl_node
   logic [LMAX-1:0][POS-1:0][LLR_W-1:0] view;
   logic [LMAX-1:0][POS-1:0] hd;
   logic [LMAX-1:0][POS-1:0][POS-1:0] ahead;
-  logic [LMAX-1:0][POS-1:0][POS-1:0] ahead_r;
+  logic [LMAX-1:0][TRI-1:0] ahead_lo_r;
+  logic [LMAX-1:0][POS-1:0][POS-1:0] ahead_full;
   logic [LMAX-1:0][POS-1:0][KEY_W-1:0] key;
   logic [LMAX-1:0][POS-1:0][RANK_W-1:0] rank_r;
   logic [LMAX-1:0][POS-1:0] hd_r;
@@ -121,6 +123,7 @@ module cmr_scl_node
   node_beta_t beta_nxt;
   logic [LMAX-1:0] flip0_nxt;
   logic last_round;
+  logic last_round_r;
 
   function automatic mag_t magnitude(logic [LLR_W-1:0] value);
     logic [MAG_W-1:0] negated;
@@ -163,15 +166,18 @@ module cmr_scl_node
 
   assign o_busy = busy_r;
 
-  // Rate-0 and repetition sums, one beat per cycle
+  // Rate-0 and repetition sums, one beat per cycle, as two half-beat sums
   always_comb begin
     for (int q = 0; q < LMAX; q++) begin
       beat_sum0[q] = '0;
       beat_sum1[q] = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (pos_valid_r[lane]) begin
-          if (i_cap_data[q][lane][LLR_W-1]) beat_sum0[q] += SUM_W'(magnitude(i_cap_data[q][lane]));
-          else beat_sum1[q] += SUM_W'(magnitude(i_cap_data[q][lane]));
+          if (i_cap_data[q][lane][LLR_W-1]) begin
+            beat_sum0[q][lane/(LANES/2)] += SUM_W'(magnitude(i_cap_data[q][lane]));
+          end else begin
+            beat_sum1[q][lane/(LANES/2)] += SUM_W'(magnitude(i_cap_data[q][lane]));
+          end
         end
       end
     end
@@ -197,8 +203,10 @@ module cmr_scl_node
     beat_sum1_r <= beat_sum1;
     if (sum_valid_r) begin
       for (int q = 0; q < LMAX; q++) begin
-        acc0_r[q] <= (sum_first_r ? '0 : acc0_r[q]) + PEN_W'(beat_sum0_r[q]);
-        acc1_r[q] <= (sum_first_r ? '0 : acc1_r[q]) + PEN_W'(beat_sum1_r[q]);
+        acc0_r[q] <= (sum_first_r ? '0 : acc0_r[q]) + PEN_W'(beat_sum0_r[q][0]) +
+            PEN_W'(beat_sum0_r[q][1]);
+        acc1_r[q] <= (sum_first_r ? '0 : acc1_r[q]) + PEN_W'(beat_sum1_r[q][0]) +
+            PEN_W'(beat_sum1_r[q][1]);
       end
     end
   end
@@ -253,8 +261,25 @@ module cmr_scl_node
 
   always_ff @(posedge i_clk) begin
     if (i_cap_valid && i_cap_last && is_flip) begin
-      ahead_r <= ahead;
+      for (int q = 0; q < LMAX; q++) begin
+        for (int i = 1; i < POS; i++) begin
+          for (int j = 0; j < i; j++) ahead_lo_r[q][i*(i-1)/2+j] <= ahead[q][i][j];
+        end
+      end
       for (int q = 0; q < LMAX; q++) hd_r[q] <= hd[q] & pos_valid_r;
+    end
+  end
+
+  // Full order matrix from the lower triangle
+  always_comb begin
+    for (int q = 0; q < LMAX; q++) begin
+      for (int i = 0; i < POS; i++) begin
+        for (int j = 0; j < POS; j++) begin
+          if (j < i) ahead_full[q][i][j] = ahead_lo_r[q][i*(i-1)/2+j];
+          else if (j > i) ahead_full[q][i][j] = !ahead_lo_r[q][j*(j-1)/2+i];
+          else ahead_full[q][i][j] = 1'b0;
+        end
+      end
     end
   end
 
@@ -264,7 +289,7 @@ module cmr_scl_node
       for (int i = 0; i < POS; i++) begin
         logic [LLR_W-1:0] value;
         rank_nxt[q][i] = '0;
-        for (int j = 0; j < POS; j++) rank_nxt[q][i] += RANK_W'(ahead_r[q][i][j]);
+        for (int j = 0; j < POS; j++) rank_nxt[q][i] += RANK_W'(ahead_full[q][i][j]);
         value = node_llr_r[q][i];
         mag_nxt[q][i] = magnitude(value);
       end
@@ -365,8 +390,8 @@ module cmr_scl_node
           end
         end
       end
-    end else if (busy_r && i_surv_ready && !last_round) begin
-      o_sort_valid = 1'b1;
+    end else begin
+      o_sort_valid = busy_r && i_surv_ready && !last_round_r;
       for (int r = 0; r < LMAX; r++) begin
         o_sort_metric[r] = i_surv_valid[r] ? i_surv_metric[r] : '0;
         o_sort_occupied[r] = i_surv_valid[r];
@@ -380,10 +405,13 @@ module cmr_scl_node
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       round_r <= '0;
+      last_round_r <= 1'b0;
       round_wait_r <= 1'b0;
     end else begin
       if (i_start) round_r <= '0;
       else if (i_surv_ready && busy_r) round_r <= round_r + 1'b1;
+      if (i_start) last_round_r <= (round_count(i_kind, i_stage, i_list_code) == ROUND_W'(1));
+      else if (i_surv_ready && busy_r) last_round_r <= (round_r + ROUND_W'(2)) == rounds_r;
       round_wait_r <= o_sort_valid;
     end
   end
@@ -438,7 +466,7 @@ module cmr_scl_node
     end
   end
 
-  assign last_round = (round_r + 1'b1) == rounds_r;
+  assign last_round = last_round_r;
   assign o_done = busy_r && i_surv_ready && last_round;
   assign o_origin = origin_nxt;
   assign o_beta = beta_nxt;
@@ -449,6 +477,9 @@ module cmr_scl_node
       o_sort_valid |=> !o_sort_valid);
   a_capture_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_cap_valid |-> busy_r);
+  a_last_round :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      busy_r |-> (last_round_r == ((round_r + 1'b1) == rounds_r)));
   a_rounds_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       busy_r |-> (rounds_r != '0) && (rounds_r <= ROUND_W'(ROUND_MAX)));
