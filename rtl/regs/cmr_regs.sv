@@ -133,7 +133,9 @@ module cmr_regs
   logic [ERR_W-1:0] err_status_r;
   logic [ERR_W-1:0] err_status_nxt;
   logic irq_r;
+  logic abort_dec_r;
   logic [NUM_CNT-1:0][CNT_W-1:0] count_r;
+  logic [NUM_CNT-1:0] count_inc_r;
 
   // Access decode
   logic access;
@@ -159,6 +161,7 @@ module cmr_regs
   logic commit_write;
   logic cancel_write;
   logic apply;
+  logic abort_dec;
   logic [31:0] read_data;
 
   // Events
@@ -320,7 +323,10 @@ module cmr_regs
   // Commit and abort
   assign apply = i_slot_strobe && i_slot_accept && pending_r;
   assign pending_nxt = commit_write || (pending_r && !apply && !cancel_write);
-  assign o_abort_req = ctrl_write && i_pwdata[CTRL_ABORT];
+  // ABORT decoded a cycle early, from the setup phase or a held access phase;
+  // APB keeps the address and data stable into the completing access
+  assign abort_dec = i_pwrite && !refused && is_global && (word == W_CTRL) && i_pwdata[CTRL_ABORT];
+  assign o_abort_req = access && abort_dec_r;
 
   // Shadow bank writes
   always_comb begin
@@ -406,7 +412,9 @@ module cmr_regs
       irq_enable_r <= '0;
       err_status_r <= '0;
       irq_r <= 1'b0;
+      abort_dec_r <= 1'b0;
       count_r <= '0;
+      count_inc_r <= '0;
     end else begin
       pready_r <= 1'b1;
       shadow_r <= shadow_nxt;
@@ -419,8 +427,11 @@ module cmr_regs
       irq_enable_r <= irq_enable_nxt;
       err_status_r <= err_status_nxt;
       irq_r <= |(irq_status_nxt & irq_enable_nxt);
+      abort_dec_r <= i_psel && abort_dec;
+      // Counters lag their events by one cycle
+      count_inc_r <= count_inc;
       for (int c = 0; c < NUM_CNT; c++) begin
-        if (count_inc[c]) count_r[c] <= count_r[c] + 1'b1;
+        if (count_inc_r[c]) count_r[c] <= count_r[c] + 1'b1;
       end
     end
   end
@@ -468,8 +479,19 @@ module cmr_regs
   ))));
   a_active_only_on_apply :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !apply |=> $stable(active_r));
+  a_abort_early_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_abort_req == (ctrl_write && i_pwdata[CTRL_ABORT]));
   a_abort_is_a_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort_req |-> access && i_pwrite);
+
+  // Counters
+  a_count_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (count_r == $past(
+      count_r
+  )) || $past(
+      count_inc_r != '0
+  ));
 
   // Interrupt line
   a_irq_level :

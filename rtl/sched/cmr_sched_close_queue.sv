@@ -18,6 +18,9 @@ module cmr_sched_close_queue
   close_t [CLOSE_DEPTH-1:0] mem_r;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_nxt;
+  close_t head_r;
+  close_t head_nxt;
   logic [PTR_W:0] fill_r;
   logic push;
   logic pop;
@@ -49,7 +52,23 @@ module cmr_sched_close_queue
     end
   end
 
-  assign o_token = mem_r[rd_ptr_r];
+  // Head register, mem_r[rd_ptr_r] after this cycle's push and pop
+  always_comb begin
+    rd_ptr_nxt = rd_ptr_r + PTR_W'(pop);
+    if (!i_rst_n) begin
+      rd_ptr_nxt = '0;
+    end
+    head_nxt = mem_r[rd_ptr_nxt];
+    if (push && (wr_ptr_r == rd_ptr_nxt)) begin
+      head_nxt = i_token;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r <= head_nxt;
+  end
+
+  assign o_token = head_r;
 
 `ifndef SYNTHESIS
   a_push_room :
@@ -62,6 +81,10 @@ module cmr_sched_close_queue
       o_token
   ))
   else $error("close token changed while waiting");
+
+  a_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (head_r == mem_r[rd_ptr_r]))
+  else $error("close queue head out of step");
 
   a_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= (PTR_W + 1)'(CLOSE_DEPTH))

@@ -74,6 +74,8 @@ module cmr_sched_expand
   pair_vec_t [NUM_SIZE-1:0] s1_prev_hit;
   n_log_t [NUM_SIZE-1:0] s1_n_log;
   e_len_t s1_e;
+  job_cnt_t s1_count;
+  logic [MAX_JOBS:0] s1_count_oh;
 
   // Stage 2 registers
   logic s2_valid_r;
@@ -93,6 +95,8 @@ module cmr_sched_expand
   pair_vec_t s2_hit_any_r;
   pair_vec_t [NUM_SIZE-1:0] s2_prev_hit_r;
   n_log_t [NUM_SIZE-1:0] s2_n_log_r;
+  job_cnt_t s2_count_r;
+  logic [MAX_JOBS:0] s2_count_oh_r;
 
   // Stage 2 merge and append
   job_cnt_t s2_count;
@@ -104,12 +108,15 @@ module cmr_sched_expand
   pair_vec_t s2_limit;
   pair_vec_t s2_skip;
   logic [NUM_SIZE-1:0][IDX_W-1:0] s2_idx;
+  logic [NUM_SIZE-1:0][2:0] s2_pre;
+  pair_vec_t s2_room;
   pair_vec_t s2_prev_target;
   logic [MAX_JOBS-1:0] s2_or_en;
   logic [MAX_JOBS-1:0] s2_app_en;
   logic [MAX_JOBS-1:0][1:0] s2_app_pair;
   logic [2:0] s2_app_count;
   logic [2:0] s2_skip_count;
+  logic [2:0] s2_skip_count_r;
 
   // Previous descriptor's appends
   pair_vec_t last_append_r;
@@ -232,6 +239,20 @@ module cmr_sched_expand
     end
   end
 
+  // Stage 1: list length at stage 2, with the append in flight
+  always_comb begin
+    s1_count = count_r[s1_ctx_r];
+    if (s2_valid_r && (s2_ctx_r == s1_ctx_r)) begin
+      s1_count = s2_count + JOB_CNT_W'(s2_app_count);
+    end
+    if (i_open && (i_open_ctx == s1_ctx_r)) begin
+      s1_count = '0;
+    end
+    for (int j = 0; j <= MAX_JOBS; j++) begin
+      s1_count_oh[j] = (s1_count == JOB_CNT_W'(j));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
@@ -259,24 +280,34 @@ module cmr_sched_expand
     s2_hit_any_r <= s1_hit_any;
     s2_prev_hit_r <= s1_prev_hit;
     s2_n_log_r <= s1_n_log;
+    s2_count_r <= s1_count;
+    s2_count_oh_r <= s1_count_oh;
   end
 
   // Stage 2: merge or append in size order
   always_comb begin
-    logic [IDX_W-1:0] next_idx;
-    s2_count = count_r[s2_ctx_r];
-    next_idx = {1'b0, s2_count};
+    logic [2:0] pre;
+    s2_count = s2_count_r;
+    pre = '0;
     s2_app_count = '0;
     for (int s = 0; s < NUM_SIZE; s++) begin
       s2_live[s] = s2_pair_r[s] && !s2_skip_r[s];
       s2_dup[s] = |s2_dup_of_r[s];
       s2_prev_merge[s] = |(s2_prev_hit_r[s] & last_append_r);
       s2_new[s] = s2_live[s] && !s2_dup[s] && !s2_hit_any_r[s] && !s2_prev_merge[s];
-      s2_idx[s] = next_idx;
-      s2_append[s] = s2_new[s] && (next_idx < IDX_W'(MAX_JOBS));
-      s2_limit[s] = s2_new[s] && !s2_append[s];
+      s2_pre[s] = pre;
+      s2_idx[s] = {1'b0, s2_count} + IDX_W'(pre);
+      // Room for job count + pre, from the one-hot count
+      s2_room[s] = 1'b1;
+      for (int k = 0; k < NUM_SIZE; k++) begin
+        if ((3'(k) <= pre) && s2_count_oh_r[MAX_JOBS-k]) begin
+          s2_room[s] = 1'b0;
+        end
+      end
+      s2_append[s] = s2_new[s] && s2_room[s];
+      s2_limit[s]  = s2_new[s] && !s2_append[s];
       if (s2_new[s]) begin
-        next_idx = next_idx + IDX_W'(1);
+        pre = pre + 3'd1;
       end
       if (s2_append[s]) begin
         s2_app_count = s2_app_count + 3'd1;
@@ -313,9 +344,12 @@ module cmr_sched_expand
         if (s2_prev_target[s] && (last_idx_r[s] == job_idx_t'(j))) begin
           s2_or_en[j] = 1'b1;
         end
-        if (s2_append[s] && (s2_idx[s] == IDX_W'(j))) begin
-          s2_app_en[j]   = 1'b1;
-          s2_app_pair[j] = 2'(s);
+        for (int k = 0; k < NUM_SIZE; k++) begin
+          if (s2_append[s] && (s2_pre[s] == 3'(k)) && (j >= k) &&
+              s2_count_oh_r[(j>=k)?(j-k) : 0]) begin
+            s2_app_en[j]   = 1'b1;
+            s2_app_pair[j] = 2'(s);
+          end
         end
       end
     end
@@ -373,8 +407,16 @@ module cmr_sched_expand
   end
 
   // Skip events, one per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_skip_count_r <= '0;
+    end else begin
+      s2_skip_count_r <= s2_valid_r ? s2_skip_count : 3'd0;
+    end
+  end
+
   always_comb begin
-    skip_pend_sum = {1'b0, skip_pend_r} + (SKIP_PEND_W + 1)'(s2_valid_r ? s2_skip_count : 3'd0);
+    skip_pend_sum = {1'b0, skip_pend_r} + (SKIP_PEND_W + 1)'(s2_skip_count_r);
     if (skip_pend_r != '0) begin
       skip_pend_sum = skip_pend_sum - (SKIP_PEND_W + 1)'(1);
     end
@@ -425,6 +467,34 @@ module cmr_sched_expand
   a_skip_saturate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !skip_pend_sum[SKIP_PEND_W])
   else $error("skip event backlog saturated");
+
+  a_count_carried :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> (s2_count_r == count_r[s2_ctx_r]) &&
+                   (s2_count_oh_r == ((MAX_JOBS + 1)'(1) << s2_count_r)))
+  else $error("carried job count out of step");
+
+  for (genvar j = 0; j < MAX_JOBS; j++) begin : g_app_en_chk
+    a_app_en_decode :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r |-> s2_app_en[j] == |{s2_append[0] && (s2_idx[0] == IDX_W'(j)),
+                                       s2_append[1] && (s2_idx[1] == IDX_W'(j)),
+                                       s2_append[2] && (s2_idx[2] == IDX_W'(j)),
+                                       s2_append[3] && (s2_idx[3] == IDX_W'(j))})
+    else $error("job write enable decode differs");
+  end
+
+  a_append_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> ((!s2_append[0] || (s2_idx[0] < IDX_W'(MAX_JOBS))) &&
+                    (!s2_append[1] || (s2_idx[1] < IDX_W'(MAX_JOBS))) &&
+                    (!s2_append[2] || (s2_idx[2] < IDX_W'(MAX_JOBS))) &&
+                    (!s2_append[3] || (s2_idx[3] < IDX_W'(MAX_JOBS))) &&
+                    (!s2_limit[0] || (s2_idx[0] >= IDX_W'(MAX_JOBS))) &&
+                    (!s2_limit[1] || (s2_idx[1] >= IDX_W'(MAX_JOBS))) &&
+                    (!s2_limit[2] || (s2_idx[2] >= IDX_W'(MAX_JOBS))) &&
+                    (!s2_limit[3] || (s2_idx[3] >= IDX_W'(MAX_JOBS)))))
+  else $error("append against the list bound differs");
 
   a_single_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
