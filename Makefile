@@ -19,13 +19,13 @@ BUILD := build
 # Suites that run in make test (each has tb.f and tests.txt)
 UNIT_SUITES := dv/unit/ram dv/unit/regs dv/unit/sched dv/unit/softbit dv/unit/rate dv/unit/code \
 	dv/unit/sorter dv/unit/tracker dv/unit/scl dv/unit/result
-TOP_SUITES := dv/top
+TOP_SUITES := dv/top dv/perf
 SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 
 # Units whose mutants run in make mutants
 MUTANT_UNITS := regs sched softbit rate code result sorter tracker scl
 
-.PHONY: all ci lint lint-verilator lint-slang test test-model test-event test-verilator elab mutants mutants-draw clean
+.PHONY: bler perf-full all ci lint lint-verilator lint-slang test test-model test-event test-verilator elab mutants mutants-draw clean
 
 all: lint test elab
 
@@ -50,6 +50,14 @@ test-event:
 
 test-verilator:
 	VERILATOR=$(VERILATOR) $(PYTHON) scripts/run_tests.py --sim verilator --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
+
+# Error-rate run: 2 x 5,000 realizations through the instance against the floating-point baseline
+bler:
+	$(PYTHON) dv/bler/run_bler.py --sim event --jobs $(JOBS)
+
+# Reconfiguration stress at full length: 200 commits and 20 aborts
+perf-full:
+	$(PYTHON) scripts/run_tests.py --sim event --jobs $(JOBS) --timeout 7200 --suite dv/perf/reconfig_full
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -28,6 +28,12 @@ CINITS = [0x2F1E0D, 0x51A3C7]
 NO_TARGET = -1
 
 
+# Sizes of the player's expected-record tables
+PLAYER_RECORDS = 16384
+PLAYER_BEATS = 65536
+PLAYER_QUEUES = 1024
+
+
 def log(text):
     print(text, flush=True)
 
@@ -112,14 +118,6 @@ class PerfWriter(topvec.Writer):
     def config(self, config, commit=True):
         self.apb_event({"apb": "config", "config": config, "commit": commit})
 
-    def timed_writes(self, writes, start, step=4):
-        """Register writes at their own cycles after the latest strobe. Returns the next free cycle."""
-        at = start
-        for address, value in writes:
-            self.apb_write({"at": at}, address, value)
-            at += step
-        return at
-
     def finish(self):
         if self.held:
             raise ValueError(f"{self.name}: {len(self.held)} beats are never taken")
@@ -140,6 +138,12 @@ class PerfWriter(topvec.Writer):
     def write_all(self, folder, processes):
         self.finish()
         self.decodes.prefetch(self.model, processes)
+        expected = [record for slot in self.model.queues for record in self.model.slot_records(slot)]
+        beats = sum(len(record.beats) + len(record.alt or []) for record in expected)
+        if (len(expected) > PLAYER_RECORDS or beats > PLAYER_BEATS
+                or len(self.model.queues) > PLAYER_QUEUES):
+            raise ValueError(f"{self.name}: {len(expected)} records of {beats} beats in "
+                             f"{len(self.model.queues)} slots do not fit the player")
         case = os.path.join(folder, self.name)
         self.write(case)
         with open(os.path.join(case, "perf.txt"), "w") as handle:
@@ -407,16 +411,17 @@ def stress(name, slot_count, commit_count, abort_count, seed):
             strobe_commit = False
             strobe_commits += 1
         if index in abort_slots:
-            choice = generator.random()
-            offset = 0 if choice < 0.15 else int(generator.integers(1, 97)) if choice < 0.6 \
-                else int(generator.integers(97, 900))
+            # strobe cycle, expansion and later in turn
+            region = ("strobe", "expansion", "later")[sum(aborts.values()) % 3]
+            offset = {"strobe": 0, "expansion": int(generator.integers(1, 97)),
+                      "later": int(generator.integers(97, 900))}[region]
             accesses.append((offset, slots.CTRL, slots.CTRL_ABORT))
-            region = "strobe" if offset == 0 else "expansion" if offset <= 96 else "later"
             aborts[region] += 1
         if index in commit_slots:
             writes = topvec.config_writes(random_config(generator, False))
             accesses += [(8 + 4 * i, address, value) for i, (address, value) in enumerate(writes)]
-            if index + 1 not in commit_slots and generator.random() < 0.15:
+            if index + 1 not in commit_slots and (generator.random() < 0.15
+                                                  or strobe_commits == 0):
                 strobe_commit = True
             else:
                 accesses.append((8 + 4 * len(writes), slots.CTRL, slots.CTRL_COMMIT))
@@ -444,8 +449,14 @@ def reconfig(processes, slot_count=12, commit_count=10, abort_count=3, seed=2024
     return stress("reconfig", slot_count, commit_count, abort_count, seed)
 
 
-def reconfig_full(processes):
-    return stress("reconfig_full", 212, 199, 20, 4242)
+# The full length runs as two halves of 100 commits and 10 aborts each, because
+# one run of 200 commits needs more expected records than the player holds.
+def reconfig_full_a(processes):
+    return stress("reconfig_full_a", 108, 99, 10, 4242)
+
+
+def reconfig_full_b(processes):
+    return stress("reconfig_full_b", 108, 99, 10, 4343)
 
 
 # Error rate
@@ -513,13 +524,14 @@ def bler_batches(out, count, batches, processes):
 # Error-rate verdict
 
 
+FRAMES = {}
+
+
 def float_errors(arguments):
-    al, count, part, parts = arguments
-    errors = []
-    for index, (payload, llr) in enumerate(bler_frames(al, count)):
-        if index % parts == part and not bler.float_frame_ok(payload, llr, al):
-            errors.append(index)
-    return errors
+    al, part, parts = arguments
+    frames = FRAMES[al]
+    return [index for index in range(part, len(frames), parts)
+            if not bler.float_frame_ok(frames[index][0], frames[index][1], al)]
 
 
 def rtl_outcomes(out, names):
@@ -559,15 +571,17 @@ def bler_check(out, count, batches, processes):
     names = [f"al{al}_batch{batch:02d}" for al in (8, 16) for batch in range(batches)]
     outcome, missing = rtl_outcomes(out, names)
     parts = processes * 2
+    for al in (8, 16):
+        FRAMES[al] = bler_frames(al, count)
     with multiprocessing.get_context("fork").Pool(processes) as pool:
-        done = pool.map(float_errors, [(al, count, part, parts) for al in (8, 16)
+        done = pool.map(float_errors, [(al, part, parts) for al in (8, 16)
                                        for part in range(parts)])
     failed = bool(missing)
     for name in missing:
         log(f"batch {name}: records missing")
     for position, al in enumerate((8, 16)):
         float_count = sum(len(errors) for errors in done[position * parts:(position + 1) * parts])
-        frames = bler_frames(al, count)
+        frames = FRAMES[al]
         rtl_count = 0
         seen = 0
         for index, (payload, _) in enumerate(frames):
@@ -601,10 +615,11 @@ SCENARIOS = {
     "et_noise": et_noise,
     "et_first_crc": et_first_crc,
     "reconfig": reconfig,
-    "reconfig_full": reconfig_full,
+    "reconfig_full_a": reconfig_full_a,
+    "reconfig_full_b": reconfig_full_b,
     "bler_subset": bler_subset,
 }
-DEFAULT = ["latency", "slot", "et_noise", "et_first_crc", "reconfig"]
+DEFAULT = ["latency", "slot", "et_noise", "et_first_crc", "reconfig", "bler_subset"]
 
 
 def main(argv=None):

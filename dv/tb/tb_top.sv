@@ -1,7 +1,7 @@
 // Instance testbench: plays the files that the vector writer made for one scenario
 module tb_top;
 
-  localparam int unsigned MAX_RECORDS = 8192;
+  localparam int unsigned MAX_RECORDS = 16384;
   localparam int unsigned MAX_BEATS = 65536;
   localparam int unsigned MAX_QUEUES = 1024;
   localparam int unsigned MAX_CONTROL = 1024;
@@ -259,6 +259,7 @@ module tb_top;
             hash = c;
             break;
           end
+          if (record_count >= MAX_RECORDS) fail("expect.txt: more records than the player holds");
           record_text[record_count] = hash > 0 ? line.substr(hash + 2, line.len() - 1) : "";
           record_flags[record_count] = flags;
           record_group[record_count] = group;

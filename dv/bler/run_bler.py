@@ -1,0 +1,39 @@
+#!/usr/bin/env python3
+"""Error-rate run: every realization through the instance, then the verdict against the float baseline."""
+import argparse
+import os
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+SUITE = "dv/bler/bler_full"
+COUNT = 5000
+BATCHES = 10
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--sim", choices=("event", "verilator"), default="event")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=7200)
+    parser.add_argument("--check-only", action="store_true",
+                        help="judge the records of an earlier run")
+    args = parser.parse_args()
+    python = os.environ.get("PYTHON", sys.executable)
+
+    simulated = 0
+    if not args.check_only:
+        simulated = subprocess.call([python, "scripts/run_tests.py", "--sim", args.sim,
+                                     "--suite", SUITE, "--jobs", str(args.jobs),
+                                     "--timeout", str(args.timeout)], cwd=ROOT)
+    out = os.path.join(ROOT, "build", "tests", os.path.basename(SUITE))
+    judged = subprocess.call([python, "dv/model/perf.py", "bler-check", "--out", out,
+                              "--count", str(COUNT), "--batches", str(BATCHES),
+                              "--processes", str(args.jobs)], cwd=ROOT)
+    if simulated:
+        print("error-rate run failed: a batch did not pass against the fixed-point model")
+    return 1 if simulated or judged else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
