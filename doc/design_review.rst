@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan later added the
 cases in the second table. Each row gives the failing case, its severity, the
 fix now in the design or the reason for none, and the test or run that covers
-it. A covering test marked *planned* does not exist yet.
+it. Every row names the test or run that covers it.
 
 First review
 ------------
@@ -69,14 +69,14 @@ First review
      - high
      - None keeps outputs bit-identical. The target is measured as stated and a
        miss is listed with its figure.
-     - early-termination measurement (*planned*)
+     - perf: et_noise (ratio 0.940, target missed and listed), et_first_crc; scl: early_term
    * - 8
      - Latency counted from the slot's TLAST with one-port banks makes a job at
        CCE 0 wait over 1,000 cycles.
      - high
      - Rate recovery follows the write pointer in the same bank, and latency is
        counted from the job's own last soft bit.
-     - latency test with the job first and last in a full slot (*planned*)
+     - perf: latency
    * - 9
      - At K = 164 three-cycle loops need 890 to 930 cycles and miss the latency
        target.
@@ -91,19 +91,19 @@ First review
      - Tables and the E >= N chain come from py3gpp. The model's own encoder
        covers the rest and is cross-checked where both work. The error-rate
        baseline is the model's floating-point CA-SCL decoder.
-     - model: test_encoder_against_py3gpp_at_512, test_rate_matching_against_py3gpp_below_512, test_list_of_one_equals_py3gpp_sc; error-rate run (*planned*)
+     - model: test_encoder_against_py3gpp_at_512, test_rate_matching_against_py3gpp_below_512, test_list_of_one_equals_py3gpp_sc; make bler
    * - 11
      - Ten thousand decodes do not fit the per-landing test time.
      - medium
      - The error-rate run is its own make target, and make test runs a fixed
        subset.
-     - error-rate target (*planned*)
+     - make bler; perf: bler_subset in make test
    * - 12
      - The decode cycle count differs with early termination on and off, so
        "every output bit-identical" cannot hold literally.
      - low
      - The identity covers every record field except CYCLES.
-     - early-termination comparison (*planned*)
+     - perf: et_noise and et_first_crc compare every record field on and off
 
 Second review
 -------------

@@ -80,5 +80,26 @@ is checked at L = 1 against py3gpp's SC decoder.
 
 ## Measured results
 
-See the known-issues page (`doc/known_issues.rst`) for what is not built or
-not met yet.
+Every figure below comes from the make target named with it. The error-rate
+and full reconfiguration runs are too long for the per-landing tests and have
+targets of their own, while `make test` runs a fixed subset of both.
+
+| Figure | Measured | Target | Target of the measurement |
+|---|---|---|---|
+| Latency, last soft bit of the job to last beat of its record, N = 512, L = 8, A = 40, AL 4 / 8 / 16, job first in a full slot | 614 / 565 / 565 cycles | at most 1,000 | `make test` (dv/perf, latency) |
+| The same, job last in the slot | 514 / 514 / 514 cycles | at most 1,000 | `make test` (dv/perf, latency) |
+| The same at A = 140, AL 8 and 16, first / last | 866 / 815 cycles | at most 1,000 | `make test` (dv/perf, latency) |
+| Slot of 40 jobs, N = 512, L = 8, early termination off, last soft bit to summary | 29,919 cycles | at most 45,000 | `make test` (dv/perf, slot) |
+| Early termination, mean decode cycles on / off, noise-only jobs, A = 40, AL 8 and 16 | 0.940 | at most 0.60, **missed** | `make test` (dv/perf, et_noise) |
+| Block error rate against the floating-point CA-SCL L = 8, A = 40, 5,000 realizations, AL 8 at -7.5 dB / AL 16 at -10.4 dB | 1.02 / 1.05 times | at most 1.3 times | `make bler` |
+| Reconfiguration: 200 commits and 20 aborts under traffic, no record lost, duplicated or under the wrong generation | passed | as stated | `make perf-full` |
+| SCL core cycles, (N, K) = (512, 64) / (512, 164), L = 8, early termination off | 498 / 790 | at most 650 / 800 | `make test` (dv/unit/scl, budget) |
+| Rate recovery, last soft bit written to its LLR buffer done, N = 512 | 6 to 7 cycles | at most 16 | `make test` (dv/unit/rate, cycles) |
+| Code constructor cycles per job, N = 512 | 108 to 109 | at most 120 | `make test` (dv/unit/code, cycles) |
+| Core result to the record's last beat, A = 140 | 19 cycles | at most 40 | `make test` (dv/unit/result, latency) |
+
+Synthesis at 400 MHz on the slow ASAP7 corner is described in
+`doc/synthesis.rst` with its figures (`make synth`). The netlist timing of the
+whole instance does not yet meet 2.5 ns everywhere, and no layout has been run.
+The known-issues page (`doc/known_issues.rst`) lists this, the missed
+early-termination target and everything else that is not built or not met.
