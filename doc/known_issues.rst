@@ -1,27 +1,36 @@
 Known issues
 ============
 
-This page lists every failing test, missed target, weakness and unbuilt feature
-that is known. Each line gives the reason. Failing tests also stand in
-``dv/known_issues.txt``, so that the test runner reports them as XFAIL.
+This page lists every missed target, unbuilt step and known weakness, each with
+its reason. No test of ``make test`` fails today, so ``dv/known_issues.txt``,
+where a failing test would be listed for the test runner, is empty.
 
 Missed targets
 --------------
 
-* Early termination. On noise-only jobs at A = 40, L = 8, the SCL core's unit
-  test ``early_term`` (``make test``) measures 438 of 498 cycles at AL 8 (0.88)
-  and 482 of 498 at AL 16 (0.97) with early termination on, against a target
-  of 0.60. The first CRC rows of these codes are decided at u positions 445,
-  477 and 489, and no exact rule can stop a list before its first CRC check,
-  so the target cannot be met while outputs stay bit-identical.
+* Early termination. On noise-only jobs at A = 40, L = 8, AL 8 and 16, the mean
+  decode cycles with early termination on are 0.940 of those with it off
+  (0.942 at AL 8, 0.938 at AL 16), against a target of at most 0.60. Measured
+  by ``make test`` (``dv/perf``, test ``et_noise``). The records are identical
+  in both modes except CYCLES. The reference model shows the same: of 144 such
+  jobs only 3 lose every path at the first CRC node, and 103 lose their last
+  path at the parity node that holds CRC rows 2 to 7, near the end of the
+  decode. No exact rule can stop a list before its CRC checks, so the target
+  cannot be met while outputs stay bit-identical.
+* Timing at 400 MHz is met at synthesis only. After one round of pipelining,
+  ``make synth`` of the whole instance meets 2.5 ns on both its estimate and
+  the netlist timing (worst +36 ps), but the SCL core synthesized alone still
+  shows 6 endpoints at -54 ps on the survivor index into the partial sums, and
+  no layout has been run. The figures are in the synthesis page.
 
 Not built or not run yet
 ------------------------
 
 * Line and branch coverage (``make coverage``), the formal proofs
-  (``make formal``) and the layout flow (``make pnr``) do not exist yet.
-* The synthesized netlist has not been simulated, and no equivalence check has
-  been run.
+  (``make formal``) and the layout flow with the equivalence check and the
+  gate-level test (``make pnr``) do not exist yet.
+* Hold timing and the fast corner have not been analysed, because no layout
+  exists.
 
 Weaknesses
 ----------
@@ -31,10 +40,28 @@ Weaknesses
   input port to an output port.
 * ``o_pready``, ``o_pslverr``, ``o_irq`` and ``o_res_tvalid`` are gated by
   ``i_rst_n`` so that they are low in the first cycle of a reset, which is a
-  combinational path from the reset input to these outputs.
+  combinational path from the reset input to these outputs. ``o_prdata`` is a
+  combinational read of the register selected by ``i_paddr``.
 * The synthesis lint warns that two constant-table reads in
   ``cmr_code_crc_table`` can pass the end of their tables. Both reads are
   guarded by a range check one line above, which the tool does not follow.
 * The RAM wrappers carry no run-time address assertions, because the models
   start from random state without a reset. The callers check their own
   address ranges.
+* The SCL core's wait for a pending CRC-tracker event before a node's first
+  round has never been exercised. The real tracker has not pushed back in any
+  test, and the unit testbench has no stand-in that could force it.
+* An abort that first appears in the cycle in which the SCL core latches its
+  result is not reported as aborted by the core. The record is then checked
+  against the abort flag again when it enters the result FIFO, as specified.
+* Two survivors of the mutant table (rows 1 and 3) are proved equivalent only
+  under stated conditions: row 1 for node lists that tile the code as the
+  constructor writes them, and row 3 at the level of the core's controller,
+  with a written argument for the rest of the core. One row (27) is waived with
+  its reason in ``dv/mutants/waivers.tsv``.
+* Verilator runs the instance at a few thousand cycles a second, so
+  ``make test`` takes about 40 minutes on two loaded cores instead of the ten
+  that CI aims at.
+* The error-rate run measures at -7.5 dB (AL 8) and -10.4 dB (AL 16), where the
+  block error rates are 1.9e-2 and 1.2e-2, somewhat above the 1e-2 named by the
+  target.

@@ -134,7 +134,27 @@ Top                      Estimate Speed Netlist Failing Area   Macro Registers M
 ``cmr_softbit_buf``      665      786   713     0       6,367  6,054 396       22     2
 ======================== ======== ===== ======= ======= ====== ===== ========= ====== ========
 
-Every run meets the clock by the estimate. In the netlist timing the failing
+These figures are from the first runs. The paths below were then pipelined
+in the register file (registered counter increments, ABORT decoded in the
+setup phase), the scheduler (job count carried into expansion stage 2,
+registered close-queue head) and the SCL core (registered ordering matrix in
+the sorter, registered last-round flag, half-beat penalty sums). After that,
+``make synth`` of ``cmr_top`` gave:
+
+======================== ======== ===== ======= ======= ====== ===== ========= ====== ========
+Top                      Estimate Speed Netlist Failing Area   Macro Registers Macros Run
+                         slack    spare WNS     ends           area                   time (s)
+======================== ======== ===== ======= ======= ====== ===== ========= ====== ========
+``cmr_top``              14       557   36      0       64,248 8,032 65,014    46     168
+======================== ======== ===== ======= ======= ====== ===== ========= ====== ========
+
+Its worst netlist paths are now the port-to-port APB read, from ``i_paddr`` to
+``o_prdata``. The SCL core alone (``make synth TOP=cmr_scl_core``) still showed
+6 failing endpoints at -54 ps after the change, on the survivor index into the
+partial sums, which the run of the whole instance placed differently. Netlist
+slack moves by tens of ps from run to run, so these paths stay on the list.
+
+In the first runs the failing
 endpoints fall into a few groups, listed here by the start of each endpoint's
 worst path and by the end, with bit indexes dropped. These are the paths to
 pipeline.
