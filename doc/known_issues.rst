@@ -59,9 +59,9 @@ Weaknesses
   constructor writes them, and row 3 at the level of the core's controller,
   with a written argument for the rest of the core. One row (27) is waived with
   its reason in ``dv/mutants/waivers.tsv``.
-* Verilator runs the instance at a few thousand cycles a second, so
-  ``make test`` takes about 40 minutes on two loaded cores instead of the ten
-  that CI aims at.
+* Verilator runs the instance at a few thousand cycles a second, so the whole
+  CI run (``.ci/run``, which calls ``make ci``) took 24.5 minutes on an
+  8-core machine instead of the ten that CI aims at.
 * The error-rate run measures at -7.5 dB (AL 8) and -10.4 dB (AL 16), where the
   block error rates are 1.9e-2 and 1.2e-2, somewhat above the 1e-2 named by the
   target.
