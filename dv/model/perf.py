@@ -19,8 +19,12 @@ SLOT_LIMIT = 45000
 ET_LIMIT = 0.60
 BLER_FACTOR = 1.3
 
-# Error-rate operating points, Es/N0 in dB, near a block error rate of 1e-2
-BLER_SNR = {8: -7.5, 16: -10.4}
+# Error-rate operating points, Es/N0 in dB. Each was chosen from the
+# floating-point L = 8 baseline alone (perf.py bler-snr, 0.1 dB steps, the
+# shared realizations): the step whose block error rate lies in 0.8e-2 to
+# 1.25e-2 and is nearest 1e-2. AL 8 gave 41, 55 and 91 errors of 5,000 at
+# -7.2, -7.3 and -7.5 dB, AL 16 gave 39 and 58 at -10.3 and -10.4 dB.
+BLER_SNR = {8: -7.3, 16: -10.4}
 BLER_COUNT = 5000
 
 RNTIS = [0x4601, 0xFFFF, 0x1234, 0xBEEF, 0x0042, 0x7A31, 0xC0DE, 0x0101]
@@ -534,6 +538,20 @@ def float_errors(arguments):
             if not bler.float_frame_ok(frames[index][0], frames[index][1], al)]
 
 
+def bler_snr(points, count, processes):
+    """Block errors of the floating-point baseline alone on the shared realizations,
+    at each (AL, Es/N0) point, for choosing the operating points of BLER_SNR."""
+    parts = processes * 2
+    for al, snr_db in points:
+        FRAMES[al] = list(bler.realizations(al, snr_db, count, name=f"perf/bler/al{al}"))
+        with multiprocessing.get_context("fork").Pool(processes) as pool:
+            done = pool.map(float_errors, [(al, part, parts) for part in range(parts)])
+        errors = sum(len(indexes) for indexes in done)
+        log(f"AL {al} at Es/N0 {snr_db:+.2f} dB: floating point {errors} of {count} "
+            f"({errors / count:.4f})")
+    return 0
+
+
 def rtl_outcomes(out, names):
     """Per (al, realization): True when the instance's record carries the sent
     payload under RNTI index 0. Also returns the batches that did not finish."""
@@ -625,12 +643,14 @@ DEFAULT = ["latency", "slot", "et_noise", "et_first_crc", "reconfig", "bler_subs
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("action", nargs="?", default="vectors",
-                        choices=("vectors", "bler-batches", "bler-check"))
+                        choices=("vectors", "bler-batches", "bler-check", "bler-snr"))
     parser.add_argument("--out", required=True)
     parser.add_argument("--only", action="append", choices=sorted(SCENARIOS))
     parser.add_argument("--count", type=int, default=BLER_COUNT)
     parser.add_argument("--batches", type=int, default=10)
     parser.add_argument("--processes", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--point", action="append", default=[], metavar="AL:DB",
+                        help="with bler-snr: an aggregation level and Es/N0 to measure")
     args = parser.parse_args(argv)
     os.makedirs(args.out, exist_ok=True)
     if args.action == "bler-batches":
@@ -638,6 +658,9 @@ def main(argv=None):
         return 0
     if args.action == "bler-check":
         return bler_check(args.out, args.count, args.batches, args.processes)
+    if args.action == "bler-snr":
+        points = [(int(point.split(":")[0]), float(point.split(":")[1])) for point in args.point]
+        return bler_snr(points, args.count, args.processes)
     for name in args.only or DEFAULT:
         SCENARIOS[name](args.processes).write_all(args.out, args.processes)
     return 0
