@@ -1,7 +1,7 @@
-// Soft-bit stream framing. Each beat is checked against the slot tag and the
-// packet state, then written into the open context's bank or discarded and
-// counted. Writes, freezes and the bank write pointers go through one register
-// stage, so a frozen length never runs ahead of the data it covers.
+// Soft-bit stream framing. Each beat is checked against the slot tag and the packet state, then
+// written into the open context's bank or discarded and counted. An early first beat waits in a
+// one-beat hold, so tready comes from flops only. Writes, freezes and the bank write pointers go
+// through one register stage, so a frozen length never runs ahead of the data it covers.
 module cmr_softbit_input
   import cmr_pkg::*;
 #(
@@ -65,11 +65,13 @@ module cmr_softbit_input
   mode_e mode_nxt;
   logic [PTR_W-1:0] beats_nxt;
 
-  // Beat decode
+  // Beat decode, of the held beat while there is one
   logic first;
+  logic last;
   logic [TAG_W-1:0] tag_delta;
   logic early;
   logic xfer;
+  logic take;
   logic [BEAT_W-1:0] packed_beat;
 
   // Events of this cycle
@@ -96,12 +98,6 @@ module cmr_softbit_input
   logic [1:0] frozen_r;
   logic [1:0] short_r;
 
-  assign first = i_sb_tuser[0];
-  assign tag_delta = i_sb_tuser[TAG_W:1] - slot_tag_r;
-  assign early = first && (tag_delta != '0) && (tag_delta <= EARLY_MAX);
-  assign o_sb_tready = i_rst_n && started_r && !early;
-  assign xfer = i_sb_tvalid && o_sb_tready;
-
   // Bits 7:6 of each lane are dropped
   logic [SB_PER_BEAT-1:0] unused_lane_bits;
   for (genvar lane = 0; lane < SB_PER_BEAT; lane++) begin : g_pack
@@ -125,7 +121,7 @@ module cmr_softbit_input
     freeze_short_nxt = 1'b0;
     open_now = 1'b0;
 
-    if (xfer) begin
+    if (take) begin
       if (first) begin
         // A first beat ends whatever was running
         if (mode_r == MODE_WRITE) begin
@@ -137,7 +133,7 @@ module cmr_softbit_input
           write_addr_nxt = '0;
           can_take_nxt = 1'b0;
           beats_nxt = PTR_W'(1);
-          if (i_sb_tlast) begin
+          if (last) begin
             freeze_nxt = 1'b1;
             mode_nxt   = MODE_EXPECT;
           end else begin
@@ -145,7 +141,7 @@ module cmr_softbit_input
           end
         end else begin
           discard_nxt = 1'b1;
-          mode_nxt = i_sb_tlast ? MODE_EXPECT : MODE_DISCARD;
+          mode_nxt = last ? MODE_EXPECT : MODE_DISCARD;
         end
       end else begin
         unique case (mode_r)
@@ -156,14 +152,14 @@ module cmr_softbit_input
             end else begin
               discard_nxt = 1'b1;
             end
-            if (i_sb_tlast) begin
+            if (last) begin
               freeze_nxt = 1'b1;
               mode_nxt   = MODE_EXPECT;
             end
           end
           MODE_DISCARD: begin
             discard_nxt = 1'b1;
-            if (i_sb_tlast) mode_nxt = MODE_EXPECT;
+            if (last) mode_nxt = MODE_EXPECT;
           end
           default: begin
             discard_nxt = 1'b1;
@@ -197,6 +193,32 @@ module cmr_softbit_input
     end
   end
 
+  // Early first beat on hold
+  logic hold_valid_r;
+  logic [TAG_W-1:0] hold_tag_r;
+  logic hold_last_r;
+  logic [BEAT_W-1:0] hold_data_r;
+  logic hold_valid_nxt;
+  logic hold_load;
+  logic [TAG_W-1:0] beat_tag;
+  logic [BEAT_W-1:0] beat_data;
+
+  // Ready comes from flops, and the hold closes the port until its beat is replayed
+  assign o_sb_tready = i_rst_n && started_r && !hold_valid_r;
+  assign xfer = i_sb_tvalid && o_sb_tready;
+
+  assign first = hold_valid_r || i_sb_tuser[0];
+  assign beat_tag = hold_valid_r ? hold_tag_r : i_sb_tuser[TAG_W:1];
+  assign last = hold_valid_r ? hold_last_r : i_sb_tlast;
+  assign beat_data = hold_valid_r ? hold_data_r : packed_beat;
+  assign tag_delta = beat_tag - slot_tag_r;
+  assign early = first && (tag_delta != '0) && (tag_delta <= EARLY_MAX);
+
+  // An early beat waits in the hold, every other beat is handled in its cycle
+  assign hold_load = xfer && early;
+  assign take = (xfer || hold_valid_r) && !early;
+  assign hold_valid_nxt = hold_load || (hold_valid_r && early);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       started_r <= 1'b0;
@@ -215,6 +237,9 @@ module cmr_softbit_input
       frz_short_r <= 1'b0;
       disc_r <= 1'b0;
       disc_drop_r <= 1'b0;
+      hold_valid_r <= 1'b0;
+      hold_tag_r <= '0;
+      hold_last_r <= 1'b0;
     end else begin
       started_r <= started_nxt;
       slot_tag_r <= slot_tag_nxt;
@@ -232,12 +257,21 @@ module cmr_softbit_input
       frz_short_r <= freeze_short_nxt;
       disc_r <= discard_nxt;
       disc_drop_r <= drop_r;
+      hold_valid_r <= hold_valid_nxt;
+      if (hold_load) begin
+        hold_tag_r  <= i_sb_tuser[TAG_W:1];
+        hold_last_r <= i_sb_tlast;
+      end
     end
   end
 
   // The first beat of a packet always lands at word 0
   always_ff @(posedge i_clk) begin
-    if (write_nxt) wr_data_r <= packed_beat;
+    if (write_nxt) wr_data_r <= beat_data;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_load) hold_data_r <= packed_beat;
   end
 
   // Bank state, opened at the strobe edge and advanced by the event register
@@ -299,8 +333,23 @@ module cmr_softbit_input
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_nxt && discard_nxt));
   a_xfer_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) xfer |-> (write_nxt || discard_nxt));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      xfer |-> (write_nxt || discard_nxt || hold_load));
   a_quiet_before_strobe :
   assert property (@(posedge i_clk) !started_r |-> !o_sb_tready);
+  a_hold_closes_port :
+  assert property (@(posedge i_clk) hold_valid_r |-> !o_sb_tready);
+  a_hold_kept_while_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_valid_r && early |=> hold_valid_r && $stable(
+      hold_tag_r
+  ) && $stable(
+      hold_last_r
+  ));
+  a_hold_replayed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_valid_r && !early |-> (write_nxt || discard_nxt) ##1 !hold_valid_r);
+  a_hold_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_valid_r |-> started_r);
 
 endmodule

@@ -50,25 +50,63 @@ class Scenario:
         return open_count, drop_count
 
     def strobe(self, accept=True, beat=None):
-        """A strobe, optionally with a beat taken in the same cycle (the beat goes first)."""
+        """A strobe, optionally with a beat taken in the same cycle (the beat goes first).
+
+        An early first beat in the strobe cycle is taken into the hold, judged
+        against the slot before the strobe.
+        """
         closing = self.model.last_open
         ctx = self.model.next_ctx
+        kind = "beatstrobe"
         if beat is not None:
+            if self.held is not None:
+                raise ValueError("a held beat blocks the stream until a strobe takes it")
             if not self.model.beat(beat):
-                raise ValueError("a beat in a strobe cycle must be taken")
+                if self.model.seq < 0:
+                    raise ValueError("a beat before the first strobe is never taken")
+                self.held = beat
+                kind = "holdstrobe"
         self.cycle += STROBE_SPACING
         self.model.strobe(self.cycle, busy=not accept)
         if beat is None:
             self.lines.append(f"strobe {int(accept)} {ctx}")
         else:
-            self.lines.append(f"beatstrobe {beat.data:016x} {beat.tuser} {int(beat.last)} "
+            self.lines.append(f"{kind} {beat.data:016x} {beat.tuser} {int(beat.last)} "
                               f"{int(accept)} {ctx}")
         if closing is not None:
             self.check(closing)
+        self.replay_held()
+
+    def replay_held(self):
         if self.held is not None:
             held = self.held
             self.held = None
             self.beat(held.data, held.first, held.tag, held.last)
+
+    def strobe_pair(self):
+        """Two strobes in consecutive cycles, the first making the held beat current.
+
+        The held beat is handled in the cycle of the second strobe, so it opens
+        the packet of the first strobe's slot. The second strobe comes during
+        expansion and drops its slot.
+        """
+        if self.held is None:
+            raise ValueError("a strobe pair needs a held beat")
+        closing = self.model.last_open
+        ctx = self.model.next_ctx
+        self.cycle += STROBE_SPACING
+        self.model.strobe(self.cycle, busy=False)
+        if not self.model.beat(self.held):
+            raise ValueError("the first strobe of a pair must make the held beat current")
+        self.held = None
+        middle = self.model.last_open
+        second_ctx = self.model.next_ctx
+        self.cycle += 1
+        opened, _ = self.model.strobe(self.cycle, busy=False)
+        self.lines.append(f"strobepair 1 {ctx} {int(opened)} {second_ctx}")
+        for slot in (closing, middle):
+            if slot is not None:
+                self.check(slot)
 
     def check(self, slot):
         open_count, drop_count = self._count_discards()
@@ -83,7 +121,9 @@ class Scenario:
         data = self.random_beat() if data is None else data
         item = model.Beat(data, first, tag, last)
         if not self.model.beat(item):
-            self.lines.append(f"hold {data:016x} {item.tuser} {int(last)}")
+            # Before the first strobe the port stays closed, later an early beat is held
+            kind = "wait" if self.model.seq < 0 else "hold"
+            self.lines.append(f"{kind} {data:016x} {item.tuser} {int(last)}")
             self.held = item
             return False
         self.lines.append(f"beat {data:016x} {item.tuser} {int(last)} {gap}")
@@ -274,6 +314,42 @@ def follow(s):
     s.strobe()
 
 
+def early_hold(s):
+    s.strobe()
+    s.packet(5)
+    # Held across two strobes, the second of them dropping its slot
+    s.beat(first=True, tag=s.tag(2), last=False)
+    s.strobe()
+    s.strobe(accept=False)
+    s.packet(6, first=False)
+    s.strobe()
+    # Early beat in a strobe cycle, current after that strobe
+    s.packet(4)
+    s.strobe(beat=model.Beat(s.random_beat(), True, s.tag(1), False))
+    s.packet(9, first=False)
+    s.strobe()
+    # Early beat in a strobe cycle that stays early for one more strobe
+    s.strobe(beat=model.Beat(s.random_beat(), True, s.tag(2), True))
+    s.strobe()
+    s.packet(3)
+    s.strobe()
+    # Held beat replayed in the cycle of the next strobe
+    s.packet(7)
+    s.beat(first=True, tag=s.tag(1), last=False)
+    s.strobe_pair()
+    s.packet(5, first=False)
+    s.strobe()
+    s.packet(4)
+    s.strobe()
+    # Reset while a beat is held: the beat is lost
+    s.packet(8)
+    s.beat(first=True, tag=s.tag(3), last=False)
+    s.reset()
+    s.strobe()
+    s.packet(6)
+    s.strobe()
+
+
 def random_mix(s, count):
     s.strobe()
     for _ in range(count):
@@ -313,6 +389,7 @@ SCENARIOS = {
     "reset_mid_packet": reset_mid_packet,
     "strobe_with_beat": strobe_with_beat,
     "follow": follow,
+    "early_hold": early_hold,
 }
 
 

@@ -94,6 +94,42 @@ module tb_softbit_buf;
     if (disc_open && disc_drop) fail("both discard pulses in one cycle");
   end
 
+  // Expected ready: closed until the first strobe after reset, and from the
+  // cycle after an early first beat is taken until two cycles after the strobe
+  // that makes its slot current
+  bit ready_started = 1'b0;
+  bit ready_hold = 1'b0;
+  logic [TUSER_W-2:0] ready_slot_tag = '0;
+  logic [TUSER_W-2:0] ready_hold_tag = '0;
+  logic [TUSER_W-2:0] ready_distance;
+  int unsigned holds_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_started = 1'b0;
+      ready_hold = 1'b0;
+      ready_slot_tag = '0;
+    end else begin
+      if (sb_tready !== (ready_started && !ready_hold))
+        fail($sformatf("o_sb_tready is %b in cycle %0d, expected %b", sb_tready, cycle, !sb_tready
+             ));
+      if (ready_hold) begin
+        if (ready_hold_tag == ready_slot_tag) ready_hold = 1'b0;
+      end else if (sb_tvalid && sb_tready && sb_tuser[0]) begin
+        ready_distance = sb_tuser[TUSER_W-1:1] - ready_slot_tag;
+        if ((ready_distance >= 1) && (ready_distance <= 7)) begin
+          ready_hold = 1'b1;
+          ready_hold_tag = sb_tuser[TUSER_W-1:1];
+          holds_seen++;
+        end
+      end
+      if (slot_strobe) begin
+        ready_slot_tag = ready_started ? ready_slot_tag + 1'b1 : '0;
+        ready_started  = 1'b1;
+      end
+    end
+  end
+
   // Stream driver: presents queued beats in order, each after its gap
   typedef struct {
     logic [63:0] data;
@@ -298,6 +334,22 @@ module tb_softbit_buf;
     slot_accept = 1'b0;
   endtask
 
+  // Strobes in two consecutive cycles, the beat on hold already taken
+  task automatic strobe_pair(bit accept, logic ctx, bit second_accept, logic second_ctx);
+    drain_stream();
+    while (reader_uses(ctx) || (second_accept && reader_uses(second_ctx))) @(posedge clk);
+    @(negedge clk);
+    slot_strobe = 1'b1;
+    slot_accept = accept;
+    open_ctx = ctx;
+    @(negedge clk);
+    slot_accept = second_accept;
+    open_ctx = second_ctx;
+    @(negedge clk);
+    slot_strobe = 1'b0;
+    slot_accept = 1'b0;
+  endtask
+
   task automatic read_expected(int unsigned words, output int unsigned index);
     logic [63:0] word;
     index = expected.size();
@@ -318,6 +370,8 @@ module tb_softbit_buf;
     int unsigned gap;
     int unsigned accept;
     int unsigned ctx;
+    int unsigned second_accept;
+    int unsigned second_ctx;
     int unsigned want_frozen;
     int unsigned want_short;
     int unsigned length;
@@ -356,7 +410,19 @@ module tb_softbit_buf;
         if ($fscanf(fd, "%h %d %d %d", data, tuser, last, gap) != 4) fail("bad beat line");
         if (held) held = 1'b0;
         else push_beat(data, tuser, last != 0, gap);
+      end else if (word == "wait") begin
+        // Port closed before the first strobe: the beat waits on the stream
+        if ($fscanf(fd, "%h %d %d", data, tuser, last) != 3) fail("bad wait line");
+        if (!held) begin
+          drain_stream();
+          push_beat(data, tuser, last != 0, 0);
+          held = 1'b1;
+        end
+        repeat (HOLD_CYCLES) @(posedge clk);
+        #1;
+        if (taken == pushed) fail("a beat was taken before the first strobe");
       end else if (word == "hold") begin
+        // Early first beat: taken at once, then the port stays closed
         if ($fscanf(fd, "%h %d %d", data, tuser, last) != 3) fail("bad hold line");
         if (!held) begin
           drain_stream();
@@ -365,7 +431,8 @@ module tb_softbit_buf;
         end
         repeat (HOLD_CYCLES) @(posedge clk);
         #1;
-        if (taken == pushed) fail("an early beat was taken");
+        if (taken != pushed) fail("an early first beat was not taken into the hold");
+        if (sb_tready) fail("stream ready while a beat is held");
       end else if (word == "strobe") begin
         if ($fscanf(fd, "%d %d", accept, ctx) != 2) fail("bad strobe line");
         if (held) begin
@@ -384,6 +451,16 @@ module tb_softbit_buf;
         if ($fscanf(fd, "%h %d %d %d %d", data, tuser, last, accept, ctx) != 5)
           fail("bad beatstrobe line");
         strobe(accept != 0, 1'(ctx), 1'b1, data, tuser, last != 0);
+      end else if (word == "holdstrobe") begin
+        if ($fscanf(fd, "%h %d %d %d %d", data, tuser, last, accept, ctx) != 5)
+          fail("bad holdstrobe line");
+        strobe(accept != 0, 1'(ctx), 1'b1, data, tuser, last != 0);
+        held = 1'b1;
+      end else if (word == "strobepair") begin
+        if ($fscanf(fd, "%d %d %d %d", accept, ctx, second_accept, second_ctx) != 4)
+          fail("bad strobepair line");
+        strobe_pair(accept != 0, 1'(ctx), second_accept != 0, 1'(second_ctx));
+        held = 1'b0;
       end else if (word == "check") begin
         if ($fscanf(
                 fd, "%d %d %d %d %d %d", ctx, want_frozen, want_short, length, want_open, want_drop
@@ -464,8 +541,9 @@ module tb_softbit_buf;
     end
     wait_reads();
     $fclose(fd);
-    $display("scenario %s: %0d beats, %0d slot checks, %0d reads, discards open %0d drop %0d",
-             name, taken, checks, reads_done, open_pulses, drop_pulses);
+    $display(
+        "scenario %s: %0d beats, %0d held, %0d slot checks, %0d reads, discards open %0d drop %0d",
+        name, taken, holds_seen, checks, reads_done, open_pulses, drop_pulses);
     if (checks == 0) fail("no slot was checked");
     $display("TEST PASSED");
     $finish;
