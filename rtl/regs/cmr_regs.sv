@@ -1,8 +1,8 @@
 // Register file: APB4 slave with a shadow bank for firmware and an active bank
 // for the hardware. A COMMIT write arms a copy of the shadow bank into the
 // active bank, which an accepted slot strobe carries out at the end of its cycle
-// together with a generation step. Every access completes without wait states,
-// and status, counters and interrupt bits are fed by one-cycle event pulses.
+// together with a generation step. Accesses have no wait states, and read data
+// is registered in the setup phase. Status, counters and interrupts take pulses.
 module cmr_regs
   import cmr_pkg::*;
 (
@@ -218,6 +218,11 @@ module cmr_regs
     return result;
   endfunction
 
+  // Registered read data
+  logic capture;
+  logic [31:0] prdata_nxt;
+  logic [31:0] prdata_r;
+
   // Address decode
   // Gated by reset so that no access completes in the first reset cycle
   assign access = i_psel && i_penable && pready_r && i_rst_n;
@@ -316,7 +321,11 @@ module cmr_regs
     else read_data = shadow_word.data;
   end
 
-  assign o_prdata = (access && !i_pwrite && !refused) ? read_data : '0;
+  // Read data is sampled in the cycle before the access completes: the setup
+  // phase, or the wait cycle of an access phase held through reset
+  assign capture = i_psel && !(i_penable && pready_r) && i_rst_n;
+  assign prdata_nxt = (capture && !i_pwrite && !refused) ? read_data : '0;
+  assign o_prdata = prdata_r;
   assign o_pslverr = access && refused;
   assign o_pready = pready_r && i_rst_n;
 
@@ -404,6 +413,7 @@ module cmr_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pready_r <= 1'b0;
+      prdata_r <= '0;
       shadow_r <= BANK_RESET;
       active_r <= BANK_RESET;
       generation_r <= '0;
@@ -417,6 +427,7 @@ module cmr_regs
       count_inc_r <= '0;
     end else begin
       pready_r <= 1'b1;
+      prdata_r <= prdata_nxt;
       shadow_r <= shadow_nxt;
       if (apply) begin
         active_r <= shadow_r;
@@ -467,6 +478,14 @@ module cmr_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access);
   a_error_reads_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> (o_prdata == '0));
+  a_read_data_only_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_prdata != '0) |-> i_psel && i_penable && !i_pwrite);
+  a_read_data_from_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   capture && !i_pwrite && !refused |=> (o_prdata == $past(
+      read_data
+  )));
 
   // Commit
   a_shadow_frozen_while_pending :

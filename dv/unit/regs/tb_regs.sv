@@ -109,6 +109,9 @@ module tb_regs;
     if (cycle > max_cycles) fail("watchdog");
   end
 
+  // Read data is checked from the first reset edge on
+  bit reset_edge_seen = 1'b0;
+
   // ABORT pulses are counted and must come with a completing CTRL write. The
   // testbench drives on falling edges, so the DUT's inputs and outputs are
   // stable at every rising edge.
@@ -120,6 +123,9 @@ module tb_regs;
       end
     end
     if (!rst_n && (pready || pslverr || irq || abort_req)) fail("output active in reset");
+    if (reset_edge_seen && !(psel && penable && !pwrite) && (prdata !== '0))
+      fail("read data outside a read access");
+    if (!rst_n) reset_edge_seen = 1'b1;
   end
 
   // APB master, called and returning at a falling edge. The strobe and the
@@ -534,6 +540,183 @@ module tb_regs;
     check_reg(A_COUNT + 12'h14, 3);
   endtask
 
+  // One read with event pulses in the cycle before its setup phase, in the setup
+  // phase and in the access phase. The access must complete at once.
+  task automatic read_around(input logic [11:0] addr, input event_t earlier, input event_t in_setup,
+                             input event_t in_access, output logic [31:0] data);
+    events = earlier;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = addr;
+    pstrb = 4'h0;
+    events = in_setup;
+    @(negedge clk);
+    penable = 1'b1;
+    events  = in_access;
+    #1;
+    if (!pready) fail("wait state on a read");
+    data = prdata;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    events = '0;
+  endtask
+
+  task automatic check_around(input string what, input logic [11:0] addr, input event_t earlier,
+                              input event_t in_setup, input event_t in_access,
+                              input logic [31:0] want);
+    logic [31:0] data;
+    read_around(addr, earlier, in_setup, in_access, data);
+    expect_eq(what, 64'(data), 64'(want));
+  endtask
+
+  // A read returns the registers as they stand in its setup phase
+  task automatic run_read_timing();
+    event_t none;
+    event_t summary;
+    event_t dci;
+    event_t done;
+    event_t record;
+    logic [31:0] data;
+    bit err;
+    none = '0;
+    summary = '{summary: 1'b1, default: 1'b0};
+    dci = '{dci: 1'b1, default: 1'b0};
+    done = '{abort_done: 1'b1, default: 1'b0};
+    record = '{record: 1'b1, default: 1'b0};
+
+    // Status bits: an event of the cycle before the setup phase is seen, later ones are not
+    check_around("IRQ_STATUS, event before setup", A_IRQ_STATUS, summary, none, none, 32'h01);
+    check_around("IRQ_STATUS, event in setup", A_IRQ_STATUS, none, dci, none, 32'h01);
+    check_reg(A_IRQ_STATUS, 32'h03);
+    check_around("IRQ_STATUS, event in access", A_IRQ_STATUS, none, none, done, 32'h03);
+    check_reg(A_IRQ_STATUS, 32'h0B);
+
+    // Counters step one cycle later than status bits
+    check_around("RECORDS, event before setup", A_COUNT + 12'h08, record, none, none, 32'd0);
+    check_reg(A_COUNT + 12'h08, 32'd1);
+    pulse(record);
+    idle(1);
+    check_reg(A_COUNT + 12'h08, 32'd2);
+    check_around("RECORDS, event in setup", A_COUNT + 12'h08, none, record, none, 32'd2);
+    check_around("RECORDS, event in access", A_COUNT + 12'h08, none, none, record, 32'd3);
+    check_reg(A_COUNT + 12'h08, 32'd3);
+    check_reg(A_COUNT + 12'h08, 32'd4);
+
+    // A commit applied in the setup or the access phase of a STATUS read
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    apb(1'b0, A_STATUS, '0, 4'h0, data, err, IN_SETUP);
+    expect_eq("STATUS, commit applied in setup", 64'(data), 64'(32'h0000_0001));
+    check_reg(A_STATUS, 32'h0001_0000);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    apb(1'b0, A_STATUS, '0, 4'h0, data, err, IN_ACCESS);
+    expect_eq("STATUS, commit applied in access", 64'(data), 64'(32'h0001_0001));
+    check_reg(A_STATUS, 32'h0002_0000);
+
+    // Inputs of STATUS and SLOT_SEQ changing in the access phase
+    ctx_busy = 2'b01;
+    slot_seq = 16'h0011;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = A_STATUS;
+    @(negedge clk);
+    penable = 1'b1;
+    ctx_busy = 2'b10;
+    abort_busy = 1'b1;
+    #1;
+    expect_eq("STATUS, inputs changed in access", 64'(prdata), 64'(32'h0002_0004));
+    @(negedge clk);
+    penable = 1'b0;
+    paddr   = A_SLOT_SEQ;
+    @(negedge clk);
+    penable  = 1'b1;
+    slot_seq = 16'h0012;
+    #1;
+    expect_eq("SLOT_SEQ, changed in access", 64'(prdata), 64'(32'h0000_0011));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    check_reg(A_STATUS, 32'h0002_000A);
+    check_reg(A_SLOT_SEQ, 32'h0000_0012);
+    ctx_busy   = 2'b00;
+    abort_busy = 1'b0;
+
+    // Back to back: a W1C write then a read of the same register, and the reverse
+    write_reg(A_IRQ_STATUS, 32'h01, 1'b0);
+    check_reg(A_IRQ_STATUS, 32'h0E);
+    check_reg(A_IRQ_STATUS, 32'h0E);
+    write_reg(A_IRQ_STATUS, 32'h0E, 1'b0);
+    check_reg(A_IRQ_STATUS, 32'h00);
+
+    // A W1C write whose access phase has an event, then a read at once
+    apb(1'b1, A_IRQ_STATUS, 32'h1F, 4'hF, data, err, NONE, 1'b1, IN_ACCESS, summary);
+    check_reg(A_IRQ_STATUS, 32'h01);
+
+    // Back-to-back reads of different registers
+    check_reg(A_ID, 32'h434D_5253);
+    check_reg(A_GUARD, 32'h800);
+    check_reg(A_ID + 12'h004, 32'h0001_0000);
+    check_reg(A_GUARD + ACTIVE, 32'h800);
+  endtask
+
+  // A read held through reset is served in the second cycle after it, with the
+  // values of the first cycle after reset
+  task automatic run_read_reset();
+    event_t summary;
+    summary = '{summary: 1'b1, default: 1'b0};
+    for (int round = 0; round < 3; round++) begin
+      pulse(summary);
+      write_reg(A_GUARD, 32'h0123, 1'b0);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = (round == 0) ? A_IRQ_STATUS : (round == 1) ? A_GUARD : A_ID;
+      @(negedge clk);
+      penable = 1'b1;
+      rst_n   = 1'b0;
+      repeat (2) @(negedge clk);
+      rst_n  = 1'b1;
+      events = summary;
+      #1;
+      if (pready) fail("pready in the first cycle after reset");
+      @(negedge clk);
+      events = '0;
+      #1;
+      if (!pready || pslverr) fail("held read not served in the second cycle after reset");
+      case (round)
+        0: expect_eq("IRQ_STATUS held through reset", 64'(prdata), 64'(0));
+        1: expect_eq("DEADLINE_GUARD held through reset", 64'(prdata), 64'(32'h800));
+        default: expect_eq("ID held through reset", 64'(prdata), 64'(32'h434D_5253));
+      endcase
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      check_reg(A_IRQ_STATUS, 32'h01);
+      write_reg(A_IRQ_STATUS, 32'h01, 1'b0);
+    end
+
+    // Setup phase in the first cycle after reset, with an event in that cycle
+    do_reset(2);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = A_IRQ_STATUS;
+    events = summary;
+    @(negedge clk);
+    penable = 1'b1;
+    events  = '0;
+    #1;
+    if (!pready) fail("wait state on a read set up right after reset");
+    expect_eq("IRQ_STATUS read set up right after reset", 64'(prdata), 64'(0));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    check_reg(A_IRQ_STATUS, 32'h01);
+  endtask
+
   // A transfer whose setup phase is the first cycle after reset
   task automatic run_first_access();
     logic [31:0] data;
@@ -657,6 +840,8 @@ module tb_regs;
       "irq": run_irq();
       "first_access": run_first_access();
       "reset_mid_traffic": run_reset_mid_traffic();
+      "read_timing": run_read_timing();
+      "read_reset": run_read_reset();
       default: fail({"unknown test ", test});
     endcase
 
