@@ -1,0 +1,120 @@
+// Cover points of the same-cycle cases at the register and soft-bit ports
+module cmr_regs_ports_cover #(
+    parameter int unsigned WORD_W  = 10,
+    parameter int unsigned IRQ_W   = 5,
+    parameter int unsigned NUM_CNT = 7
+) (
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_psel,
+    input logic               i_penable,
+    input logic               i_pwrite,
+    input logic               i_capture,
+    input logic               i_access,
+    input logic               i_refused,
+    input logic               i_is_global,
+    input logic [ WORD_W-1:0] i_word,
+    input logic [  IRQ_W-1:0] i_irq_set,
+    input logic [NUM_CNT-1:0] i_count_step,
+    input logic               i_apply,
+    input logic               i_write_ok
+);
+
+  localparam logic [WORD_W-1:0] W_STATUS = WORD_W'(3);
+  localparam logic [WORD_W-1:0] W_IRQ_STATUS = WORD_W'(4);
+  localparam logic [WORD_W-1:0] W_CNT_FIRST = WORD_W'(8);
+
+  logic setup_read;
+  logic access_read;
+  logic counter_read;
+  logic counter_steps;
+  logic after_reset;
+
+  assign setup_read = i_capture && !i_penable && !i_pwrite && !i_refused;
+  assign access_read = i_access && !i_pwrite;
+  assign counter_read = i_is_global && (i_word >= W_CNT_FIRST) && (i_word < W_CNT_FIRST + NUM_CNT);
+  assign counter_steps = counter_read && i_count_step[3'(i_word-W_CNT_FIRST)];
+
+  always_ff @(posedge i_clk) after_reset <= !i_rst_n;
+
+  // Events between the setup and the access phase of a read
+  cp_read_irq_event_setup :
+  cover property (@(posedge i_clk) setup_read && i_is_global && (i_word == W_IRQ_STATUS)
+                  && (i_irq_set != '0));
+  cp_read_irq_event_access :
+  cover property (@(posedge i_clk) access_read && i_is_global && (i_word == W_IRQ_STATUS)
+                  && (i_irq_set != '0));
+  cp_read_count_step_setup :
+  cover property (@(posedge i_clk) setup_read && counter_steps);
+  cp_read_status_apply_setup :
+  cover property (@(posedge i_clk) setup_read && i_is_global && (i_word == W_STATUS) && i_apply);
+  cp_read_status_apply_access :
+  cover property (@(posedge i_clk) access_read && i_is_global && (i_word == W_STATUS) && i_apply);
+
+  // Reads next to a reset or to another access
+  cp_read_setup_after_reset :
+  cover property (@(posedge i_clk) i_rst_n && after_reset && i_psel && !i_penable && !i_pwrite);
+  cp_read_held_through_reset :
+  cover property (@(posedge i_clk) i_rst_n && after_reset && i_psel && i_penable && !i_pwrite);
+  cp_read_after_read :
+  cover property (@(posedge i_clk) i_rst_n && i_psel && !i_penable && !i_pwrite && $past(
+      access_read
+  ));
+  cp_read_after_w1c :
+  cover property (@(posedge i_clk) setup_read && i_is_global && (i_word == W_IRQ_STATUS) && $past(
+      i_write_ok && i_is_global && (i_word == W_IRQ_STATUS)
+  ));
+
+endmodule
+
+module cmr_softbit_ports_cover (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_slot_strobe,
+    input logic i_hold_valid,
+    input logic i_hold_load,
+    input logic i_early,
+    input logic i_drop
+);
+
+  logic replay;
+
+  assign replay = i_hold_valid && !i_early;
+
+  cp_sb_early_at_strobe :
+  cover property (@(posedge i_clk) i_rst_n && i_hold_load && i_slot_strobe);
+  cp_sb_replay_at_strobe :
+  cover property (@(posedge i_clk) i_rst_n && replay && i_slot_strobe);
+  cp_sb_replay_dropped :
+  cover property (@(posedge i_clk) i_rst_n && replay && i_drop);
+  cp_sb_reset_while_held :
+  cover property (@(posedge i_clk) !i_rst_n && i_hold_valid);
+
+endmodule
+
+bind cmr_regs cmr_regs_ports_cover u_ports_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_psel      (i_psel),
+    .i_penable   (i_penable),
+    .i_pwrite    (i_pwrite),
+    .i_capture   (capture),
+    .i_access    (access),
+    .i_refused   (refused),
+    .i_is_global (is_global),
+    .i_word      (word),
+    .i_irq_set   (irq_set),
+    .i_count_step(count_inc_r),
+    .i_apply     (apply),
+    .i_write_ok  (write_ok)
+);
+
+bind cmr_softbit_buf cmr_softbit_ports_cover u_ports_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_slot_strobe(i_slot_strobe),
+    .i_hold_valid (u_input.hold_valid_r),
+    .i_hold_load  (u_input.hold_load),
+    .i_early      (u_input.early),
+    .i_drop       (u_input.drop_r)
+);
