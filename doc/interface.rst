@@ -48,13 +48,20 @@ While ``i_rst_n`` is low every output is quiet: ``o_pready``, ``o_pslverr``,
 ``o_sb_tready``, ``o_res_tvalid`` and ``o_irq`` are 0 and no transfer is taken on
 any port. No state survives a reset. Registers return to the reset values of the
 register map, the generation and slot sequence number restart at 0, queued jobs
-and records are lost, and the soft-bit banks are treated as empty. ``o_pready`` is a register. It is 0 during
-reset and in the first cycle after it, and 1 in every later cycle, whether or
-not an access is in progress, because the master samples it only in the access
-phase. An APB access whose setup phase is the first cycle after reset is
-therefore served normally, with no wait state and the reset values. An access
-phase that was held through reset completes in the second cycle after reset. The soft-bit input stays not ready until the
-first slot strobe after reset.
+and records are lost, and the soft-bit banks are treated as empty. A soft-bit
+beat that is on hold (see Soft-bit input) when reset comes is lost, neither
+written nor counted.
+
+``o_pready`` is a register. It is 0 during reset and in the first cycle after
+it, and 1 in every later cycle, whether or not an access is in progress, because
+the master samples it only in the access phase. An APB access whose setup phase
+is the first cycle after reset is therefore served normally, with no wait state.
+A read returns the reset values, because it samples the registers in that first
+cycle (see Registers). An access phase that was held through reset gets one wait
+state and completes in the second cycle after reset, and a read then returns the
+values of the first cycle after reset.
+
+``o_sb_tready`` is 0 until the cycle after the first slot strobe after reset.
 
 Soft-bit input
 --------------
@@ -80,8 +87,9 @@ d = 0, slot open, no packet yet          packet is written into the slot's bank
 d = 0, slot dropped                      packet discarded through its TLAST,
                                          counted in the overrun entry
 d = 0, slot already has had its packet   packet discarded, counted
-d from 1 to 7 (early)                    not accepted (``o_sb_tready`` low) until a
-                                         strobe makes its slot current
+d from 1 to 7 (early)                    taken and put on hold, then handled as a
+                                         first beat in the cycle after the strobe
+                                         that makes its slot current (d = 0)
 d from 8 to 15 (late)                    packet discarded through its TLAST, counted
 ======================================== ==========================================
 
@@ -109,8 +117,36 @@ following summary. A beat discarded for a dropped slot in or
 after the cycle in which the context holding its overrun entry is released is
 counted in the dropped-beat count of the next slot summary.
 
-A beat accepted in the same cycle as a strobe belongs to the slot before that
-strobe.
+``o_sb_tready`` is driven from flops only and never depends on the beat that is
+offered. After the first strobe it is 1, so a packet moves at one beat per
+cycle, except while a beat is on hold. The hold takes one beat. If an early
+first beat is taken in cycle t, ``o_sb_tready`` is 0 from cycle t+1. When the
+strobe that makes the beat's slot current comes in cycle s (s at least t), the
+beat is handled in cycle s+1 exactly like a first beat taken in that cycle, and
+``o_sb_tready`` is 1 again from cycle s+2. A strobe that leaves d at 1 or more
+keeps the beat on hold.
+
+For example, take slot 5 as current and a first beat tagged 7 taken in cycle
+100. Strobes in cycles 300 and 900 make slots 6 and 7 current. The beat is still
+early after the first of them (d = 1), so it is handled in cycle 901, as the
+first beat of slot 7, and the next beat can be taken from cycle 902.
+
+Requests that meet in one cycle:
+
+============================================ ======================================
+Case                                         Outcome
+============================================ ======================================
+beat taken in a strobe cycle                 belongs to the slot before that strobe
+early first beat taken in a strobe cycle     d is taken against the slot before that
+                                             strobe, the beat is put on hold, and if
+                                             that strobe makes its slot current it
+                                             is handled in the next cycle
+held beat handled in a strobe cycle (its     handled before that strobe, so it opens
+slot was made current by a strobe in the     the packet of its own slot, and the
+cycle before)                                strobe then ends the packet as short
+reset while a beat is on hold                the beat is lost, neither written nor
+                                             counted
+============================================ ======================================
 
 A job may start decoding before its slot's packet has ended, as soon as its own
 soft bits have been written.
@@ -250,12 +286,12 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned byte addresses. The slave has no
-wait states. PSLVERR is returned, with no effect and read data 0, for an
-unmapped or unaligned address, a write with PSTRB other than 4'hF, a write to a
-read-only register, a shadow write while COMMIT_PENDING is set, and a write of
-an illegal field value (LIST = 0, a DCI size other than 0 or 12 to 140, an AL
-code above 4 or a CCE above 95). PPROT is ignored. Reserved bits read 0 and
-ignore writes.
+wait states, except for an access phase held through reset (see Reset). PSLVERR
+is returned, with no effect and read data 0, for an unmapped or unaligned
+address, a write with PSTRB other than 4'hF, a write to a read-only register, a
+shadow write while COMMIT_PENDING is set, and a write of an illegal field value
+(LIST = 0, a DCI size other than 0 or 12 to 140, an AL code above 4 or a CCE
+above 95). PPROT is ignored. Reserved bits read 0 and ignore writes.
 
 The shadow bank is at 0x040 to 0x1BC and reads back what was written. The
 active bank reads at the same offsets plus 0x400 (0x440 to 0x5BC) and is read
@@ -311,8 +347,55 @@ cycle and can follow the end of expansion by up to 192 cycles.
 
 The counters are 32 bits and wrap. An IRQ_STATUS or ERR_STATUS bit that is set
 by an event in the same cycle as a W1C write clears it stays set. ``o_irq`` changes
-at the same clock edge as IRQ_STATUS and IRQ_ENABLE, so it equals the OR of
-IRQ_STATUS AND IRQ_ENABLE as read in the same cycle.
+at the same clock edge as IRQ_STATUS and IRQ_ENABLE, so in every cycle it equals
+the OR of IRQ_STATUS AND IRQ_ENABLE as they stand in that cycle.
+
+Read timing
+~~~~~~~~~~~
+
+``o_prdata`` is driven from a register. The read data is sampled at the end of
+the setup phase and presented in the access phase, so a read returns every
+register as it stands in its setup cycle, after the clock edge that starts that
+cycle. A change made at the edge that ends the setup cycle, or later, is seen by
+the next read. From the first clock edge of reset on, ``o_prdata`` is 0 in
+every cycle that is not the access phase of a read, and it is 0 for a read that
+ends with PSLVERR. Writes, W1C clears and PSLVERR are decided in the access
+phase.
+
+An event in cycle e sets its IRQ_STATUS and ERR_STATUS bits at the edge that ends
+cycle e and steps its counter one edge later, at the end of cycle e+1. A strobe
+in cycle s that applies a commit changes COMMIT_PENDING, GENERATION and the
+active bank at the end of cycle s. So a read whose setup phase is cycle c sees
+an event's status bit when e is at most c-1, its count when e is at most c-2,
+and the commit when s is at most c-1. The busy bits of STATUS and SLOT_SEQ are
+read as they stand in cycle c.
+
+For example, when ``o_irq`` rises in cycle 501 because a DCI record set
+IRQ_STATUS.DCI at the end of cycle 500, a read set up in cycle 501 returns DCI
+set, while DCIS includes that record only in a read set up in cycle 502 or
+later.
+
+Reads that meet other requests:
+
+=============================================== ============================================
+Case                                            Outcome
+=============================================== ============================================
+event or applying strobe in the setup or        the read returns the value before it, and
+access phase of a read                          the next read sees it
+counter event in the cycle before a read's      the read returns the count before it
+setup phase
+read set up in the first cycle after reset      no wait state, reset values, an event of
+                                                that cycle is not seen
+read access phase held through reset            one wait state, completes in the second
+                                                cycle after reset with the values of the
+                                                first cycle after reset
+read set up right after a write's access        the read sees the write, including a W1C
+phase (back to back)                            clear and a bit that an event in the
+                                                write's access phase set again
+write set up right after a read's access phase  the read's data is not affected
+read set up right after a read's access phase   each read returns the values of its own
+                                                setup cycle
+=============================================== ============================================
 
 Interrupt causes:
 

@@ -35,13 +35,12 @@ Not built or not run yet
 Weaknesses
 ----------
 
-* ``o_sb_tready`` depends combinationally on ``i_sb_tuser``, because a first
-  beat with an early slot tag must be held back. This is a timing path from an
-  input port to an output port.
-* ``o_pready``, ``o_pslverr``, ``o_irq`` and ``o_res_tvalid`` are gated by
-  ``i_rst_n`` so that they are low in the first cycle of a reset, which is a
-  combinational path from the reset input to these outputs. ``o_prdata`` is a
-  combinational read of the register selected by ``i_paddr``.
+* ``o_pready``, ``o_pslverr``, ``o_irq``, ``o_res_tvalid`` and ``o_sb_tready``
+  are gated by ``i_rst_n`` so that they are low in the first cycle of a reset,
+  which is a combinational path from the reset input to these outputs.
+* ``o_pslverr`` is still decoded in the access phase from ``i_paddr``,
+  ``i_pwrite``, ``i_pstrb`` and ``i_pwdata``, a path from input ports to an
+  output port. ``o_prdata`` and ``o_sb_tready`` come from registers.
 * The synthesis lint warns that two constant-table reads in
   ``cmr_code_crc_table`` can pass the end of their tables. Both reads are
   guarded by a range check one line above, which the tool does not follow.

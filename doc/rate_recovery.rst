@@ -33,15 +33,21 @@ Stream input
 ------------
 
 ``cmr_softbit_input`` decides for each beat whether it is written, discarded
-or held back, by the rules of the interface specification. It keeps the slot
+or put on hold, by the rules of the interface specification. It keeps the slot
 tag of the latest strobe (counted from the strobes, starting at 0), whether
 the current slot can still take its packet, whether the latest strobe dropped
 its slot, and the packet mode (expecting a first beat, writing, or discarding
 through TLAST).
 
 ``o_sb_tready`` is low during reset, until the first strobe after reset, and
-while the presented beat is a first beat with an early tag (d from 1 to 7). It
-therefore depends combinationally on ``i_sb_tuser``. A beat that is taken in
+while a beat is on hold. A first beat with an early tag (d from 1 to 7) is
+taken into a one-beat hold register, and while the hold is full the framing
+logic looks at the held beat instead of the port, once per cycle against the
+current slot tag. In the cycle after the strobe that makes its slot current it
+is handled like a beat taken in that cycle, and the hold empties at the end of
+it. Ready therefore comes from flops, and the replay takes the cycle in which
+the port is closed, so the packet still moves at one beat per cycle after it.
+A beat that is taken in
 the same cycle as a strobe is handled as if it came before the strobe. The
 strobe then acts on the state that the beat left behind, so a first beat of
 the current slot taken in the strobe cycle is written as a one-beat packet
