@@ -141,9 +141,10 @@ early first beat taken in a strobe cycle     d is taken against the slot before 
                                              strobe, the beat is put on hold, and if
                                              that strobe makes its slot current it
                                              is handled in the next cycle
-held beat handled in a strobe cycle (its     handled before that strobe, so it opens
-slot was made current by a strobe in the     the packet of its own slot, and the
-cycle before)                                strobe then ends the packet as short
+held beat handled in a strobe cycle (its     handled like a beat taken in that
+slot was made current by a strobe in the     strobe cycle, so it belongs to its own
+cycle before)                                slot, and the strobe then ends that
+                                             slot's packet if it is still open
 reset while a beat is on hold                the beat is lost, neither written nor
                                              counted
 ============================================ ======================================
