@@ -104,8 +104,6 @@ module cmr_scl_core
   logic [LMAX-1:0][SPECIAL_MAX-1:0] ev_bits_r;
   logic ev_ready;
   logic events_seen_r;
-  logic node_done_r;
-  logic hold_r;
   logic tracker_idle;
   logic [LMAX-1:0] alive;
   rnti_mask_t [LMAX-1:0] rnti_mask;
@@ -219,7 +217,6 @@ module cmr_scl_core
       .i_cap_data     (pe_result_r),
       .i_occupied     (occupied_r),
       .i_metric       (metric_r),
-      .i_hold         (hold_r),
       .o_sort_valid   (sort_valid),
       .o_sort_metric  (sort_metric),
       .o_sort_occupied(sort_occupied),
@@ -284,28 +281,15 @@ module cmr_scl_core
       .o_ev_bits    (ev_out_bits)
   );
 
-  // Event held until the tracker takes it
+  // Tracker event stage. The tracker takes every event in the cycle it is
+  // offered (see a_tracker_keeps_up), so nothing here waits for it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || job_begin) begin
       ev_valid_r <= 1'b0;
       events_seen_r <= 1'b0;
     end else begin
-      if (ev_out_valid) ev_valid_r <= 1'b1;
-      else if (ev_ready) ev_valid_r <= 1'b0;
-      if (ev_valid_r && ev_ready) events_seen_r <= 1'b1;
-    end
-  end
-
-  // A node's first round waits while the previous node's event is on its way
-  // to the tracker. The flag is set a cycle early to keep it off the sorter's
-  // input path.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || job_begin) begin
-      node_done_r <= 1'b0;
-      hold_r <= 1'b0;
-    end else begin
-      node_done_r <= node_done;
-      hold_r <= node_done_r || ev_out_valid || (ev_valid_r && !ev_ready);
+      ev_valid_r <= ev_out_valid;
+      if (ev_valid_r) events_seen_r <= 1'b1;
     end
   end
 
@@ -392,15 +376,11 @@ module cmr_scl_core
   )));
   a_sorter_in_node :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sort_valid |-> node_busy);
-  a_event_not_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_out_valid |-> !ev_valid_r || ev_ready);
-  a_event_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (ev_valid_r && !ev_ready) |=> ev_valid_r && $stable(
-      ev_parent_r
-  ) && $stable(
-      ev_bits_r
-  ));
+  // A node takes at least six cycles from one decision to the next, while the
+  // tracker clears an event of up to 32 bits in at most four, so its queue
+  // never holds more than one event and it is always ready.
+  a_tracker_keeps_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_valid_r |-> ev_ready);
   a_ready_only_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> !o_res_valid);
   a_occupied_prefix :

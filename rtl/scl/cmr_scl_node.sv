@@ -28,9 +28,6 @@ module cmr_scl_node
     input logic [LMAX-1:0]           i_occupied,
     input logic [LMAX-1:0][PM_W-1:0] i_metric,
 
-    // The previous node's tracker event is still waiting
-    input logic i_hold,
-
     // Path sorter
     output logic                          o_sort_valid,
     output logic [  LMAX-1:0][  PM_W-1:0] o_sort_metric,
@@ -331,10 +328,8 @@ module cmr_scl_node
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       first_ready_r <= 1'b0;
-    end else if (rank_valid_r || (sum_valid_r && sum_last_r)) begin
-      first_ready_r <= 1'b1;
-    end else if (!i_hold) begin
-      first_ready_r <= 1'b0;
+    end else begin
+      first_ready_r <= rank_valid_r || (sum_valid_r && sum_last_r);
     end
   end
 
@@ -374,7 +369,7 @@ module cmr_scl_node
     o_sort_occupied = i_occupied;
     o_cand_valid = '0;
     o_penalty = '0;
-    if (busy_r && first_ready_r && !i_hold) begin
+    if (busy_r && first_ready_r) begin
       o_sort_valid = 1'b1;
       for (int q = 0; q < LMAX; q++) begin
         o_sort_metric[q] = i_occupied[q] ? i_metric[q] : '0;
