@@ -2,7 +2,8 @@
 // Stage 1 adds each penalty to its parent metric, compares every pair of
 // candidates, keeping which of each pair goes first. Stage 2 counts the candidates ahead of
 // each one to get its rank, places rank r in survivor slot r, and subtracts the
-// best candidate metric so that stored metrics stay within 12 bits.
+// best candidate metric so that stored metrics stay within 12 bits. Each slot
+// also brings a tag, which its survivors carry out beside their candidate index.
 module cmr_path_sorter
   import cmr_pkg::*;
 (
@@ -14,10 +15,12 @@ module cmr_path_sorter
     input  logic       [  LMAX-1:0]             i_occupied,
     input  logic       [2*LMAX-1:0]             i_cand_valid,
     input  logic       [2*LMAX-1:0][ PEN_W-1:0] i_penalty,
+    input  logic       [  LMAX-1:0][SLOT_W-1:0] i_tag,
     output logic                                o_valid,
     output logic       [  LMAX-1:0]             o_surv_valid,
     output logic       [  LMAX-1:0][CAND_W-1:0] o_surv_cand,
     output logic       [  LMAX-1:0][  PM_W-1:0] o_surv_metric,
+    output logic       [  LMAX-1:0][SLOT_W-1:0] o_surv_tag,
     output logic       [CMET_W-1:0]             o_best_metric
 );
 
@@ -69,6 +72,7 @@ module cmr_path_sorter
   cmet_t [NUM_CAND-1:0] s1_cmet_r;
   logic [LMAX-1:0] s1_slot_ok_r;
   logic [NUM_CAND-1:0][NUM_CAND-1:0] s1_ahead_r;
+  logic [LMAX-1:0][SLOT_W-1:0] s1_tag_r;
 
   // Stage 2: ranks, compaction and normalization
   logic [NUM_CAND-1:0][NUM_CAND-1:0] ahead;
@@ -81,11 +85,13 @@ module cmr_path_sorter
   logic [LMAX-1:0] surv_valid_nxt;
   logic [LMAX-1:0][CAND_W-1:0] surv_cand_nxt;
   logic [LMAX-1:0][PM_W-1:0] surv_metric_nxt;
+  logic [LMAX-1:0][SLOT_W-1:0] surv_tag_nxt;
 
   logic o_valid_r;
   logic [LMAX-1:0] surv_valid_r;
   logic [LMAX-1:0][CAND_W-1:0] surv_cand_r;
   logic [LMAX-1:0][PM_W-1:0] surv_metric_r;
+  logic [LMAX-1:0][SLOT_W-1:0] surv_tag_r;
   cmet_t best_r;
 
   // Slots inside the list size
@@ -141,6 +147,7 @@ module cmr_path_sorter
       s1_cmet_r <= s1_cmet_nxt;
       s1_slot_ok_r <= s1_slot_ok_nxt;
       s1_ahead_r <= s1_ahead_nxt;
+      s1_tag_r <= i_tag;
     end
   end
 
@@ -186,10 +193,12 @@ module cmr_path_sorter
     for (int r = 0; r < LMAX; r++) begin
       surv_cand_nxt[r]   = '0;
       surv_metric_nxt[r] = '0;
+      surv_tag_nxt[r]    = '0;
       for (int c = 0; c < NUM_CAND; c++) begin
         take[r][c] = s1_compete_r[c] && (rank[c] == RANK_W'(r)) && s1_slot_ok_r[r];
         surv_cand_nxt[r] = surv_cand_nxt[r] | (take[r][c] ? CAND_W'(c) : '0);
         surv_metric_nxt[r] = surv_metric_nxt[r] | (take[r][c] ? norm[c] : '0);
+        surv_tag_nxt[r] = surv_tag_nxt[r] | (take[r][c] ? s1_tag_r[c/2] : '0);
       end
       surv_valid_nxt[r] = |take[r];
     end
@@ -208,6 +217,7 @@ module cmr_path_sorter
       surv_valid_r <= surv_valid_nxt;
       surv_cand_r <= surv_cand_nxt;
       surv_metric_r <= surv_metric_nxt;
+      surv_tag_r <= surv_tag_nxt;
       best_r <= best;
     end
   end
@@ -216,6 +226,7 @@ module cmr_path_sorter
   assign o_surv_valid = surv_valid_r;
   assign o_surv_cand = surv_cand_r;
   assign o_surv_metric = surv_metric_r;
+  assign o_surv_tag = surv_tag_r;
   assign o_best_metric = best_r;
 
 `ifndef SYNTHESIS
@@ -223,11 +234,13 @@ module cmr_path_sorter
   logic [NUM_CAND-1:0] chk_compete_nxt;
   logic [NUM_CAND-1:0] chk_compete_r;
   cmet_t [NUM_CAND-1:0] chk_cmet_r;
+  logic [LMAX-1:0][SLOT_W-1:0] chk_tag_r;
   int unsigned chk_expect_nxt;
   int unsigned chk_expect_r;
   logic chk_order_ok;
   logic chk_distinct_ok;
   logic chk_competing_ok;
+  logic chk_tag_ok;
 
   always_comb begin
     chk_compete_nxt = s1_compete_r;
@@ -241,6 +254,7 @@ module cmr_path_sorter
     if (s1_valid_r) begin
       chk_compete_r <= chk_compete_nxt;
       chk_cmet_r <= s1_cmet_r;
+      chk_tag_r <= s1_tag_r;
       chk_expect_r <= chk_expect_nxt;
     end
   end
@@ -249,9 +263,13 @@ module cmr_path_sorter
     chk_order_ok = 1'b1;
     chk_distinct_ok = 1'b1;
     chk_competing_ok = 1'b1;
+    chk_tag_ok = 1'b1;
     for (int r = 0; r < LMAX; r++) begin
       if (o_surv_valid[r] && !chk_compete_r[o_surv_cand[r]]) begin
         chk_competing_ok = 1'b0;
+      end
+      if (o_surv_valid[r] && (o_surv_tag[r] != chk_tag_r[o_surv_cand[r][CAND_W-1:1]])) begin
+        chk_tag_ok = 1'b0;
       end
       if (r > 0 && o_surv_valid[r]) begin
         if (!o_surv_valid[r-1]) begin
@@ -303,6 +321,8 @@ module cmr_path_sorter
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> chk_order_ok);
   a_competing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> chk_competing_ok);
+  a_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> chk_tag_ok);
 
   // Normalization
   a_best_zero :

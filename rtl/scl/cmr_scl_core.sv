@@ -82,10 +82,12 @@ module cmr_scl_core
   logic [LMAX-1:0] sort_occupied;
   logic [2*LMAX-1:0] cand_valid;
   logic [2*LMAX-1:0][PEN_W-1:0] penalty;
+  slot_map_t sort_origin;
   logic surv_ready;
   logic [LMAX-1:0] surv_valid;
   logic [LMAX-1:0][CAND_W-1:0] surv_cand;
   logic [LMAX-1:0][PM_W-1:0] surv_metric;
+  slot_map_t surv_origin;
   logic [CMET_W-1:0] best_metric;
 
   // Tracker
@@ -222,10 +224,12 @@ module cmr_scl_core
       .o_sort_occupied(sort_occupied),
       .o_cand_valid   (cand_valid),
       .o_penalty      (penalty),
+      .o_sort_origin  (sort_origin),
       .i_surv_ready   (surv_ready),
       .i_surv_valid   (surv_valid),
       .i_surv_cand    (surv_cand),
       .i_surv_metric  (surv_metric),
+      .i_surv_origin  (surv_origin),
       .o_done         (node_done),
       .o_origin       (node_origin),
       .o_beta         (node_beta),
@@ -241,10 +245,12 @@ module cmr_scl_core
       .i_occupied   (sort_occupied),
       .i_cand_valid (cand_valid),
       .i_penalty    (penalty),
+      .i_tag        (sort_origin),
       .o_valid      (surv_ready),
       .o_surv_valid (surv_valid),
       .o_surv_cand  (surv_cand),
       .o_surv_metric(surv_metric),
+      .o_surv_tag   (surv_origin),
       .o_best_metric(best_metric)
   );
 

@@ -29,15 +29,17 @@ module cmr_scl_node
     input logic [LMAX-1:0][PM_W-1:0] i_metric,
 
     // Path sorter
-    output logic                          o_sort_valid,
-    output logic [  LMAX-1:0][  PM_W-1:0] o_sort_metric,
-    output logic [  LMAX-1:0]             o_sort_occupied,
-    output logic [2*LMAX-1:0]             o_cand_valid,
-    output logic [2*LMAX-1:0][ PEN_W-1:0] o_penalty,
-    input  logic                          i_surv_ready,
-    input  logic [  LMAX-1:0]             i_surv_valid,
-    input  logic [  LMAX-1:0][CAND_W-1:0] i_surv_cand,
-    input  logic [  LMAX-1:0][  PM_W-1:0] i_surv_metric,
+    output logic                               o_sort_valid,
+    output logic      [  LMAX-1:0][  PM_W-1:0] o_sort_metric,
+    output logic      [  LMAX-1:0]             o_sort_occupied,
+    output logic      [2*LMAX-1:0]             o_cand_valid,
+    output logic      [2*LMAX-1:0][ PEN_W-1:0] o_penalty,
+    output slot_map_t                          o_sort_origin,
+    input  logic                               i_surv_ready,
+    input  logic      [  LMAX-1:0]             i_surv_valid,
+    input  logic      [  LMAX-1:0][CAND_W-1:0] i_surv_cand,
+    input  logic      [  LMAX-1:0][  PM_W-1:0] i_surv_metric,
+    input  slot_map_t                          i_surv_origin,
 
     // Node end
     output logic       o_done,
@@ -362,16 +364,19 @@ module cmr_scl_node
     end
   end
 
-  // Round issue
+  // Round issue. The sorter carries each slot's origin to its survivors, so
+  // that the origin of a new slot never waits for a lookup by parent index.
   always_comb begin
     o_sort_valid = 1'b0;
     o_sort_metric = i_metric;
     o_sort_occupied = i_occupied;
     o_cand_valid = '0;
     o_penalty = '0;
+    o_sort_origin = i_surv_origin;
     if (busy_r && first_ready_r) begin
       o_sort_valid = 1'b1;
       for (int q = 0; q < LMAX; q++) begin
+        o_sort_origin[q] = SLOT_W'(q);
         o_sort_metric[q] = i_occupied[q] ? i_metric[q] : '0;
         o_cand_valid[2*q] = i_occupied[q];
         o_cand_valid[2*q+1] = i_occupied[q] && (kind_r != NODE_R0);
@@ -450,7 +455,7 @@ module cmr_scl_node
       beta_nxt[r] = '0;
       flip0_nxt[r] = 1'b0;
       if (i_surv_valid[r]) begin
-        origin_nxt[r] = origin_r[parent[r]];
+        origin_nxt[r] = i_surv_origin[r];
         flip0_nxt[r]  = flip0_r[parent[r]] ^ choice[r];
         case (kind_r)
           NODE_R0:  beta_nxt[r] = '0;
@@ -467,6 +472,15 @@ module cmr_scl_node
   assign o_beta = beta_nxt;
 
 `ifndef SYNTHESIS
+  // Survivor origin against the lookup by parent index
+  logic chk_origin_ok;
+  always_comb begin
+    chk_origin_ok = 1'b1;
+    for (int r = 0; r < LMAX; r++) begin
+      if (i_surv_valid[r] && (i_surv_origin[r] != origin_r[parent[r]])) chk_origin_ok = 1'b0;
+    end
+  end
+
   a_rounds_two_cycles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_sort_valid |=> !o_sort_valid);
@@ -475,6 +489,9 @@ module cmr_scl_node
   a_last_round :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       busy_r |-> (last_round_r == ((round_r + 1'b1) == rounds_r)));
+  a_survivor_origin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (busy_r && i_surv_ready) |-> chk_origin_ok);
   a_rounds_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       busy_r |-> (rounds_r != '0) && (rounds_r <= ROUND_W'(ROUND_MAX)));

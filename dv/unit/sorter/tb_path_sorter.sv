@@ -25,13 +25,16 @@ module tb_path_sorter;
   logic            [    LMAX-1:0]             occupied;
   logic            [NUM_CAND-1:0]             cand_valid;
   logic            [NUM_CAND-1:0][ PEN_W-1:0] penalty;
+  logic            [    LMAX-1:0][SLOT_W-1:0] tag;
   logic                                       out_valid;
   logic            [    LMAX-1:0]             surv_valid;
   logic            [    LMAX-1:0][CAND_W-1:0] surv_cand;
   logic            [    LMAX-1:0][  PM_W-1:0] surv_metric;
+  logic            [    LMAX-1:0][SLOT_W-1:0] surv_tag;
   logic            [  CMET_W-1:0]             best_metric;
 
   sort_case_t                                 cases             [MAX_CASES];
+  logic            [    LMAX-1:0][SLOT_W-1:0] case_tag          [MAX_CASES];
   int unsigned                                num_cases;
   int unsigned                                pending_index     [        $];
   longint unsigned                            pending_cycle     [        $];
@@ -62,10 +65,12 @@ module tb_path_sorter;
       .i_occupied   (occupied),
       .i_cand_valid (cand_valid),
       .i_penalty    (penalty),
+      .i_tag        (tag),
       .o_valid      (out_valid),
       .o_surv_valid (surv_valid),
       .o_surv_cand  (surv_cand),
       .o_surv_metric(surv_metric),
+      .o_surv_tag   (surv_tag),
       .o_best_metric(best_metric)
   );
 
@@ -137,6 +142,7 @@ module tb_path_sorter;
     occupied <= LMAX'($urandom());
     cand_valid <= NUM_CAND'($urandom());
     penalty <= {NUM_CAND{16'($urandom())}};
+    tag <= (LMAX * SLOT_W)'($urandom());
   endtask
 
   task automatic drive_case(input int unsigned index);
@@ -146,6 +152,9 @@ module tb_path_sorter;
     occupied <= cases[index].occupied;
     cand_valid <= cases[index].cand_valid;
     penalty <= cases[index].penalty;
+    // Tags are random, and each survivor must carry the one of its parent slot
+    case_tag[index] = (LMAX * SLOT_W)'($urandom());
+    tag <= case_tag[index];
     in_index <= index;
   endtask
 
@@ -192,6 +201,11 @@ module tb_path_sorter;
         if (surv_cand[r] !== cases[index].surv_cand[r]) begin
           $display("case %0d: survivor %0d candidate %0d, expected %0d", index, r, surv_cand[r],
                    cases[index].surv_cand[r]);
+          errors++;
+        end
+        if (surv_tag[r] !== case_tag[index][cases[index].surv_cand[r][CAND_W-1:1]]) begin
+          $display("case %0d: survivor %0d tag %0d, expected %0d", index, r, surv_tag[r],
+                   case_tag[index][cases[index].surv_cand[r][CAND_W-1:1]]);
           errors++;
         end
         if (surv_metric[r] !== cases[index].surv_metric[r]) begin
