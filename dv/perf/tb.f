@@ -1,4 +1,5 @@
 -f rtl/top/top.f
+dv/cover/cmr_scl_cover.sv
 dv/tb/cmr_tb_apb.sv
 dv/tb/cmr_tb_sb_source.sv
 dv/tb/cmr_tb_res_sink.sv
