@@ -20,13 +20,19 @@ except ImportError as error:
 LMAX = 8
 LIST_CODE = {2: 1, 4: 2, 8: 3}
 RNTIS = [0x4601, 0xFFFF, 0x1234, 0xBEEF, 0x0001, 0x8000, 0x5A5A, 0xC3C3]
+# 0x4601 and the same value with one bit inverted (bits 7, 11, 13, 14, 15)
+TIE_RNTIS = [0x4601, 0x4681, 0x4E01, 0x6601, 0x0601, 0xC601, 0x1234, 0xBEEF]
 
 # Core cycle budgets for N = 512, L = 8, early termination off
 BUDGET = {64: 650, 164: 800}
 
 
-def job_channel(gen, a, al, rnti, snr_db, noise_only, c_init):
-    """Channel LLR buffer of one job through the model's own rate recovery."""
+def job_channel(gen, a, al, rnti, snr_db, noise_only, c_init, tie_rnti=None):
+    """Channel LLR buffer of one job through the model's own rate recovery.
+
+    With tie_rnti, the soft bits are erased wherever the codeword differs from
+    that of the same payload under tie_rnti, so that both codewords tie.
+    """
     e = 108 * al
     code = construct.construct(a, e)
     if noise_only:
@@ -34,7 +40,11 @@ def job_channel(gen, a, al, rnti, snr_db, noise_only, c_init):
     else:
         payload = gen.integers(0, 2, a)
         bits = encode.job_bits(payload, rnti, e, c_init)
-        if snr_db is None:
+        if tie_rnti is not None:
+            other = encode.job_bits(payload, tie_rnti, e, c_init)
+            bits = np.asarray(bits)
+            llr = np.where(bits == np.asarray(other), np.where(bits == 1, -8.0, 8.0), 0.0)
+        elif snr_db is None:
             llr = np.where(np.asarray(bits) == 1, -8.0, 8.0)
         else:
             llr = channel.qpsk_awgn_llr(bits, snr_db, gen)
@@ -50,9 +60,12 @@ def case_lines(gen, spec):
     et_en = spec.get("et_en", 0)
     rnti_index = spec.get("rnti_index", 0)
     rnti_mask = spec.get("rnti_mask", 0x0F)
+    rntis = spec.get("rntis", RNTIS)
+    tie_index = spec.get("tie_index")
     c_init = int(gen.integers(0, 1 << 31))
-    code, buffer = job_channel(gen, a, al, RNTIS[rnti_index], spec.get("snr"),
-                               spec.get("noise_only", False), c_init)
+    code, buffer = job_channel(gen, a, al, rntis[rnti_index], spec.get("snr"),
+                               spec.get("noise_only", False), c_init,
+                               None if tie_index is None else rntis[tie_index])
     buffer = np.array(buffer, dtype=np.int64)
     if spec.get("minus128"):
         # the buffer may hold -128, which the core reads as -127
@@ -65,12 +78,12 @@ def case_lines(gen, spec):
                   "alive": [0] * LMAX, "mask": [0] * LMAX, "metric": [0] * LMAX,
                   "info": [[0] * code["k"]] * LMAX}
     else:
-        report = decoder.decode(model_channel, code, rnti_mask, RNTIS, list_size, et_en)
+        report = decoder.decode(model_channel, code, rnti_mask, rntis, list_size, et_en)
     budget = BUDGET.get(code["k"], 0) if (code["n"] == 512 and list_size == 8 and not et_en) else 0
     lines = [
         f"case {code['n_log']} {a} {code['k']} {LIST_CODE[list_size]} {et_en} {rnti_mask} "
         f"{abort_after} {budget if spec.get('budget') else 0}",
-        "rnti " + " ".join(str(r) for r in RNTIS),
+        "rnti " + " ".join(str(r) for r in rntis),
         "llr " + " ".join(str(int(v)) for v in buffer[: code["n"]]),
         f"nodes {len(code['nodes'])}",
     ]
@@ -126,6 +139,12 @@ def suite():
                        for a, snr, ls in [(84, 12.0, 2), (84, 8.0, 4), (84, 6.0, 8), (83, 8.0, 2),
                                           (82, 10.0, 2)]]
     tests["r1_run"] += [dict(a=84, al=1, noise_only=True, list_size=2)]
+    # Jobs that the testbench runs again, aborted in each cycle of a window before the end
+    tests["abort_tail"] = [dict(a=40, al=8, snr=2.0), dict(a=140, al=16, snr=3.0, list_size=4)]
+    # Two RNTIs passing on different paths: codewords under both tie
+    tests["two_rnti"] = [dict(a=40, al=8, rntis=TIE_RNTIS, rnti_index=0, tie_index=t,
+                              rnti_mask=(1 << t) | 1, et_en=et, list_size=ls)
+                         for t, et, ls in [(1, 1, 8), (2, 0, 8), (3, 0, 4), (5, 1, 2)]]
     pick = channel.rng("scl-unit-random-specs")
     tests["random"] = []
     for _ in range(12):

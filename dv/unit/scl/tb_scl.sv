@@ -216,6 +216,23 @@ module tb_scl;
     end
   endtask
 
+  // Report of an aborted job
+  function automatic case_t aborted_report(input case_t c);
+    case_t a;
+    a = c;
+    a.aborted = 1;
+    a.early_term = 0;
+    a.offset = 0;
+    a.occupied = 0;
+    for (int s = 0; s < LMAX; s++) begin
+      a.alive[s]  = 0;
+      a.mask[s]   = 0;
+      a.metric[s] = 0;
+      a.info[s]   = '0;
+    end
+    return a;
+  endfunction
+
   // Abort driver
   int abort_at;
   logic abort_ctx;
@@ -234,9 +251,41 @@ module tb_scl;
   // Result backpressure
   int ready_percent;
   int reset_at;
+  int tail_lo;
+  int tail_hi;
   always @(posedge clk) begin
     res_ready <= ($urandom_range(99) < ready_percent);
   end
+
+  // One job from the start pulse to its result, aborted abort_after cycles
+  // after the start when that is not negative
+  task automatic run_job(input int index, input int buffer, input int abort_after,
+                         output core_res_t r);
+    int waited;
+    int released_before;
+    released_before = releases;
+    start <= 1'b1;
+    abort_ctx = 1'(buffer);
+    abort_at = abort_after;
+    start_cycle = cycle;
+    abort_armed = abort_after >= 0;
+    @(posedge clk);
+    start <= 1'b0;
+
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > JOB_CYCLES_MAX) fail($sformatf("%s case %0d: no result", test_name, index));
+    end while (!(res_valid && res_ready));
+    r = res;
+    abort_armed = 1'b0;
+    if (r.job !== job_want) fail($sformatf("%s case %0d: job token not echoed", test_name, index));
+    @(posedge clk);
+    if (releases != released_before + 1)
+      fail($sformatf(
+           "%s case %0d: %0d buffer releases", test_name, index, releases - released_before));
+  endtask
 
   initial begin
     int cases;
@@ -266,10 +315,12 @@ module tb_scl;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("abort_tail_lo=%d", tail_lo)) tail_lo = 0;
+    if (!$value$plusargs("abort_tail_hi=%d", tail_hi)) tail_hi = 0;
     job_noise = $test$plusargs("job_noise");
 
     path = $sformatf("%s/scl_%s.txt", build, test_name);
-    fd   = $fopen(path, "r");
+    fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open %s", path));
     expect_word("cases");
     cases = read_int();
@@ -280,7 +331,6 @@ module tb_scl;
 
     for (int index = 0; index < cases; index++) begin
       int buffer;
-      int released_before;
       buffer = index % 2;
       read_case(buffer, c);
 
@@ -315,35 +365,34 @@ module tb_scl;
         if (!ready || res_valid || llr_release) fail("core busy in the first cycle after reset");
       end
 
-      released_before = releases;
-      start <= 1'b1;
-      abort_ctx = 1'(buffer);
-      abort_at = c.abort_after;
-      start_cycle = cycle;
-      abort_armed = c.abort_after >= 0;
-      @(posedge clk);
-      start <= 1'b0;
-
-      waited = 0;
-      do begin
-        @(posedge clk);
-        waited++;
-        if (waited > JOB_CYCLES_MAX) fail($sformatf("%s case %0d: no result", test_name, index));
-      end while (!(res_valid && res_ready));
-      r = res;
-      abort_armed = 1'b0;
-      if (r.job !== job_want) fail($sformatf("%s case %0d: job token not echoed", test_name, index));
+      run_job(index, buffer, c.abort_after, r);
       check(index, c, r);
-      @(posedge clk);
-      if (releases != released_before + 1)
-        fail($sformatf(
-             "%s case %0d: %0d buffer releases", test_name, index, releases - released_before));
       $display("CYCLES test=%s case=%0d N=%0d K=%0d L=%0d et=%0d early=%0b aborted=%0b cycles=%0d",
                test_name, index, 1 << c.n_log, c.k, list_size(list_code_e'(c.list_code)), c.et_en,
                r.early_term, r.aborted, r.cycles);
       if (c.budget != 0 && r.cycles > CYC_W'(c.budget))
         fail($sformatf("%s case %0d: %0d cycles, budget %0d", test_name, index, r.cycles, c.budget
              ));
+
+      // The same job again, aborted at each cycle of a window before its end
+      if (tail_hi > 0) begin
+        case_t aborted_case;
+        int job_cycles;
+        aborted_case = aborted_report(c);
+        job_cycles   = int'(r.cycles);
+        for (int back = tail_hi; back >= tail_lo; back--) begin
+          waited = 0;
+          while (!ready) begin
+            @(posedge clk);
+            waited++;
+            if (waited > 100) fail("core not ready");
+          end
+          run_job(index, buffer, job_cycles - back, r);
+          check(index, aborted_case, r);
+        end
+        $display("ABORT_TAIL test=%s case=%0d cycles=%0d aborts %0d to %0d cycles before the end",
+                 test_name, index, job_cycles, tail_lo, tail_hi);
+      end
     end
     $fclose(fd);
     repeat (5) @(posedge clk);
