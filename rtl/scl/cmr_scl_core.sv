@@ -82,10 +82,12 @@ module cmr_scl_core
   logic [LMAX-1:0] sort_occupied;
   logic [2*LMAX-1:0] cand_valid;
   logic [2*LMAX-1:0][PEN_W-1:0] penalty;
+  slot_map_t sort_origin;
   logic surv_ready;
   logic [LMAX-1:0] surv_valid;
   logic [LMAX-1:0][CAND_W-1:0] surv_cand;
   logic [LMAX-1:0][PM_W-1:0] surv_metric;
+  slot_map_t surv_origin;
   logic [CMET_W-1:0] best_metric;
 
   // Tracker
@@ -104,8 +106,6 @@ module cmr_scl_core
   logic [LMAX-1:0][SPECIAL_MAX-1:0] ev_bits_r;
   logic ev_ready;
   logic events_seen_r;
-  logic node_done_r;
-  logic hold_r;
   logic tracker_idle;
   logic [LMAX-1:0] alive;
   rnti_mask_t [LMAX-1:0] rnti_mask;
@@ -219,16 +219,17 @@ module cmr_scl_core
       .i_cap_data     (pe_result_r),
       .i_occupied     (occupied_r),
       .i_metric       (metric_r),
-      .i_hold         (hold_r),
       .o_sort_valid   (sort_valid),
       .o_sort_metric  (sort_metric),
       .o_sort_occupied(sort_occupied),
       .o_cand_valid   (cand_valid),
       .o_penalty      (penalty),
+      .o_sort_origin  (sort_origin),
       .i_surv_ready   (surv_ready),
       .i_surv_valid   (surv_valid),
       .i_surv_cand    (surv_cand),
       .i_surv_metric  (surv_metric),
+      .i_surv_origin  (surv_origin),
       .o_done         (node_done),
       .o_origin       (node_origin),
       .o_beta         (node_beta),
@@ -244,10 +245,12 @@ module cmr_scl_core
       .i_occupied   (sort_occupied),
       .i_cand_valid (cand_valid),
       .i_penalty    (penalty),
+      .i_tag        (sort_origin),
       .o_valid      (surv_ready),
       .o_surv_valid (surv_valid),
       .o_surv_cand  (surv_cand),
       .o_surv_metric(surv_metric),
+      .o_surv_tag   (surv_origin),
       .o_best_metric(best_metric)
   );
 
@@ -284,28 +287,15 @@ module cmr_scl_core
       .o_ev_bits    (ev_out_bits)
   );
 
-  // Event held until the tracker takes it
+  // Tracker event stage. The tracker takes every event in the cycle it is
+  // offered (see a_tracker_keeps_up), so nothing here waits for it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || job_begin) begin
       ev_valid_r <= 1'b0;
       events_seen_r <= 1'b0;
     end else begin
-      if (ev_out_valid) ev_valid_r <= 1'b1;
-      else if (ev_ready) ev_valid_r <= 1'b0;
-      if (ev_valid_r && ev_ready) events_seen_r <= 1'b1;
-    end
-  end
-
-  // A node's first round waits while the previous node's event is on its way
-  // to the tracker. The flag is set a cycle early to keep it off the sorter's
-  // input path.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || job_begin) begin
-      node_done_r <= 1'b0;
-      hold_r <= 1'b0;
-    end else begin
-      node_done_r <= node_done;
-      hold_r <= node_done_r || ev_out_valid || (ev_valid_r && !ev_ready);
+      ev_valid_r <= ev_out_valid;
+      if (ev_valid_r) events_seen_r <= 1'b1;
     end
   end
 
@@ -392,15 +382,11 @@ module cmr_scl_core
   )));
   a_sorter_in_node :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sort_valid |-> node_busy);
-  a_event_not_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_out_valid |-> !ev_valid_r || ev_ready);
-  a_event_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (ev_valid_r && !ev_ready) |=> ev_valid_r && $stable(
-      ev_parent_r
-  ) && $stable(
-      ev_bits_r
-  ));
+  // A node takes at least six cycles from one decision to the next, while the
+  // tracker clears an event of up to 32 bits in at most four, so its queue
+  // never holds more than one event and it is always ready.
+  a_tracker_keeps_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_valid_r |-> ev_ready);
   a_ready_only_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> !o_res_valid);
   a_occupied_prefix :
