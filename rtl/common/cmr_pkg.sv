@@ -265,4 +265,21 @@ package cmr_pkg;
     return n;
   endfunction
 
+  // SRAM macro that the RAM wrappers tile from, footprint in 0.01 um^2
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned area;
+  } ram_macro_t;
+
+  function automatic int unsigned ceil_div(int unsigned value, int unsigned step);
+    return (value + step - 1) / step;
+  endfunction
+
+  // Footprint of a depth x width array tiled from one macro
+  function automatic int unsigned ram_tiled_area(int unsigned depth, int unsigned width,
+                                                 ram_macro_t macro);
+    return ceil_div(depth, macro.depth) * ceil_div(width, macro.width) * macro.area;
+  endfunction
+
 endpackage

@@ -1,7 +1,9 @@
 // One-port RAM. Arrays of up to 4,096 bits are flops. Larger arrays are tiled
 // from the PDK's one-port SRAM macros, picking the macro that needs the least
 // area for this depth and width. The read data holds until the next read.
-module cmr_ram_1p #(
+module cmr_ram_1p
+  import cmr_pkg::*;
+#(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 64
 ) (
@@ -15,11 +17,16 @@ module cmr_ram_1p #(
 
   localparam int unsigned FLOP_BITS_MAX = 4096;
 
-  // Macro table: depth, width and footprint in 0.01 um^2
+  // Macros in the order of the instances below
   localparam int unsigned NUM_MACROS = 6;
-  localparam int unsigned MACRO_DEPTH[NUM_MACROS] = '{512, 256, 128, 64, 256, 2048};
-  localparam int unsigned MACRO_WIDTH[NUM_MACROS] = '{8, 32, 64, 256, 256, 39};
-  localparam int unsigned MACRO_AREA[NUM_MACROS] = '{17556, 35112, 36115, 155610, 279300, 338698};
+  localparam ram_macro_t MACROS[NUM_MACROS] = '{
+      '{depth: 512, width: 8, area: 17556},
+      '{depth: 256, width: 32, area: 35112},
+      '{depth: 128, width: 64, area: 36115},
+      '{depth: 64, width: 256, area: 155610},
+      '{depth: 256, width: 256, area: 279300},
+      '{depth: 2048, width: 39, area: 338698}
+  };
 
   function automatic int unsigned pick_macro();
     int unsigned best;
@@ -28,8 +35,7 @@ module cmr_ram_1p #(
     best = 0;
     best_area = '1;
     for (int unsigned m = 0; m < NUM_MACROS; m++) begin
-      area = ((DEPTH + MACRO_DEPTH[m] - 1) / MACRO_DEPTH[m]) *
-          ((WIDTH + MACRO_WIDTH[m] - 1) / MACRO_WIDTH[m]) * MACRO_AREA[m];
+      area = ram_tiled_area(DEPTH, WIDTH, MACROS[m]);
       if (area < best_area) begin
         best = m;
         best_area = area;
@@ -55,11 +61,11 @@ module cmr_ram_1p #(
   end else begin : g_macros
 
     localparam int unsigned MACRO = pick_macro();
-    localparam int unsigned TILE_DEPTH = MACRO_DEPTH[MACRO];
-    localparam int unsigned TILE_WIDTH = MACRO_WIDTH[MACRO];
+    localparam int unsigned TILE_DEPTH = MACROS[MACRO].depth;
+    localparam int unsigned TILE_WIDTH = MACROS[MACRO].width;
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROWS = ceil_div(DEPTH, TILE_DEPTH);
+    localparam int unsigned COLS = ceil_div(WIDTH, TILE_WIDTH);
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned ROW_BITS = COLS * TILE_WIDTH;
 

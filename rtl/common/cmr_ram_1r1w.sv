@@ -2,7 +2,9 @@
 // up to 4,096 bits are flops. Larger arrays are tiled from the PDK's 1R1W
 // register-file macros, picking the macro that needs the least area for this
 // depth and width.
-module cmr_ram_1r1w #(
+module cmr_ram_1r1w
+  import cmr_pkg::*;
+#(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 64
 ) (
@@ -17,11 +19,13 @@ module cmr_ram_1r1w #(
 
   localparam int unsigned FLOP_BITS_MAX = 4096;
 
-  // Macro table: depth, width and footprint in 0.01 um^2
+  // Macros in the order of the instances below
   localparam int unsigned NUM_MACROS = 3;
-  localparam int unsigned MACRO_DEPTH[NUM_MACROS] = '{32, 64, 128};
-  localparam int unsigned MACRO_WIDTH[NUM_MACROS] = '{46, 64, 64};
-  localparam int unsigned MACRO_AREA[NUM_MACROS] = '{10214, 23408, 28090};
+  localparam ram_macro_t MACROS[NUM_MACROS] = '{
+      '{depth: 32, width: 46, area: 10214},
+      '{depth: 64, width: 64, area: 23408},
+      '{depth: 128, width: 64, area: 28090}
+  };
 
   function automatic int unsigned pick_macro();
     int unsigned best;
@@ -30,8 +34,7 @@ module cmr_ram_1r1w #(
     best = 0;
     best_area = '1;
     for (int unsigned m = 0; m < NUM_MACROS; m++) begin
-      area = ((DEPTH + MACRO_DEPTH[m] - 1) / MACRO_DEPTH[m]) *
-          ((WIDTH + MACRO_WIDTH[m] - 1) / MACRO_WIDTH[m]) * MACRO_AREA[m];
+      area = ram_tiled_area(DEPTH, WIDTH, MACROS[m]);
       if (area < best_area) begin
         best = m;
         best_area = area;
@@ -55,11 +58,11 @@ module cmr_ram_1r1w #(
   end else begin : g_macros
 
     localparam int unsigned MACRO = pick_macro();
-    localparam int unsigned TILE_DEPTH = MACRO_DEPTH[MACRO];
-    localparam int unsigned TILE_WIDTH = MACRO_WIDTH[MACRO];
+    localparam int unsigned TILE_DEPTH = MACROS[MACRO].depth;
+    localparam int unsigned TILE_WIDTH = MACROS[MACRO].width;
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROWS = ceil_div(DEPTH, TILE_DEPTH);
+    localparam int unsigned COLS = ceil_div(WIDTH, TILE_WIDTH);
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned ROW_BITS = COLS * TILE_WIDTH;
 

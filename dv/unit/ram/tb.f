@@ -1,2 +1,3 @@
+rtl/common/cmr_pkg.sv
 -f rtl/common/ram.f
 dv/unit/ram/tb_ram.sv

@@ -1,5 +1,5 @@
--f rtl/common/ram.f
 -f rtl/softbit/softbit.f
+-f rtl/common/ram.f
 rtl/common/cmr_const_pkg.sv
 rtl/rate/cmr_rate_gold.sv
 rtl/rate/cmr_rate_llr_buf.sv

@@ -1,3 +1,3 @@
--f rtl/common/ram.f
 -f rtl/softbit/softbit.f
+-f rtl/common/ram.f
 dv/unit/softbit/tb_softbit_buf.sv
