@@ -4,3 +4,9 @@ dv/tb/cmr_tb_sb_source.sv
 dv/tb/cmr_tb_res_sink.sv
 dv/tb/cmr_tb_port_checks.sv
 dv/tb/tb_top.sv
+dv/cover/cmr_regs_cover.sv
+dv/cover/cmr_sched_cover.sv
+dv/cover/cmr_softbit_cover.sv
+dv/cover/cmr_rate_cover.sv
+dv/cover/cmr_result_cover.sv
+dv/cover/cmr_top_cover.sv

@@ -5,3 +5,5 @@ rtl/rate/cmr_rate_gold.sv
 rtl/rate/cmr_rate_llr_buf.sv
 rtl/rate/cmr_rate_recovery.sv
 dv/unit/rate/tb_rate_recovery.sv
+dv/cover/cmr_softbit_cover.sv
+dv/cover/cmr_rate_cover.sv

@@ -1,3 +1,4 @@
 -f rtl/softbit/softbit.f
 -f rtl/common/ram.f
 dv/unit/softbit/tb_softbit_buf.sv
+dv/cover/cmr_softbit_cover.sv

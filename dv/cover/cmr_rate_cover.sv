@@ -1,0 +1,53 @@
+// Cover points of rate recovery
+module cmr_rate_cover
+  import cmr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_start,
+    input logic i_ready,
+    input job_t i_job
+);
+
+  localparam int unsigned PROD_W = 16;
+
+  logic start;
+  logic [PROD_W-1:0] code_len;
+  logic [PROD_W-1:0] e;
+  logic [PROD_W-1:0] e_x7;
+  logic [PROD_W-1:0] k_x16;
+  logic [PROD_W-1:0] k_up_x16;
+  logic [PROD_W-1:0] k_down_x16;
+
+  // Puncturing when 16 K is at most 7 E, shortening otherwise
+  assign start = i_start && i_ready;
+  assign code_len = PROD_W'(1) << i_job.n_log;
+  assign e = PROD_W'(i_job.e);
+  assign e_x7 = 7 * e;
+  assign k_x16 = PROD_W'(i_job.k) << 4;
+  assign k_up_x16 = k_x16 + PROD_W'(16);
+  assign k_down_x16 = k_x16 - PROD_W'(16);
+
+  cp_rate_repeat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && (e > code_len));
+
+  cp_rate_e_eq_n :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && (e == code_len));
+
+  cp_rate_puncture_limit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && (e < code_len) && (k_x16 <= e_x7) && (k_up_x16 > e_x7));
+
+  cp_rate_shorten_limit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && (e < code_len) && (k_x16 > e_x7) && (k_down_x16 <= e_x7));
+
+endmodule
+
+bind cmr_rate_recovery cmr_rate_cover u_cover (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(i_start),
+    .i_ready(o_ready),
+    .i_job  (i_job)
+);

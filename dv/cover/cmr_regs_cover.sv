@@ -1,0 +1,94 @@
+// Cover points of the register file
+module cmr_regs_cover (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        i_psel,
+    input logic        i_penable,
+    input logic        i_pwrite,
+    input logic [11:0] i_paddr,
+    input logic [31:0] i_pwdata,
+    input logic        i_pready,
+    input logic        i_pslverr,
+    input logic        i_slot_strobe,
+    input logic        i_slot_accept,
+    input logic        i_pending,
+    input logic        i_abort_req,
+    input logic [ 1:0] i_ctx_busy,
+    input logic [ 4:0] i_irq_set,
+    input logic [ 3:0] i_err_set
+);
+
+  localparam logic [11:0] CTRL = 12'h008;
+  localparam logic [11:0] IRQ_STATUS = 12'h010;
+  localparam logic [11:0] ERR_STATUS = 12'h01C;
+  localparam logic [11:0] SHADOW_FIRST = 12'h040;
+  localparam logic [11:0] SHADOW_LAST = 12'h1BC;
+
+  // Completed accesses
+  logic access;
+  logic write_ok;
+  logic ctrl_write;
+  logic commit;
+  logic cancel;
+  logic apply;
+  logic shadow_write;
+
+  assign access = i_psel && i_penable && i_pready;
+  assign write_ok = access && i_pwrite && !i_pslverr;
+  assign ctrl_write = write_ok && (i_paddr == CTRL);
+  assign commit = ctrl_write && i_pwdata[0];
+  assign cancel = ctrl_write && i_pwdata[1];
+  assign apply = i_slot_strobe && i_slot_accept && i_pending;
+  assign shadow_write = write_ok && (i_paddr >= SHADOW_FIRST) && (i_paddr <= SHADOW_LAST);
+
+  cp_commit_in_strobe_cycle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) commit && i_slot_strobe);
+
+  cp_commit_at_applying_strobe :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) commit && apply);
+
+  cp_commit_at_strobe_idle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) commit && i_slot_strobe && !i_pending);
+
+  cp_cancel_at_applying_strobe :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cancel && apply);
+
+  cp_commit_and_cancel :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    access && i_pwrite && (i_paddr == CTRL) && (i_pwdata[1:0] == 2'b11));
+
+  cp_shadow_write_at_strobe :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    shadow_write && i_slot_strobe && !i_pending);
+
+  cp_abort_idle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_req && (i_ctx_busy == '0));
+
+  cp_w1c_with_irq_event :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_ok && (i_paddr == IRQ_STATUS) && ((i_pwdata[4:0] & i_irq_set) != '0));
+
+  cp_w1c_with_err_event :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_ok && (i_paddr == ERR_STATUS) && ((i_pwdata[3:0] & i_err_set) != '0));
+
+endmodule
+
+bind cmr_regs cmr_regs_cover u_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_psel       (i_psel),
+    .i_penable    (i_penable),
+    .i_pwrite     (i_pwrite),
+    .i_paddr      (i_paddr),
+    .i_pwdata     (i_pwdata),
+    .i_pready     (o_pready),
+    .i_pslverr    (o_pslverr),
+    .i_slot_strobe(i_slot_strobe),
+    .i_slot_accept(i_slot_accept),
+    .i_pending    (pending_r),
+    .i_abort_req  (o_abort_req),
+    .i_ctx_busy   (i_ctx_busy),
+    .i_irq_set    (irq_set),
+    .i_err_set    (err_set)
+);
