@@ -177,6 +177,15 @@ def main():
     }, [40, 0, 0, 0])
     write_banks(os.path.join(out, "merge.txt"), [merge])
     write_banks(os.path.join(out, "commit.txt"), [random_bank(rng) for _ in range(12)])
+    # Deadline values 40, 1, 0, -1 and -2000 (guard larger than the slot) at
+    # numerologies 0 to 3
+    write_banks(os.path.join(out, "deadline.txt"), [
+        small_bank(rng, 6, cpms=1040, mu=0, guard=1000),
+        small_bank(rng, 6, cpms=2002, mu=1, guard=1000),
+        small_bank(rng, 6, cpms=4000, mu=2, guard=1000),
+        small_bank(rng, 6, cpms=8000, mu=3, guard=1001),
+        small_bank(rng, 6, cpms=8000, mu=3, guard=3000),
+    ])
     write_banks(os.path.join(out, "basic.txt"), [
         small_bank(rng, 12),
         small_bank(rng, 30, cpms=3000, mu=1, guard=1000),

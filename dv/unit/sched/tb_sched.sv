@@ -183,20 +183,29 @@ module tb_sched;
   endtask
 
   // Knobs
-  int   prep_lo;
-  int   prep_hi;
-  int   core_lo;
-  int   core_hi;
-  int   result_lo;
-  int   result_hi;
-  int   ready_pct;
-  int   tlast_lo;
-  int   tlast_hi;
-  int   disc_pct;
+  int prep_lo;
+  int prep_hi;
+  int core_lo;
+  int core_hi;
+  int result_lo;
+  int result_hi;
+  int ready_pct;
+  int tlast_lo;
+  int tlast_hi;
+  int disc_pct;
   logic stall;
   logic disc_en;
   logic commit_req;
-  int   commit_idx;
+  int commit_idx;
+
+  // Rate recovery held not ready before rr_open_at, which the next strobe can
+  // set relative to the deadline it loads
+  longint rr_open_at;
+  bit rr_gate_armed;
+  int rr_gate_offset;
+  longint watch_cyc;
+  bit watch_free;
+  bit watch_prep;
 
   function automatic int rnd(int lo, int hi);
     return (hi <= lo) ? lo : lo + int'($urandom % unsigned'(hi - lo + 1));
@@ -237,6 +246,7 @@ module tb_sched;
   longint sl_expire[MAX_SLOTS];
   int sl_aborted[MAX_SLOTS];
   int sl_prepped[MAX_SLOTS];
+  longint sl_prep_cyc[MAX_SLOTS];
   int sl_closed[MAX_SLOTS];
   int sl_summary[MAX_SLOTS];
   int sl_aborted_records[MAX_SLOTS];
@@ -400,6 +410,12 @@ module tb_sched;
       ev_deadline += int'(events.err_deadline);
       ev_abort_done += int'(events.abort_done);
 
+      // State of the watched cycle, before this cycle's token is queued
+      if (cyc == watch_cyc) begin
+        watch_free = rr_ready && cc_ready && !close_valid && prep_q.size() == 0;
+        watch_prep = prep_start;
+      end
+
       // Preparation start
       if (prep_start) begin
         int seq;
@@ -415,6 +431,7 @@ module tb_sched;
         tb_buf = 1 - tb_buf;
         if (cyc - sl_strobe_cyc[seq] < min_prep_offset) min_prep_offset = cyc - sl_strobe_cyc[seq];
         sl_prepped[seq]++;
+        sl_prep_cyc[seq] = cyc;
         prep_q.push_back(prep_job);
       end
 
@@ -579,7 +596,11 @@ module tb_sched;
       rr_due.delete();
       cc_due.delete();
     end else begin
-      rr_ready <= (rnd(1, 100) <= ready_pct);
+      if (slot_strobe && rr_gate_armed) begin
+        rr_open_at = cyc + 2 + deadline_of(active_idx) + rr_gate_offset;
+        rr_gate_armed = 0;
+      end
+      rr_ready <= (rnd(1, 100) <= ready_pct) && (cyc + 1 >= rr_open_at);
       cc_ready <= (rnd(1, 100) <= ready_pct);
       if (prep_start) begin
         longint last_rr;
@@ -864,6 +885,7 @@ module tb_sched;
       sl_expire[s] = NEVER;
       sl_aborted[s] = 0;
       sl_prepped[s] = 0;
+      sl_prep_cyc[s] = NEVER;
       sl_closed[s] = 0;
       sl_summary[s] = 0;
       sl_aborted_records[s] = 0;
@@ -1014,6 +1036,71 @@ module tb_sched;
     wait_idle();
     check(sl_deadline_records[seq] == 0 && ev_deadline == 0, "DEADLINE after a same-cycle abort");
     check(sl_aborted_records[seq] == ex_count[sl_bank[seq]], "jobs not all ABORTED");
+  endtask
+
+  // For strobe k+1 in cycle s and a value V, slot k is past its deadline from
+  // X = s + 2 + V (s + 2 when V is below 1). Rate recovery becomes ready in
+  // X + free_at. With free_at = -1 job 0 is free to start in X - 1 and must start
+  // there, and job 1 is free in X and must not. With free_at = 0 nothing starts.
+  task automatic run_deadline_exact(int bank, int free_at, bit abort_at_expiry);
+    int seq;
+    longint strobe_cyc;
+    longint expiry;
+    ready_pct = 100;
+    prep_lo = 1;
+    prep_hi = 4;
+    core_lo = 5;
+    core_hi = 20;
+    tlast_lo = 20;
+    tlast_hi = 40;
+    rr_open_at = NEVER;
+    commit(bank);
+    tick(3);
+    seq = n_strobes;
+    strobe();
+    tick(150);
+    check(ex_count[bank] >= 2 && sl_prepped[seq] == 0,
+          "scenario: slot not held before its deadline");
+    rr_gate_armed  = 1;
+    rr_gate_offset = free_at;
+    strobe();
+    strobe_cyc = cyc;
+    expiry = strobe_cyc + 2 + deadline_of(bank);
+    watch_cyc = expiry + free_at;
+    $display(
+        "deadline value %0d, strobe in cycle %0d, expiry in cycle %0d",
+        longint'(banks[bank].glob.cycles_per_ms >> banks[bank].glob.mu) - longint'(banks[bank].glob.deadline_guard),
+        strobe_cyc, expiry);
+    if (abort_at_expiry) begin
+      while (cyc < expiry - 1) tick(1);
+      abort();
+    end
+    while (cyc < expiry + 2) tick(1);
+    check(sl_expire[seq] == expiry, $sformatf("expiry predicted at %0d", sl_expire[seq]));
+    check(watch_free, "scenario: job not free to start in the watched cycle");
+    if (free_at < 0) begin
+      check(watch_prep && sl_prepped[seq] == 1 && sl_prep_cyc[seq] == expiry - 1, $sformatf(
+            "slot %0d: %0d jobs started, last in cycle %0d, expected one in cycle %0d",
+            seq,
+            sl_prepped[seq],
+            sl_prep_cyc[seq],
+            expiry - 1
+            ));
+    end else begin
+      check(!watch_prep && sl_prepped[seq] == 0, $sformatf(
+            "slot %0d: job started in cycle %0d, at or after its deadline", seq, sl_prep_cyc[seq]));
+    end
+    wait_idle();
+    if (abort_at_expiry) begin
+      check(sl_deadline_records[seq] == 0 && ev_deadline == 0, "DEADLINE after a same-cycle abort");
+      check(sl_aborted_records[seq] == ex_count[bank], "jobs not all ABORTED");
+    end else begin
+      check(sl_deadline_records[seq] == ex_count[bank] - sl_prepped[seq], $sformatf(
+            "%0d DEADLINE records, expected %0d",
+            sl_deadline_records[seq],
+            ex_count[bank] - sl_prepped[seq]
+            ));
+    end
   endtask
 
   task automatic run_strobe_abort();
@@ -1175,16 +1262,19 @@ module tb_sched;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3000000;
     load_cases({build_dir, "/cases/", case_name, ".txt"});
 
-    prep_lo   = 2;
-    prep_hi   = 40;
-    core_lo   = 5;
-    core_hi   = 60;
+    prep_lo = 2;
+    prep_hi = 40;
+    core_lo = 5;
+    core_hi = 60;
     result_lo = 1;
     result_hi = 10;
     ready_pct = 80;
-    tlast_lo  = 20;
-    tlast_hi  = 400;
-    disc_pct  = 3;
+    tlast_lo = 20;
+    tlast_hi = 400;
+    disc_pct = 3;
+    rr_open_at = 0;
+    rr_gate_armed = 0;
+    watch_cyc = NEVER;
 
     model_reset();
     errors = 0;
@@ -1213,6 +1303,15 @@ module tb_sched;
       end
       "strobe_abort": run_strobe_abort();
       "abort_deadline": run_abort_deadline();
+      "deadline_exact": begin
+        int bank;
+        int free_at;
+        int abort_at_expiry;
+        if (!$value$plusargs("bank=%d", bank)) bank = 0;
+        if (!$value$plusargs("free_at=%d", free_at)) free_at = -1;
+        if (!$value$plusargs("abort_at_expiry=%d", abort_at_expiry)) abort_at_expiry = 0;
+        run_deadline_exact(bank, free_at, abort_at_expiry != 0);
+      end
       "overrun": run_overrun();
       "late_beats": run_late_beats();
       "random": run_random();
