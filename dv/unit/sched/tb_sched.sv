@@ -250,6 +250,8 @@ module tb_sched;
   int sl_closed[MAX_SLOTS];
   int sl_summary[MAX_SLOTS];
   int sl_aborted_records[MAX_SLOTS];
+  int sl_aborted_retires[MAX_SLOTS];
+  longint sl_abort_cyc[MAX_SLOTS];
   int sl_deadline_records[MAX_SLOTS];
   int sl_decode_records[MAX_SLOTS];
 
@@ -460,6 +462,7 @@ module tb_sched;
         if (abort_req) begin
           for (int c = 0; c < 2; c++) begin
             if (tb_busy[c]) begin
+              if (sl_aborted[ctx_slot[c]] == 0) sl_abort_cyc[ctx_slot[c]] = cyc;
               sl_aborted[ctx_slot[c]] = 1;
               tb_aborted[c] = 1;
               ab_wait[c] = 1;
@@ -694,8 +697,17 @@ module tb_sched;
         check(int'(tok.job.job) == sl_closed[seq] && sl_closed[seq] >= sl_prepped[seq], $sformatf(
               "slot %0d retire for job %0d", seq, tok.job.job));
         check_token(tok.job, seq, 1'b0);
-        if (sl_aborted[seq] == 1) begin
+        if (sl_aborted[seq] == 1 && tok.status == ST_DEADLINE) begin
+          // Retired before the ABORT cycle, one per cycle from the expiry, all
+          // ahead of the first ABORTED retirement
+          check(
+              sl_aborted_retires[seq] == 0 &&
+                  longint'(sl_deadline_records[seq]) < sl_abort_cyc[seq] - sl_expire[seq],
+              $sformatf("slot %0d job %0d DEADLINE after the abort", seq, tok.job.job));
+          n_deadline_closes++;
+        end else if (sl_aborted[seq] == 1) begin
           check(tok.status == ST_ABORTED, "retire of an aborted slot not ABORTED");
+          sl_aborted_retires[seq]++;
         end else begin
           check(tok.status == ST_DEADLINE && sl_expire[seq] < NEVER, "unexpected DEADLINE");
           n_deadline_closes++;
@@ -889,6 +901,8 @@ module tb_sched;
       sl_closed[s] = 0;
       sl_summary[s] = 0;
       sl_aborted_records[s] = 0;
+      sl_aborted_retires[s] = 0;
+      sl_abort_cyc[s] = NEVER;
       sl_deadline_records[s] = 0;
       sl_decode_records[s] = 0;
       sl_sum_beats[s] = -1;
@@ -1103,6 +1117,39 @@ module tb_sched;
     end
   endtask
 
+  // ABORT in cycle X + after, where X is the slot's expiry. Nothing starts, the
+  // jobs retired in X to X + after - 1 keep DEADLINE and the rest are ABORTED.
+  task automatic run_abort_after_deadline(int bank, int after);
+    int seq;
+    longint expiry;
+    ready_pct  = 100;
+    tlast_lo   = 20;
+    tlast_hi   = 40;
+    rr_open_at = NEVER;
+    commit(bank);
+    tick(3);
+    seq = n_strobes;
+    strobe();
+    tick(150);
+    strobe();
+    expiry = cyc + 2 + deadline_of(bank);
+    while (cyc < expiry + after - 1) tick(1);
+    abort();
+    rr_open_at = 0;
+    tick(300);
+    wait_idle();
+    check(sl_expire[seq] == expiry, $sformatf("expiry predicted at %0d", sl_expire[seq]));
+    check(sl_prepped[seq] == 0, "job started after its deadline");
+    check(sl_deadline_records[seq] == after && sl_aborted_records[seq] == ex_count[bank] - after,
+          $sformatf(
+          "%0d DEADLINE and %0d ABORTED records, expected %0d and %0d",
+          sl_deadline_records[seq],
+          sl_aborted_records[seq],
+          after,
+          ex_count[bank] - after
+          ));
+  endtask
+
   task automatic run_strobe_abort();
     core_lo = 100;
     core_hi = 150;
@@ -1303,6 +1350,13 @@ module tb_sched;
       end
       "strobe_abort": run_strobe_abort();
       "abort_deadline": run_abort_deadline();
+      "abort_after_deadline": begin
+        int bank;
+        int after;
+        if (!$value$plusargs("bank=%d", bank)) bank = 0;
+        if (!$value$plusargs("after=%d", after)) after = 2;
+        run_abort_after_deadline(bank, after);
+      end
       "deadline_exact": begin
         int bank;
         int free_at;
