@@ -145,11 +145,16 @@ two cycles later gives survivor r (r below the smaller of L and the number of
 valid candidates) as its candidate index. Survivor r takes path slot r. Every
 survivor's new metric is its candidate metric minus the best candidate metric,
 saturated to 12 bits, and the best candidate metric is given out so that the
-core can add it to the job's metric offset.
+core can add it to the job's metric offset. Each slot also gives the sorter a
+3-bit tag (the slot's origin in the node), which survivor r carries out with its
+candidate index. The core passes the origin this way so that a new slot's
+origin comes from a register and not from a lookup behind the sorter.
 
 The tracker keeps per path slot a 24-bit syndrome, an alive flag and an 8-bit
 RNTI hypothesis mask. It is loaded at job start and takes one event per node,
 after the node's last sort: the parent slot of each new slot (composed over the
 node's rounds), the occupied flags, k0, the number of information bits n (0 to
-32) and the n decided bits of each new slot. It may lag the core by a few
-events, and the core waits for it at the end of a job.
+32) and the n decided bits of each new slot. It takes every event in the cycle
+it is offered, because it clears an event in at most four cycles and a node
+takes at least six from one decision to the next, so the core never holds a
+node back for it. The core waits for it only at the end of a job.
