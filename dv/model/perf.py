@@ -488,9 +488,10 @@ def bler_writer(name, frames_by_al, processes):
         for base in range(0, len(frames), per_slot):
             writer.strobe({"gap": 1500, "wait": "older", "delay": 4})
             soft = full_slot_soft()
-            for job, (_, llr) in enumerate(frames[base:base + per_slot]):
+            for job, (payload, llr) in enumerate(frames[base:base + per_slot]):
                 begin = slots.SB_PER_CCE * al * job
                 soft[begin:begin + len(llr)] = channel.quantize(llr)
+                writer.sent.append((writer.model.epoch, writer.model.seq, payload, bler.RNTI))
                 where[(writer.model.epoch, writer.model.seq, job)] = (al, start + base + job)
             writer.packet({"packet": {"soft": soft}})
     return writer, where

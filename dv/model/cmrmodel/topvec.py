@@ -86,6 +86,31 @@ def check_crc_against_py3gpp(payload, rnti, c):
         raise ValueError(f"model CRC differs from py3gpp under RNTI {rnti:#06x}")
 
 
+def py3gpp_crc(payload, rnti):
+    """Scrambled CRC bits p_0 to p_23 of a DCI payload, from py3gpp's CRC24C."""
+    import py3gpp
+
+    block = np.concatenate([np.ones(slots.CRC_LEN, dtype=int), np.asarray(payload, dtype=int)])
+    coded = np.asarray(py3gpp.nrCRCEncode(block, "24C", mask=int(rnti))).reshape(-1)
+    return [int(bit) for bit in coded[len(block):]]
+
+
+def dci_lines(sent):
+    """dci.txt: one line per DCI sent, for the testbench's own CRC check.
+
+    Each line holds the epoch, the slot sequence number, A, the RNTI value,
+    the 24 scrambled CRC bits (p_0 in bit 23) and the payload in three words
+    packed as in a record.
+    """
+    lines = []
+    for epoch, seq, payload, rnti in sent:
+        crc_word = sum(bit << (slots.CRC_LEN - 1 - j) for j, bit in enumerate(py3gpp_crc(payload, rnti)))
+        words = (records.payload_beats(payload) + [0, 0, 0])[:3]
+        lines.append(f"D {epoch} {seq} {len(payload)} {rnti:04x} {crc_word:06x} "
+                     + " ".join(f"{word:016x}" for word in words))
+    return lines
+
+
 def inverted_bits(encoded, positions, e):
     """Rate-matched bits with the mother-code bits at the given natural-order
     positions inverted before rate matching, so every repetition is inverted."""
@@ -127,7 +152,8 @@ def dci_soft_bits(bank, spec, name):
     return soft, payload
 
 
-def packet_soft_bits(bank, spec, name):
+def packet_soft_bits(bank, spec, name, sent=None):
+    """Beats of a packet. Every DCI placed in it is appended to sent as (payload, RNTI)."""
     cces = spec.get("cces", 1)
     count = spec.get("beats", -(-cces * slots.SB_PER_CCE // slots.SB_PER_BEAT))
     soft = np.zeros(count * slots.SB_PER_BEAT, dtype=np.int64)
@@ -137,7 +163,11 @@ def packet_soft_bits(bank, spec, name):
     elif content == "constant":
         soft[:] = spec.get("value", 0)
     for index, dci in enumerate(spec.get("dcis", [])):
-        values, _ = dci_soft_bits(bank, dci, f"{name}/dci{index}")
+        values, payload = dci_soft_bits(bank, dci, f"{name}/dci{index}")
+        if sent is not None:
+            sent.append((payload, bank.rntis[dci.get("rnti", 0)]))
+            if "tie_rnti" in dci:
+                sent.append((payload, bank.rntis[dci["tie_rnti"]]))
         start = slots.SB_PER_CCE * dci.get("cce", 0)
         soft[start:start + len(values)] = values[: max(0, len(soft) - start)]
     return slots.pack_beats(soft)
@@ -178,6 +208,7 @@ class Writer:
         self.after_strobe = False
         self.packets = 0
         self.untimed_accesses = 0
+        self.sent = []
 
     # control events
 
@@ -404,8 +435,11 @@ class Writer:
         name = f"{self.name}/packet{self.packets}"
         self.packets += 1
         bank = self.model.active
-        beats = packet_soft_bits(bank, spec, name)
-        tag = (self.model.seq + spec.get("tag_offset", 0)) & 0xF
+        placed = []
+        beats = packet_soft_bits(bank, spec, name, placed)
+        seq = self.model.seq + spec.get("tag_offset", 0)
+        tag = seq & 0xF
+        self.sent += [(self.model.epoch, seq, payload, rnti) for payload, rnti in placed]
         framed = []
         for index, data in enumerate(beats):
             first = index == 0 and spec.get("first", True)
@@ -521,7 +555,8 @@ class Writer:
             f"drain {scenario.get('drain', 3000)}",
         ]
         files = {"params.txt": params, "ctrl.txt": self.ctrl, "apb.txt": self.apb,
-                 "sb.txt": self.stream, "sink.txt": self.sink, "expect.txt": self.expected()}
+                 "sb.txt": self.stream, "sink.txt": self.sink, "expect.txt": self.expected(),
+                 "dci.txt": dci_lines(self.sent)}
         header = f"# written by cmrmodel.topvec from {self.name}.json, do not edit"
         for filename, lines in files.items():
             with open(os.path.join(folder, filename), "w") as handle:
