@@ -1,4 +1,4 @@
-// APB4 master with zero-wait checking
+// APB4 master that counts wait states
 module cmr_tb_apb (
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -14,7 +14,10 @@ module cmr_tb_apb (
     input  logic        i_pslverr
 );
 
+  // Wait states outside a reset. An access phase held through a reset waits
+  // for the slave to leave reset, which the port checks time on their own.
   int unsigned wait_states = 0;
+  logic held = 1'b0;
 
   initial begin
     o_psel = 1'b0;
@@ -39,10 +42,12 @@ module cmr_tb_apb (
     o_pprot = 3'($urandom_range(7));
     @(negedge i_clk);
     o_penable = 1'b1;
+    held = 1'b0;
     forever begin
       @(posedge i_clk);
+      if (!i_rst_n) held = 1'b1;
       if (i_pready) break;
-      wait_states++;
+      if (!held) wait_states++;
     end
     rdata = i_prdata;
     error = i_pslverr;

@@ -53,6 +53,16 @@ module cmr_tb_port_checks (
   assert property (@(posedge i_clk) !i_rst_n && was_in_reset |-> !i_pready && !i_pslverr && !i_irq)
   else $error("TEST FAILED: o_pready, o_pslverr or o_irq high in reset");
 
+  // PREADY is 0 in the first cycle after reset and 1 in every later one, so an
+  // access phase held through reset completes in the second cycle after it
+  pready_after_reset_a :
+  assert property (@(posedge i_clk) i_rst_n && was_in_reset |-> !i_pready)
+  else $error("TEST FAILED: o_pready high in the first cycle after reset");
+
+  pready_running_a :
+  assert property (@(posedge i_clk) i_rst_n && was_in_reset === 1'b0 |-> i_pready)
+  else $error("TEST FAILED: o_pready low after the first cycle after reset");
+
   outputs_known_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(controls))
   else $error("TEST FAILED: unknown control output");

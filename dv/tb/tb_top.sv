@@ -112,6 +112,38 @@ module tb_top;
       .i_irq       (irq)
   );
 
+  cmr_tb_invariants invariants (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pready     (pready),
+      .i_pslverr    (pslverr),
+      .i_slot_strobe(slot_strobe),
+      .i_res_tvalid (res_tvalid),
+      .i_res_tready (res_tready),
+      .i_res_tdata  (res_tdata),
+      .i_res_tlast  (res_tlast)
+  );
+
+  logic decode_owed = 1'b0;
+
+  cmr_tb_cover cover_points (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pready     (pready),
+      .i_sb_tvalid  (sb_tvalid),
+      .i_sb_tready  (sb_tready),
+      .i_sb_first   (sb_tuser[0]),
+      .i_sb_tlast   (sb_tlast),
+      .i_decode_owed(decode_owed)
+  );
+
   // Test parameters
   string folder;
   string test_case;
@@ -129,6 +161,8 @@ module tb_top;
   int apb_lines_done = 0;
   longint unsigned start_time = 0;
   int epoch = 0;
+  int strobes_in_epoch = 0;
+  longint unsigned latest_strobe = 0;
 
   // Expected records
   logic [63:0] expect_data[MAX_BEATS];
@@ -402,6 +436,21 @@ module tb_top;
     return 0;
   endfunction
 
+  // A slot owes job records and is past its expansion, so a decode is running
+  // or waiting for the sink
+  localparam int UNTIL_DECODE = 100;
+
+  function automatic bit owes_decode();
+    for (int q = 0; q < queue_count; q++) begin
+      int slot;
+      if (queue_epoch[q] != epoch || !jobs_left(q)) continue;
+      slot = int'(expect_data[record_base[queue_first[q]]][55:40]);
+      if (slot < strobes_in_epoch - 1) return 1;
+      if (slot == strobes_in_epoch - 1 && cycle > latest_strobe + UNTIL_DECODE) return 1;
+    end
+    return 0;
+  endfunction
+
   task automatic check_record();
     int chosen;
     bit as_alt;
@@ -593,10 +642,14 @@ module tb_top;
         slot_strobe = 1'b1;
         @(negedge clk);
         slot_strobe = 1'b0;
+        strobes_in_epoch++;
+        latest_strobe = control_time[control_count];
         if (verbose)
           $display("%0d: strobe, control event %0d", control_time[control_count], control_count);
       end else if (kind == "X") begin
+        decode_owed = owes_decode();
         rst_n = 1'b0;
+        strobes_in_epoch = 0;
         @(posedge clk);
         end_epoch();
         repeat (length - 1) @(posedge clk);
@@ -774,6 +827,7 @@ module tb_top;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     load_expected();
+    invariants.load(path("dci.txt"));
     sink.busy_percent   = backpressure;
     source.idle_percent = idle_percent;
     $display("Case %s: %0d slot queues, %0d records expected, seed %0d", test_case, queue_count,

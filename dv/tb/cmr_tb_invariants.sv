@@ -1,0 +1,542 @@
+// Port-level invariants: the CRC of every DCI, the generation and slot of every
+// record, and the earliest time of every DEADLINE record
+module cmr_tb_invariants (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        i_psel,
+    input logic        i_penable,
+    input logic        i_pwrite,
+    input logic [11:0] i_paddr,
+    input logic [31:0] i_pwdata,
+    input logic        i_pready,
+    input logic        i_pslverr,
+    input logic        i_slot_strobe,
+    input logic        i_res_tvalid,
+    input logic        i_res_tready,
+    input logic [63:0] i_res_tdata,
+    input logic        i_res_tlast
+);
+
+  localparam int MAX_DCIS = 4096;
+  localparam int MAX_EVENTS = 16384;
+  localparam int MAX_STROBES = 4096;
+  localparam int MAX_STATES = 64;
+  localparam int EXPANSION_CYCLES = 96;
+  localparam int CRC_LEN = 24;
+  localparam logic [23:0] CRC24C_POLY = 24'hB2B117;
+
+  // Register map
+  localparam logic [11:0] CTRL = 12'h008;
+  localparam logic [11:0] CFG = 12'h040;
+  localparam logic [11:0] DEADLINE_GUARD = 12'h044;
+  localparam logic [11:0] CYCLES_PER_MS = 12'h048;
+  localparam logic [11:0] RNTI0 = 12'h080;
+  localparam int NUM_RNTI = 8;
+
+  localparam int EVENT_STROBE = 0;
+  localparam int EVENT_COMMIT = 1;
+  localparam int EVENT_CANCEL = 2;
+  localparam int EVENT_WRITE = 3;
+
+  localparam int STROBE_UNKNOWN = 0;
+  localparam int STROBE_OPENED = 1;
+  localparam int STROBE_DROPPED = 2;
+
+  localparam int STATUS_DEADLINE = 2;
+
+  // Active bank fields that a record can be checked against
+  typedef struct packed {
+    logic [15:0]  gen;
+    logic         pending;
+    logic         expanding;
+    logic [63:0]  last_open;
+    logic [9:0]   cfg;
+    logic [15:0]  guard;
+    logic [19:0]  cycles_per_ms;
+    logic [127:0] rntis;
+  } history_t;
+
+  longint unsigned cycle = 0;
+  int epoch = 0;
+  bit was_running = 0;
+
+  // DCIs sent, from dci.txt
+  int dci_count = 0;
+  int dci_epoch[MAX_DCIS];
+  int dci_slot[MAX_DCIS];
+  int dci_size[MAX_DCIS];
+  logic [15:0] dci_rnti[MAX_DCIS];
+  logic [23:0] dci_crc[MAX_DCIS];
+  logic [63:0] dci_payload[MAX_DCIS][3];
+  bit loaded = 0;
+
+  // What happened at the ports since the latest reset, in order
+  int event_count = 0;
+  int event_kind[MAX_EVENTS];
+  longint unsigned event_cycle[MAX_EVENTS];
+  int event_strobe[MAX_EVENTS];
+  logic [11:0] event_address[MAX_EVENTS];
+  logic [31:0] event_data[MAX_EVENTS];
+  int strobe_count = 0;
+  longint unsigned strobe_cycle[MAX_STROBES];
+  int strobe_event[MAX_STROBES];
+  int strobe_status[MAX_STROBES];
+
+  // Replay of that history, branching where the port cannot tell whether a
+  // strobe opened its slot
+  history_t states[MAX_STATES];
+  int state_count;
+  history_t found[MAX_STATES];
+  int found_count;
+  logic [9:0] shadow_cfg;
+  logic [15:0] shadow_guard;
+  logic [19:0] shadow_cycles_per_ms;
+  logic [127:0] shadow_rntis;
+
+  // Checkpoint after a strobe whose outcome is settled
+  int check_event = -1;
+  int check_strobe = -1;
+  history_t check_states[MAX_STATES];
+  int check_count = 0;
+  logic [9:0] check_cfg;
+  logic [15:0] check_guard;
+  logic [19:0] check_cycles_per_ms;
+  logic [127:0] check_rntis;
+
+  // Received record
+  logic [63:0] beats[8];
+  int beat_count = 0;
+  longint unsigned first_beat_cycle = 0;
+
+  // Figures for the log
+  int crcs_checked = 0;
+  int records_checked = 0;
+  int deadlines_timed = 0;
+  longint unsigned deadline_margin = 0;
+
+  function automatic void fail(input string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    $fatal(1, "TEST FAILED: %s", reason);
+  endfunction
+
+  // CRC24C over 24 leading ones and the payload, with the RNTI on the last 16
+  // CRC bits. Bit 23 of the result is p_0.
+  function automatic logic [23:0] dci_crc_of(input logic [63:0] payload[3], input int size,
+                                             input logic [15:0] rnti);
+    logic [23:0] register;
+    logic feedback;
+    logic data;
+    register = '0;
+    for (int i = 0; i < CRC_LEN + size; i++) begin
+      data = i < CRC_LEN ? 1'b1 : payload[(i-CRC_LEN)/64][63-(i-CRC_LEN)%64];
+      feedback = register[23] ^ data;
+      register = register << 1;
+      if (feedback) register ^= CRC24C_POLY;
+    end
+    return register ^ {8'h00, rnti};
+  endfunction
+
+  function automatic logic [63:0] payload_mask(input int word, input int size);
+    int bits;
+    bits = size - 64 * word;
+    if (bits <= 0) return '0;
+    if (bits >= 64) return '1;
+    return ~(64'hFFFF_FFFF_FFFF_FFFF >> bits);
+  endfunction
+
+  // dci.txt: D epoch slot A rnti crc word0 word1 word2
+  task automatic load(input string name);
+    int file;
+    string line;
+    int count;
+    logic [63:0] words[3];
+    file = $fopen(name, "r");
+    if (file == 0) fail({"cannot open ", name});
+    while (!$feof(
+        file
+    )) begin
+      if ($fgets(line, file) == 0) break;
+      if (line.len() > 0 && line[line.len()-1] == "\n") line = line.substr(0, line.len() - 2);
+      if (line.len() == 0 || line[0] == "#" || line == "end") continue;
+      if (dci_count == MAX_DCIS) fail("dci.txt holds more DCIs than the checker");
+      count = $sscanf(
+          line,
+          "D %d %d %d %h %h %h %h %h",
+          dci_epoch[dci_count],
+          dci_slot[dci_count],
+          dci_size[dci_count],
+          dci_rnti[dci_count],
+          dci_crc[dci_count],
+          words[0],
+          words[1],
+          words[2]
+      );
+      if (count != 8) fail({"dci.txt: cannot parse ", line});
+      for (int w = 0; w < 3; w++) dci_payload[dci_count][w] = words[w];
+
+      // py3gpp wrote the CRC, so this compares our CRC with it once per DCI
+      if (dci_crc_of(words, dci_size[dci_count], dci_rnti[dci_count]) != dci_crc[dci_count])
+        fail($sformatf(
+             "testbench CRC %06h differs from py3gpp's %06h for %s",
+             dci_crc_of(
+                 words, dci_size[dci_count], dci_rnti[dci_count]
+             ),
+             dci_crc[dci_count],
+             line
+             ));
+      dci_count++;
+    end
+    $fclose(file);
+    loaded = 1;
+  endtask
+
+  // History
+
+  function automatic void add_event(input int kind, input int strobe, input logic [11:0] address,
+                                    input logic [31:0] data);
+    if (event_count == MAX_EVENTS) fail("more port events since reset than the checker holds");
+    event_kind[event_count] = kind;
+    event_cycle[event_count] = cycle;
+    event_strobe[event_count] = strobe;
+    event_address[event_count] = address;
+    event_data[event_count] = data;
+    event_count++;
+  endfunction
+
+  function automatic void clear_history();
+    event_count  = 0;
+    strobe_count = 0;
+    check_event  = -1;
+    check_strobe = -1;
+  endfunction
+
+  function automatic void add_state(input history_t state);
+    for (int i = 0; i < state_count; i++) if (states[i] == state) return;
+    if (state_count == MAX_STATES) fail("too many configuration histories to follow");
+    states[state_count] = state;
+    state_count++;
+  endfunction
+
+  function automatic void shadow_write(input logic [11:0] address, input logic [31:0] data);
+    if (address == CFG) shadow_cfg = data[9:0] & 10'h133;
+    else if (address == DEADLINE_GUARD) shadow_guard = data[15:0];
+    else if (address == CYCLES_PER_MS) shadow_cycles_per_ms = data[19:0];
+    else if (address >= RNTI0 && address < RNTI0 + 4 * NUM_RNTI)
+      shadow_rntis[16*((address-RNTI0)/4)+:16] = data[15:0];
+  endfunction
+
+  // Replays the history up to strobe target. found holds the states right
+  // after it: those in which it opened its slot, or all of them.
+  function automatic void replay(input int target, input bit opened_only);
+    history_t reset_state;
+    history_t state;
+    history_t previous[MAX_STATES];
+    int previous_count;
+    int start;
+    bit opened;
+    bit may_open;
+    bit may_drop;
+    if (check_strobe >= 0 && check_strobe < target) begin
+      start = check_event + 1;
+      state_count = check_count;
+      for (int i = 0; i < check_count; i++) states[i] = check_states[i];
+      shadow_cfg = check_cfg;
+      shadow_guard = check_guard;
+      shadow_cycles_per_ms = check_cycles_per_ms;
+      shadow_rntis = check_rntis;
+    end else begin
+      start = 0;
+      reset_state = '0;
+      reset_state.cfg = 10'h003;
+      reset_state.guard = 16'h0800;
+      reset_state.cycles_per_ms = 20'h61A80;
+      state_count = 1;
+      states[0] = reset_state;
+      shadow_cfg = reset_state.cfg;
+      shadow_guard = reset_state.guard;
+      shadow_cycles_per_ms = reset_state.cycles_per_ms;
+      shadow_rntis = '0;
+    end
+    found_count = 0;
+
+    for (int e = start; e < event_count; e++) begin
+      case (event_kind[e])
+        EVENT_COMMIT: for (int i = 0; i < state_count; i++) states[i].pending = 1'b1;
+        EVENT_CANCEL: for (int i = 0; i < state_count; i++) states[i].pending = 1'b0;
+        EVENT_WRITE:  shadow_write(event_address[e], event_data[e]);
+        default: begin
+          previous_count = state_count;
+          for (int i = 0; i < state_count; i++) previous[i] = states[i];
+          state_count = 0;
+          for (int i = 0; i < previous_count; i++) begin
+            state = previous[i];
+
+            // Expansion runs for 96 cycles after an opening strobe
+            if (state.expanding && event_cycle[e] - state.last_open > EXPANSION_CYCLES) begin
+              state.expanding = 1'b0;
+              state.last_open = '0;
+            end
+            may_open = !state.expanding && strobe_status[event_strobe[e]] != STROBE_DROPPED;
+            may_drop = strobe_status[event_strobe[e]] != STROBE_OPENED;
+            if (may_open) begin
+              history_t next;
+              next = state;
+              if (next.pending) begin
+                next.gen++;
+                next.pending = 1'b0;
+                next.cfg = shadow_cfg;
+                next.guard = shadow_guard;
+                next.cycles_per_ms = shadow_cycles_per_ms;
+                next.rntis = shadow_rntis;
+              end
+              next.expanding = 1'b1;
+              next.last_open = event_cycle[e];
+              add_state(next);
+              if (event_strobe[e] == target) begin
+                found[found_count] = next;
+                found_count++;
+              end
+            end
+            if (may_drop) begin
+              add_state(state);
+              if (event_strobe[e] == target && !opened_only) begin
+                found[found_count] = state;
+                found_count++;
+              end
+            end
+          end
+          if (event_strobe[e] == target) return;
+        end
+      endcase
+    end
+    fail($sformatf("strobe %0d is not in the history", target));
+  endfunction
+
+  // Keep the states after strobe slot that agree with its observed generation
+  function automatic void settle(input int slot, input logic [15:0] gen);
+    bit known;
+    known = 1;
+    for (int t = 0; t <= slot; t++) if (strobe_status[t] == STROBE_UNKNOWN) known = 0;
+    if (!known || slot <= check_strobe) return;
+    check_count = 0;
+    for (int i = 0; i < found_count; i++)
+    if (found[i].gen == gen) begin
+      check_states[check_count] = found[i];
+      check_count++;
+    end
+    check_strobe = slot;
+    check_event = strobe_event[slot];
+    check_cfg = shadow_cfg;
+    check_guard = shadow_guard;
+    check_cycles_per_ms = shadow_cycles_per_ms;
+    check_rntis = shadow_rntis;
+  endfunction
+
+  function automatic void mark(input int slot, input int status, input string what);
+    if (slot < 0 || slot >= strobe_count)
+      fail($sformatf("%s names slot %0d, but %0d strobes came since reset", what, slot, strobe_count
+           ));
+    if (strobe_status[slot] != STROBE_UNKNOWN && strobe_status[slot] != status)
+      fail($sformatf(
+           "%s reports slot %0d %s, which an earlier record contradicts",
+           what,
+           slot,
+           status == STROBE_OPENED ? "opened" : "dropped"
+           ));
+    strobe_status[slot] = status;
+  endfunction
+
+  // Slot index of a 16-bit SLOT field: the latest strobe with those low bits
+  function automatic int slot_index(input logic [15:0] field);
+    for (int t = strobe_count - 1; t >= 0; t--) if (t[15:0] == field) return t;
+    return -1;
+  endfunction
+
+  // Records
+
+  function automatic string gens_found();
+    string text;
+    text = "";
+    for (int i = 0; i < found_count; i++) text = {text, $sformatf(" %0d", found[i].gen)};
+    return text;
+  endfunction
+
+  function automatic void check_generation(input int slot, input logic [15:0] gen,
+                                           input string what);
+    bit match;
+    replay(slot, 1);
+    if (found_count == 0)
+      fail($sformatf("%s of slot %0d, which no history of the ports lets open", what, slot));
+    match = 0;
+    for (int i = 0; i < found_count; i++) if (found[i].gen == gen) match = 1;
+    if (!match)
+      fail($sformatf(
+           "%s of slot %0d carries GEN %0d, the commits seen give%s", what, slot, gen, gens_found()
+           ));
+    settle(slot, gen);
+  endfunction
+
+  function automatic void check_dci(input int slot, input logic [15:0] gen);
+    int size;
+    int index;
+    logic [15:0] rnti;
+    logic [63:0] payload[3];
+    logic [23:0] crc;
+    bit sent;
+    bit rnti_ok;
+    size  = int'(beats[1][63:56]);
+    index = int'(beats[1][55:52]);
+    rnti  = beats[1][51:36];
+    for (int w = 0; w < 3; w++) payload[w] = w + 2 < beat_count ? beats[w+2] : '0;
+
+    // RNTI value against the table of the slot's generation
+    rnti_ok = 0;
+    if (index < NUM_RNTI)
+      for (int i = 0; i < found_count; i++)
+      if (found[i].gen == gen && found[i].rntis[16*index+:16] == rnti) rnti_ok = 1;
+    if (!rnti_ok)
+      fail(
+          $sformatf(
+          "DCI of slot %0d reports RNTI %04h at index %0d, not in its RNTI table", slot, rnti, index
+          ));
+
+    // CRC of the payload under that RNTI against the DCI that was sent
+    crc  = dci_crc_of(payload, size, rnti);
+    sent = 0;
+    for (int d = 0; d < dci_count; d++) begin
+      bit same;
+      if (dci_epoch[d] != epoch || dci_slot[d] != slot || dci_size[d] != size) continue;
+      same = 1;
+      for (int w = 0; w < 3; w++)
+      if (((payload[w] ^ dci_payload[d][w]) & payload_mask(w, size)) != 0) same = 0;
+      if (!same) continue;
+      sent = 1;
+      if (dci_crc[d] == crc) begin
+        crcs_checked++;
+        return;
+      end
+    end
+    if (sent)
+      fail($sformatf(
+           "DCI of slot %0d: CRC %06h of its payload under RNTI %04h matches no sent DCI",
+           slot,
+           crc,
+           rnti
+           ));
+    fail(
+        $sformatf(
+        "DCI of slot %0d (A %0d, RNTI %04h) carries a payload that was never sent", slot, size, rnti
+        ));
+  endfunction
+
+  // A job can only be retired by the deadline once its slot is past it
+  function automatic void check_deadline(input int slot);
+    longint unsigned earliest;
+    longint unsigned expiry;
+    longint value;
+    if (slot + 1 >= strobe_count)
+      fail($sformatf("DEADLINE record of slot %0d before the strobe that loads its deadline", slot
+           ));
+    replay(slot + 1, 0);
+    earliest = 0;
+    for (int i = 0; i < found_count; i++) begin
+      value  = longint'(found[i].cycles_per_ms >> found[i].cfg[5:4]) - longint'(found[i].guard);
+      expiry = strobe_cycle[slot+1] + 2 + (value < 1 ? 0 : value);
+      if (i == 0 || expiry < earliest) earliest = expiry;
+    end
+    if (first_beat_cycle < earliest)
+      fail($sformatf(
+           "DEADLINE record of slot %0d leaves in cycle %0d, before its deadline at %0d",
+           slot,
+           first_beat_cycle,
+           earliest
+           ));
+    if (deadlines_timed == 0 || first_beat_cycle - earliest < deadline_margin)
+      deadline_margin = first_beat_cycle - earliest;
+    deadlines_timed++;
+  endfunction
+
+  function automatic void check_record();
+    int kind;
+    int slot;
+    int first;
+    int count;
+    logic [15:0] gen;
+    kind = int'(beats[0][63:60]);
+    gen  = beats[0][39:24];
+    slot = slot_index(beats[0][55:40]);
+    if (kind == 2 && beats[0][57]) begin
+      first = slot;
+      count = int'(beats[1][31:16]);
+      if (first < 1 || count < 1)
+        fail($sformatf("overrun summary for slot %0d and %0d slots", beats[0][55:40], count));
+      for (int t = first; t < first + count; t++) mark(t, STROBE_DROPPED, "overrun summary");
+      mark(first - 1, STROBE_OPENED, "overrun summary");
+      check_generation(first - 1, gen, "overrun summary");
+    end else if (kind == 1 || kind == 2) begin
+      mark(slot, STROBE_OPENED, kind == 1 ? "job record" : "summary");
+      check_generation(slot, gen, kind == 1 ? "job record" : "summary");
+      if (kind == 1 && beats[0][59:58] == 0) check_dci(slot, gen);
+      if (kind == 1 && beats[0][59:58] == STATUS_DEADLINE) check_deadline(slot);
+    end
+    records_checked++;
+  endfunction
+
+  // Port monitor
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (!i_rst_n) begin
+      if (was_running) begin
+        epoch++;
+        clear_history();
+      end
+      was_running = 0;
+      beat_count  = 0;
+    end else begin
+      was_running = 1;
+      if (i_slot_strobe) begin
+        if (strobe_count == MAX_STROBES) fail("more strobes since reset than the checker holds");
+        strobe_cycle[strobe_count]  = cycle;
+        strobe_status[strobe_count] = STROBE_UNKNOWN;
+        strobe_event[strobe_count]  = event_count;
+        add_event(EVENT_STROBE, strobe_count, '0, '0);
+        strobe_count++;
+      end
+
+      // Accepted writes, after a strobe of the same cycle
+      if (i_psel && i_penable && i_pready && i_pwrite && !i_pslverr) begin
+        if (i_paddr == CTRL) begin
+          if (i_pwdata[0]) add_event(EVENT_COMMIT, -1, i_paddr, i_pwdata);
+          if (i_pwdata[1]) add_event(EVENT_CANCEL, -1, i_paddr, i_pwdata);
+        end else if (i_paddr == CFG || i_paddr == DEADLINE_GUARD || i_paddr == CYCLES_PER_MS ||
+                     (i_paddr >= RNTI0 && i_paddr < RNTI0 + 4 * NUM_RNTI)) begin
+          add_event(EVENT_WRITE, -1, i_paddr, i_pwdata);
+        end
+      end
+
+      if (i_res_tvalid && i_res_tready) begin
+        if (beat_count == 0) first_beat_cycle = cycle;
+        if (beat_count < 8) beats[beat_count] = i_res_tdata;
+        beat_count++;
+        if (i_res_tlast) begin
+          if (!loaded) fail("record received before dci.txt was loaded");
+          check_record();
+          beat_count = 0;
+        end
+      end
+    end
+  end
+
+  final begin
+    $display("Invariants: %0d DCI CRCs recomputed, %0d records checked for GEN and SLOT",
+             crcs_checked, records_checked);
+    if (deadlines_timed > 0)
+      $display(
+          "Invariants: %0d DEADLINE records timed, the closest %0d cycles after its deadline",
+          deadlines_timed,
+          deadline_margin
+      );
+  end
+
+endmodule
