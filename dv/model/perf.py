@@ -331,6 +331,44 @@ def et_first_crc(processes, slot_count=2):
     return writer
 
 
+def et_dci(processes, slot_count=2, descriptors=12):
+    """Random slots with real DCIs, early termination off and then, after a reset,
+    on. The configurations and packets are the same in both runs."""
+    generator = np.random.default_rng(2718)
+    writer = PerfWriter("et_dci", {"seed": 19, "backpressure": 20, "watchdog": 400000})
+    configs = []
+    for index in range(slot_count):
+        config = random_config(generator, index == 0)
+        config["cfg"] = {"list": int(generator.choice((2, 4, 8))), "mu": 0, "et": 0}
+        for desc in config["desc"]:
+            if desc["index"] >= descriptors:
+                desc["valid"] = 0
+        configs.append(config)
+    packets = []
+    for run, et in enumerate((0, 1)):
+        if run:
+            writer.reset({"gap": 100, "wait": "all", "length": 8})
+        for index, config in enumerate(configs):
+            config = dict(config, cfg=dict(config["cfg"], et=et))
+            writer.config(config)
+            writer.strobe({"gap": 300, "wait": "all", "delay": 4})
+            if run == 0:
+                placed = []
+                spec = {"cces": 96, "content": "random", "dcis": packet_dcis(writer, generator)}
+                beats = topvec.packet_soft_bits(writer.model.active, spec, f"et_dci/slot{index}",
+                                                placed)
+                soft = [value for beat in beats for value in slots.unpack_beat(beat)]
+                packets.append((soft, placed))
+            soft, placed = packets[index]
+            writer.sent += [(writer.model.epoch, writer.model.seq, payload, rnti)
+                            for payload, rnti in placed]
+            writer.packet({"packet": {"soft": soft}})
+    jobs = sum(len(slot.jobs) for slot in writer.model.queues)
+    log(f"et_dci: {jobs // 2} jobs per run, lists {[c['cfg']['list'] for c in configs]}")
+    writer.perf.append(f"E et_ratio_dci 0 1 -1 {NO_TARGET}")
+    return writer
+
+
 # Reconfiguration under traffic
 
 
@@ -615,12 +653,13 @@ SCENARIOS = {
     "slot": slot,
     "et_noise": et_noise,
     "et_first_crc": et_first_crc,
+    "et_dci": et_dci,
     "reconfig": reconfig,
     "reconfig_full_a": reconfig_full_a,
     "reconfig_full_b": reconfig_full_b,
     "bler_subset": bler_subset,
 }
-DEFAULT = ["latency", "slot", "et_noise", "et_first_crc", "reconfig", "bler_subset"]
+DEFAULT = ["latency", "slot", "et_noise", "et_first_crc", "et_dci", "reconfig", "bler_subset"]
 
 
 def main(argv=None):
