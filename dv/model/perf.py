@@ -139,7 +139,8 @@ class PerfWriter(topvec.Writer):
         self.finish()
         self.decodes.prefetch(self.model, processes)
         expected = [record for slot in self.model.queues for record in self.model.slot_records(slot)]
-        beats = sum(len(record.beats) + len(record.alt or []) for record in expected)
+        beats = sum(len(record.beats) + len(record.alt or []) + len(record.alt2 or [])
+                    for record in expected)
         if (len(expected) > PLAYER_RECORDS or beats > PLAYER_BEATS
                 or len(self.model.queues) > PLAYER_QUEUES):
             raise ValueError(f"{self.name}: {len(expected)} records of {beats} beats in "

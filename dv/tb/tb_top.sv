@@ -171,6 +171,7 @@ module tb_top;
   int record_group[MAX_RECORDS];
   int record_beats[MAX_RECORDS];
   int record_alt_beats[MAX_RECORDS];
+  int record_alt2_beats[MAX_RECORDS];
   int record_base[MAX_RECORDS];
   string record_text[MAX_RECORDS];
   int record_count = 0;
@@ -180,6 +181,7 @@ module tb_top;
   int queue_next[MAX_QUEUES];
   int queue_epoch[MAX_QUEUES];
   bit queue_alt_seen[MAX_QUEUES];
+  bit queue_alt2_seen[MAX_QUEUES];
   int queue_status_count[MAX_QUEUES][4];
   int queue_count = 0;
   longint group_expect[MAX_GROUPS];
@@ -264,6 +266,7 @@ module tb_top;
     int group;
     int beats;
     int alt;
+    int alt2;
     longint total;
     logic [63:0] data;
     logic [63:0] mask;
@@ -280,12 +283,13 @@ module tb_top;
         queue_next[q] = 0;
         queue_epoch[q] = e;
         queue_alt_seen[q] = 0;
+        queue_alt2_seen[q] = 0;
         for (int s = 0; s < 4; s++) queue_status_count[q][s] = 0;
         queue_count++;
         for (int r = 0; r < n; r++) begin
           int hash;
           next_line(file, line);
-          if ($sscanf(line, "R %d %d %d %d", flags, group, beats, alt) != 4)
+          if ($sscanf(line, "R %d %d %d %d %d", flags, group, beats, alt, alt2) != 5)
             fail({"expect.txt: bad record line ", line});
           hash = 0;
           for (int c = 0; c < line.len(); c++)
@@ -299,8 +303,9 @@ module tb_top;
           record_group[record_count] = group;
           record_beats[record_count] = beats;
           record_alt_beats[record_count] = alt;
+          record_alt2_beats[record_count] = alt2;
           record_base[record_count] = beat_count;
-          for (int b = 0; b < beats + alt; b++) begin
+          for (int b = 0; b < beats + alt + alt2; b++) begin
             next_line(file, line);
             if ($sscanf(line, "%h %h", data, mask) != 2) fail({"expect.txt: bad beat ", line});
             expect_data[beat_count] = data;
@@ -451,9 +456,11 @@ module tb_top;
     return 0;
   endfunction
 
+  // A retired job record matches the first alternative (DEADLINE or ABORTED)
+  // or, where both can occur, the second (ABORTED)
   task automatic check_record();
     int chosen;
-    bit as_alt;
+    int as_alt;
     int record;
     logic [63:0] beat0;
     logic [63:0] beat1;
@@ -469,6 +476,12 @@ module tb_top;
           )) begin
         chosen = q;
         as_alt = 1;
+      end else if (record_alt2_beats[record] > 0 && beats_match(
+              record_base[record] + record_beats[record] + record_alt_beats[record],
+              record_alt2_beats[record]
+          )) begin
+        chosen = q;
+        as_alt = 2;
       end
     end
 
@@ -499,7 +512,7 @@ module tb_top;
           cycle,
           records_seen,
           record_text[record],
-          as_alt ? " (as retired)" : ""
+          as_alt > 0 ? " (as retired)" : ""
       );
     for (int q = 0; q < chosen; q++)
       if ((record_flags[record] & FLAG_JOB) && jobs_left(q))
@@ -507,9 +520,12 @@ module tb_top;
 
     beat0 = received[0];
     beat1 = received[1];
-    if (as_alt) records_retired++;
+    if (as_alt > 0) records_retired++;
     if (record_flags[record] & FLAG_JOB) begin
-      if (as_alt) queue_alt_seen[chosen] = 1;
+      if (as_alt == 1 && queue_alt2_seen[chosen])
+        fail("a DEADLINE record follows an ABORTED one of the same slot");
+      if (as_alt == 2) queue_alt2_seen[chosen] = 1;
+      if (as_alt > 0) queue_alt_seen[chosen] = 1;
       else if (queue_alt_seen[chosen] && record_alt_beats[record] > 0)
         fail("a decoded job record follows a retired one of the same slot");
       queue_status_count[chosen][beat0[59:58]]++;

@@ -280,6 +280,8 @@ class Slot:
     abort_all: bool = False
     deadline_all: bool = False
     flexible: str = ""
+    deadline_strobe: int = -1
+    deadline_offset: int = 0
     overrun: dict = None
     group: int = -1
     lost: bool = False
@@ -413,6 +415,8 @@ class Instance:
         accept DEADLINE for any suffix of their jobs.
         """
         value = self.active.deadline()
+        slot.deadline_strobe = self.seq
+        slot.deadline_offset = 2 + max(value, 0)
         if value < 1:
             if slot.jobs and min(job.read_cycle for job in slot.jobs) > since_open + 4:
                 slot.deadline_all = True
@@ -427,7 +431,9 @@ class Instance:
         During expansion of the latest slot no job of it can have posted a
         record, so the whole slot is ABORTED. Any other busy slot may already
         have posted some records. In a strobe cycle (offset 0) the slot opened
-        by that strobe is left alone.
+        by that strobe is left alone. A slot whose deadline, loaded at the latest
+        strobe, expired before the ABORT cycle may hold DEADLINE records ahead of
+        the ABORTED ones. In the expiry cycle itself ABORT wins.
         """
         for slot in (self.contexts[0], self.contexts[1]):
             if slot is None:
@@ -438,7 +444,11 @@ class Instance:
             slot.aborted = True
             if latest and offset <= EXPANSION_CYCLES:
                 slot.abort_all = True
-            elif not slot.abort_all:
+            elif slot.abort_all:
+                continue
+            elif slot.deadline_strobe == self.seq and offset > slot.deadline_offset:
+                slot.flexible = "deadline_abort"
+            else:
                 slot.flexible = "abort"
 
     # Soft-bit stream
@@ -542,6 +552,7 @@ class Instance:
         out = []
         counts = {records.DCI: 0, records.NO_DCI: 0, records.DEADLINE: 0, records.ABORTED: 0}
         for job in slot.jobs:
+            alt2 = None
             if slot.abort_all:
                 status = records.ABORTED
                 primary = records.job_record(slot.seq, slot.gen, job, status)
@@ -559,10 +570,12 @@ class Instance:
                 alt = None
                 if slot.flexible == "abort":
                     alt = records.job_record(slot.seq, slot.gen, job, records.ABORTED)
-                elif slot.flexible == "deadline":
+                elif slot.flexible in ("deadline", "deadline_abort"):
                     alt = records.job_record(slot.seq, slot.gen, job, records.DEADLINE)
+                if slot.flexible == "deadline_abort":
+                    alt2 = records.job_record(slot.seq, slot.gen, job, records.ABORTED)
             counts[status] += 1
-            out.append(ExpectedRecord(primary, job_masks(primary, status), alt=alt,
+            out.append(ExpectedRecord(primary, job_masks(primary, status), alt=alt, alt2=alt2,
                                       job=True, text=records.describe(primary)))
         summary = records.summary_record(
             slot.seq, slot.gen, jobs=len(slot.jobs), dcis=counts[records.DCI],
@@ -571,7 +584,7 @@ class Instance:
         masks = [records.WORD_MASK, records.WORD_MASK]
         if slot.flexible:
             masks[0] &= ~records.field_mask(17, 0)
-        if slot.flexible == "abort":
+        if slot.flexible in ("abort", "deadline_abort"):
             masks[0] &= ~records.field_mask(58, 58)
         if slot.group >= 0:
             masks[1] &= ~records.field_mask(63, 48)
@@ -595,6 +608,7 @@ class ExpectedRecord:
     beats: list
     masks: list
     alt: list = None
+    alt2: list = None
     job: bool = False
     summary: bool = False
     optional: bool = False

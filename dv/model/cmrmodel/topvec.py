@@ -531,11 +531,12 @@ class Writer:
             for record in out:
                 flags = (int(record.optional) | int(record.job) << 1 | int(record.summary) << 2)
                 alt = record.alt or []
+                alt2 = record.alt2 or []
                 lines.append(f"R {flags} {record.group} {len(record.beats)} {len(alt)} "
-                             f"# {record.text}")
+                             f"{len(alt2)} # {record.text}")
                 for beat, mask in zip(record.beats, record.masks):
                     lines.append(f"{beat:016x} {mask:016x}")
-                for beat in alt:
+                for beat in alt + alt2:
                     mask = records.WORD_MASK
                     lines.append(f"{beat:016x} {mask:016x}")
             if slot.group >= 0:
