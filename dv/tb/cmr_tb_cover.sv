@@ -53,17 +53,23 @@ module cmr_tb_cover (
 
   // Reset in mid-packet, then a setup phase in the first cycle after reset
   cp_reset_mid_packet_apb :
-  cover property (@(posedge i_clk) first_after_reset && reset_in_packet && setup_phase)
-    hits_mid_packet++;
+  cover property (@(posedge i_clk) first_after_reset && reset_in_packet && setup_phase);
 
   // Reset while a slot owes job records, then a setup phase in the first cycle after it
   cp_reset_mid_decode_apb :
-  cover property (@(posedge i_clk) first_after_reset && reset_in_decode && setup_phase)
-    hits_mid_decode++;
+  cover property (@(posedge i_clk) first_after_reset && reset_in_decode && setup_phase);
 
   // Access phase that began before reset completes after it
   cp_apb_held_through_reset :
-  cover property (@(posedge i_clk) i_rst_n && access_held && access_done) hits_held++;
+  cover property (@(posedge i_clk) i_rst_n && access_held && access_done);
+
+  // The same conditions counted for the log, because not every simulator runs
+  // the action of a cover property
+  always @(posedge i_clk) begin
+    if (first_after_reset && reset_in_packet && setup_phase) hits_mid_packet++;
+    if (first_after_reset && reset_in_decode && setup_phase) hits_mid_decode++;
+    if (i_rst_n && access_held && access_done) hits_held++;
+  end
 
   final
     $display(

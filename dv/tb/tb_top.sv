@@ -153,6 +153,7 @@ module tb_top;
   longint unsigned watchdog = 400000;
   int unsigned drain = 3000;
   bit verbose = 0;
+  int unsigned covers_required = 0;
 
   // Control events (strobes and resets) as they happened
   longint unsigned control_time[MAX_CONTROL];
@@ -249,6 +250,7 @@ module tb_top;
         "gaps": idle_percent = int'(value);
         "watchdog": watchdog = value;
         "drain": drain = int'(value);
+        "covers": covers_required = int'(value);
         default: fail({"params.txt: unknown key ", key});
       endcase
     end
@@ -876,6 +878,12 @@ module tb_top;
              records_seen, records_retired);
     $display("%0d source beats, %0d APB wait states", source.beats_sent, apb.wait_states);
     if (apb.wait_states != 0) fail("the APB slave inserted wait states");
+    if ((covers_required & 1) && cover_points.hits_mid_packet == 0)
+      fail("no reset in mid-packet with an access in the first cycle after it");
+    if ((covers_required & 2) && cover_points.hits_mid_decode == 0)
+      fail("no reset in mid-decode with an access in the first cycle after it");
+    if ((covers_required & 4) && cover_points.hits_held == 0)
+      fail("no access phase held through a reset");
     $display("TEST PASSED");
     $finish;
   end

@@ -555,6 +555,8 @@ class Writer:
             f"watchdog {scenario.get('watchdog', 400000)}",
             f"drain {scenario.get('drain', 3000)}",
         ]
+        if "covers" in scenario:
+            params.append(f"covers {scenario['covers']}")
         files = {"params.txt": params, "ctrl.txt": self.ctrl, "apb.txt": self.apb,
                  "sb.txt": self.stream, "sink.txt": self.sink, "expect.txt": self.expected(),
                  "dci.txt": dci_lines(self.sent)}
