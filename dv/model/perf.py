@@ -143,7 +143,8 @@ class PerfWriter(topvec.Writer):
         self.finish()
         self.decodes.prefetch(self.model, processes)
         expected = [record for slot in self.model.queues for record in self.model.slot_records(slot)]
-        beats = sum(len(record.beats) + len(record.alt or []) for record in expected)
+        beats = sum(len(record.beats) + len(record.alt or []) + len(record.alt2 or [])
+                    for record in expected)
         if (len(expected) > PLAYER_RECORDS or beats > PLAYER_BEATS
                 or len(self.model.queues) > PLAYER_QUEUES):
             raise ValueError(f"{self.name}: {len(expected)} records of {beats} beats in "
@@ -335,6 +336,44 @@ def et_first_crc(processes, slot_count=2):
     return writer
 
 
+def et_dci(processes, slot_count=2, descriptors=12):
+    """Random slots with real DCIs, early termination off and then, after a reset,
+    on. The configurations and packets are the same in both runs."""
+    generator = np.random.default_rng(2718)
+    writer = PerfWriter("et_dci", {"seed": 19, "backpressure": 20, "watchdog": 400000})
+    configs = []
+    for index in range(slot_count):
+        config = random_config(generator, index == 0)
+        config["cfg"] = {"list": int(generator.choice((2, 4, 8))), "mu": 0, "et": 0}
+        for desc in config["desc"]:
+            if desc["index"] >= descriptors:
+                desc["valid"] = 0
+        configs.append(config)
+    packets = []
+    for run, et in enumerate((0, 1)):
+        if run:
+            writer.reset({"gap": 100, "wait": "all", "length": 8})
+        for index, config in enumerate(configs):
+            config = dict(config, cfg=dict(config["cfg"], et=et))
+            writer.config(config)
+            writer.strobe({"gap": 300, "wait": "all", "delay": 4})
+            if run == 0:
+                placed = []
+                spec = {"cces": 96, "content": "random", "dcis": packet_dcis(writer, generator)}
+                beats = topvec.packet_soft_bits(writer.model.active, spec, f"et_dci/slot{index}",
+                                                placed)
+                soft = [value for beat in beats for value in slots.unpack_beat(beat)]
+                packets.append((soft, placed))
+            soft, placed = packets[index]
+            writer.sent += [(writer.model.epoch, writer.model.seq, payload, rnti)
+                            for payload, rnti in placed]
+            writer.packet({"packet": {"soft": soft}})
+    jobs = sum(len(slot.jobs) for slot in writer.model.queues)
+    log(f"et_dci: {jobs // 2} jobs per run, lists {[c['cfg']['list'] for c in configs]}")
+    writer.perf.append(f"E et_ratio_dci 0 1 -1 {NO_TARGET}")
+    return writer
+
+
 # Reconfiguration under traffic
 
 
@@ -492,9 +531,10 @@ def bler_writer(name, frames_by_al, processes):
         for base in range(0, len(frames), per_slot):
             writer.strobe({"gap": 1500, "wait": "older", "delay": 4})
             soft = full_slot_soft()
-            for job, (_, llr) in enumerate(frames[base:base + per_slot]):
+            for job, (payload, llr) in enumerate(frames[base:base + per_slot]):
                 begin = slots.SB_PER_CCE * al * job
                 soft[begin:begin + len(llr)] = channel.quantize(llr)
+                writer.sent.append((writer.model.epoch, writer.model.seq, payload, bler.RNTI))
                 where[(writer.model.epoch, writer.model.seq, job)] = (al, start + base + job)
             writer.packet({"packet": {"soft": soft}})
     return writer, where
@@ -632,12 +672,13 @@ SCENARIOS = {
     "slot": slot,
     "et_noise": et_noise,
     "et_first_crc": et_first_crc,
+    "et_dci": et_dci,
     "reconfig": reconfig,
     "reconfig_full_a": reconfig_full_a,
     "reconfig_full_b": reconfig_full_b,
     "bler_subset": bler_subset,
 }
-DEFAULT = ["latency", "slot", "et_noise", "et_first_crc", "reconfig", "bler_subset"]
+DEFAULT = ["latency", "slot", "et_noise", "et_first_crc", "et_dci", "reconfig", "bler_subset"]
 
 
 def main(argv=None):

@@ -112,6 +112,38 @@ module tb_top;
       .i_irq       (irq)
   );
 
+  cmr_tb_invariants invariants (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pready     (pready),
+      .i_pslverr    (pslverr),
+      .i_slot_strobe(slot_strobe),
+      .i_res_tvalid (res_tvalid),
+      .i_res_tready (res_tready),
+      .i_res_tdata  (res_tdata),
+      .i_res_tlast  (res_tlast)
+  );
+
+  logic decode_owed = 1'b0;
+
+  cmr_tb_cover cover_points (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pready     (pready),
+      .i_sb_tvalid  (sb_tvalid),
+      .i_sb_tready  (sb_tready),
+      .i_sb_first   (sb_tuser[0]),
+      .i_sb_tlast   (sb_tlast),
+      .i_decode_owed(decode_owed)
+  );
+
   // Test parameters
   string folder;
   string test_case;
@@ -121,6 +153,7 @@ module tb_top;
   longint unsigned watchdog = 400000;
   int unsigned drain = 3000;
   bit verbose = 0;
+  int unsigned covers_required = 0;
 
   // Control events (strobes and resets) as they happened
   longint unsigned control_time[MAX_CONTROL];
@@ -129,6 +162,8 @@ module tb_top;
   int apb_lines_done = 0;
   longint unsigned start_time = 0;
   int epoch = 0;
+  int strobes_in_epoch = 0;
+  longint unsigned latest_strobe = 0;
 
   // Expected records
   logic [63:0] expect_data[MAX_BEATS];
@@ -137,6 +172,7 @@ module tb_top;
   int record_group[MAX_RECORDS];
   int record_beats[MAX_RECORDS];
   int record_alt_beats[MAX_RECORDS];
+  int record_alt2_beats[MAX_RECORDS];
   int record_base[MAX_RECORDS];
   string record_text[MAX_RECORDS];
   int record_count = 0;
@@ -146,6 +182,7 @@ module tb_top;
   int queue_next[MAX_QUEUES];
   int queue_epoch[MAX_QUEUES];
   bit queue_alt_seen[MAX_QUEUES];
+  bit queue_alt2_seen[MAX_QUEUES];
   int queue_status_count[MAX_QUEUES][4];
   int queue_count = 0;
   longint group_expect[MAX_GROUPS];
@@ -213,6 +250,7 @@ module tb_top;
         "gaps": idle_percent = int'(value);
         "watchdog": watchdog = value;
         "drain": drain = int'(value);
+        "covers": covers_required = int'(value);
         default: fail({"params.txt: unknown key ", key});
       endcase
     end
@@ -230,6 +268,7 @@ module tb_top;
     int group;
     int beats;
     int alt;
+    int alt2;
     longint total;
     logic [63:0] data;
     logic [63:0] mask;
@@ -246,12 +285,13 @@ module tb_top;
         queue_next[q] = 0;
         queue_epoch[q] = e;
         queue_alt_seen[q] = 0;
+        queue_alt2_seen[q] = 0;
         for (int s = 0; s < 4; s++) queue_status_count[q][s] = 0;
         queue_count++;
         for (int r = 0; r < n; r++) begin
           int hash;
           next_line(file, line);
-          if ($sscanf(line, "R %d %d %d %d", flags, group, beats, alt) != 4)
+          if ($sscanf(line, "R %d %d %d %d %d", flags, group, beats, alt, alt2) != 5)
             fail({"expect.txt: bad record line ", line});
           hash = 0;
           for (int c = 0; c < line.len(); c++)
@@ -265,8 +305,9 @@ module tb_top;
           record_group[record_count] = group;
           record_beats[record_count] = beats;
           record_alt_beats[record_count] = alt;
+          record_alt2_beats[record_count] = alt2;
           record_base[record_count] = beat_count;
-          for (int b = 0; b < beats + alt; b++) begin
+          for (int b = 0; b < beats + alt + alt2; b++) begin
             next_line(file, line);
             if ($sscanf(line, "%h %h", data, mask) != 2) fail({"expect.txt: bad beat ", line});
             expect_data[beat_count] = data;
@@ -402,9 +443,26 @@ module tb_top;
     return 0;
   endfunction
 
+  // A slot owes job records and is past its expansion, so a decode is running
+  // or waiting for the sink
+  localparam int UNTIL_DECODE = 100;
+
+  function automatic bit owes_decode();
+    for (int q = 0; q < queue_count; q++) begin
+      int slot;
+      if (queue_epoch[q] != epoch || !jobs_left(q)) continue;
+      slot = int'(expect_data[record_base[queue_first[q]]][55:40]);
+      if (slot < strobes_in_epoch - 1) return 1;
+      if (slot == strobes_in_epoch - 1 && cycle > latest_strobe + UNTIL_DECODE) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A retired job record matches the first alternative (DEADLINE or ABORTED)
+  // or, where both can occur, the second (ABORTED)
   task automatic check_record();
     int chosen;
-    bit as_alt;
+    int as_alt;
     int record;
     logic [63:0] beat0;
     logic [63:0] beat1;
@@ -420,6 +478,12 @@ module tb_top;
           )) begin
         chosen = q;
         as_alt = 1;
+      end else if (record_alt2_beats[record] > 0 && beats_match(
+              record_base[record] + record_beats[record] + record_alt_beats[record],
+              record_alt2_beats[record]
+          )) begin
+        chosen = q;
+        as_alt = 2;
       end
     end
 
@@ -450,7 +514,7 @@ module tb_top;
           cycle,
           records_seen,
           record_text[record],
-          as_alt ? " (as retired)" : ""
+          as_alt > 0 ? " (as retired)" : ""
       );
     for (int q = 0; q < chosen; q++)
       if ((record_flags[record] & FLAG_JOB) && jobs_left(q))
@@ -458,9 +522,12 @@ module tb_top;
 
     beat0 = received[0];
     beat1 = received[1];
-    if (as_alt) records_retired++;
+    if (as_alt > 0) records_retired++;
     if (record_flags[record] & FLAG_JOB) begin
-      if (as_alt) queue_alt_seen[chosen] = 1;
+      if (as_alt == 1 && queue_alt2_seen[chosen])
+        fail("a DEADLINE record follows an ABORTED one of the same slot");
+      if (as_alt == 2) queue_alt2_seen[chosen] = 1;
+      if (as_alt > 0) queue_alt_seen[chosen] = 1;
       else if (queue_alt_seen[chosen] && record_alt_beats[record] > 0)
         fail("a decoded job record follows a retired one of the same slot");
       queue_status_count[chosen][beat0[59:58]]++;
@@ -593,10 +660,14 @@ module tb_top;
         slot_strobe = 1'b1;
         @(negedge clk);
         slot_strobe = 1'b0;
+        strobes_in_epoch++;
+        latest_strobe = control_time[control_count];
         if (verbose)
           $display("%0d: strobe, control event %0d", control_time[control_count], control_count);
       end else if (kind == "X") begin
+        decode_owed = owes_decode();
         rst_n = 1'b0;
+        strobes_in_epoch = 0;
         @(posedge clk);
         end_epoch();
         repeat (length - 1) @(posedge clk);
@@ -774,6 +845,7 @@ module tb_top;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     load_expected();
+    invariants.load(path("dci.txt"));
     sink.busy_percent   = backpressure;
     source.idle_percent = idle_percent;
     $display("Case %s: %0d slot queues, %0d records expected, seed %0d", test_case, queue_count,
@@ -806,6 +878,12 @@ module tb_top;
              records_seen, records_retired);
     $display("%0d source beats, %0d APB wait states", source.beats_sent, apb.wait_states);
     if (apb.wait_states != 0) fail("the APB slave inserted wait states");
+    if ((covers_required & 1) && cover_points.hits_mid_packet == 0)
+      fail("no reset in mid-packet with an access in the first cycle after it");
+    if ((covers_required & 2) && cover_points.hits_mid_decode == 0)
+      fail("no reset in mid-decode with an access in the first cycle after it");
+    if ((covers_required & 4) && cover_points.hits_held == 0)
+      fail("no access phase held through a reset");
     $display("TEST PASSED");
     $finish;
   end
