@@ -273,8 +273,10 @@ ABORT in a strobe cycle                         the contexts busy before the str
 ABORT and deadline expiry in one cycle          the jobs are ABORTED
 ABORT as a record enters the FIFO               that record is posted unaborted
 ABORT with no context busy                      ABORT_DONE is raised in the next cycle
-ABORT after DEADLINE retirements of the slot    jobs already retired keep DEADLINE, the
-began                                           rest are ABORTED
+ABORT after DEADLINE retirements of the slot    DEADLINE records already posted stay,
+began                                           and every record of the slot that enters
+                                                the FIFO later is ABORTED, retired by the
+                                                deadline or not
 =============================================== ============================================
 
 ABORT_BUSY reads 1 from the ABORT write until every context aborted by it has
