@@ -1,5 +1,6 @@
 -f rtl/top/top.f
-dv/cover/cmr_ports_cover.sv
+dv/cover/cmr_regs_ports_cover.sv
+dv/cover/cmr_softbit_ports_cover.sv
 dv/cover/cmr_scl_cover.sv
 dv/tb/cmr_tb_apb.sv
 dv/tb/cmr_tb_sb_source.sv

@@ -1,5 +1,5 @@
 rtl/common/cmr_pkg.sv
 rtl/regs/cmr_regs.sv
-dv/cover/cmr_ports_cover.sv
+dv/cover/cmr_regs_ports_cover.sv
 dv/unit/regs/tb_regs.sv
 dv/cover/cmr_regs_cover.sv
