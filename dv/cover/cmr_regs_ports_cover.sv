@@ -75,7 +75,7 @@ bind cmr_regs cmr_regs_ports_cover u_ports_cover (
     .i_pwrite    (i_pwrite),
     .i_capture   (capture),
     .i_access    (access),
-    .i_refused   (refused),
+    .i_refused   (refused_nxt),
     .i_is_global (is_global),
     .i_word      (word),
     .i_irq_set   (irq_set),

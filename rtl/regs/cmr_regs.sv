@@ -1,8 +1,9 @@
 // Register file: APB4 slave with a shadow bank for firmware and an active bank
 // for the hardware. A COMMIT write arms a copy of the shadow bank into the
 // active bank, which an accepted slot strobe carries out at the end of its cycle
-// together with a generation step. Accesses have no wait states, and read data
-// is registered in the setup phase. Status, counters and interrupts take pulses.
+// together with a generation step. Accesses have no wait states. Read data and
+// the refusal of an access are registered in the setup phase, so the APB outputs
+// come from flops. Status, counters and interrupts take pulses.
 module cmr_regs
   import cmr_pkg::*;
 (
@@ -134,6 +135,8 @@ module cmr_regs
   logic [ERR_W-1:0] err_status_nxt;
   logic irq_r;
   logic abort_dec_r;
+  logic access_r;
+  logic refused_r;
   logic [NUM_CNT-1:0][CNT_W-1:0] count_r;
   logic [NUM_CNT-1:0] count_inc_r;
 
@@ -154,6 +157,7 @@ module cmr_regs
   logic mapped;
   logic read_only;
   logic ctrl_conflict;
+  logic refused_nxt;
   logic refused;
   logic write_ok;
   logic shadow_write;
@@ -224,8 +228,6 @@ module cmr_regs
   logic [31:0] prdata_r;
 
   // Address decode
-  // Gated by reset so that no access completes in the first reset cycle
-  assign access = i_psel && i_penable && pready_r && i_rst_n;
   assign word = i_paddr[11:2];
   assign index = i_paddr[9:2];
   assign active_half = i_paddr[10];
@@ -300,12 +302,21 @@ module cmr_regs
   assign ctrl_conflict = (word == W_CTRL) && i_pwdata[CTRL_COMMIT] && i_pwdata[CTRL_CANCEL];
 
   always_comb begin
-    refused = !mapped;
+    refused_nxt = !mapped;
     if (i_pwrite) begin
-      if ((i_pstrb != 4'hF) || read_only || ctrl_conflict) refused = 1'b1;
-      if (bank_hit && !active_half && (pending_r || !value_ok)) refused = 1'b1;
+      if ((i_pstrb != 4'hF) || read_only || ctrl_conflict) refused_nxt = 1'b1;
+      if (bank_hit && !active_half && (pending_r || !value_ok)) refused_nxt = 1'b1;
     end
   end
+
+  // Setup phase, or the wait cycle of an access phase held through reset
+  assign capture = i_psel && !(i_penable && pready_r) && i_rst_n;
+
+  // The access phase and its refusal come from the cycle before. A refusal
+  // decided there stands even if an applying strobe clears COMMIT_PENDING in
+  // between. Gated by reset so that no access completes in a reset cycle.
+  assign access = access_r && i_rst_n;
+  assign refused = refused_r;
 
   assign write_ok = access && i_pwrite && !refused;
   assign shadow_write = write_ok && bank_hit && !active_half;
@@ -321,10 +332,8 @@ module cmr_regs
     else read_data = shadow_word.data;
   end
 
-  // Read data is sampled in the cycle before the access completes: the setup
-  // phase, or the wait cycle of an access phase held through reset
-  assign capture = i_psel && !(i_penable && pready_r) && i_rst_n;
-  assign prdata_nxt = (capture && !i_pwrite && !refused) ? read_data : '0;
+  // Read data is sampled in the cycle before the access completes
+  assign prdata_nxt = (capture && !i_pwrite && !refused_nxt) ? read_data : '0;
   assign o_prdata = prdata_r;
   assign o_pslverr = access && refused;
   assign o_pready = pready_r && i_rst_n;
@@ -334,7 +343,8 @@ module cmr_regs
   assign pending_nxt = commit_write || (pending_r && !apply && !cancel_write);
   // ABORT decoded a cycle early, from the setup phase or a held access phase;
   // APB keeps the address and data stable into the completing access
-  assign abort_dec = i_pwrite && !refused && is_global && (word == W_CTRL) && i_pwdata[CTRL_ABORT];
+  assign abort_dec = i_pwrite && !refused_nxt && is_global && (word == W_CTRL) &&
+      i_pwdata[CTRL_ABORT];
   assign o_abort_req = access && abort_dec_r;
 
   // Shadow bank writes
@@ -414,6 +424,8 @@ module cmr_regs
     if (!i_rst_n) begin
       pready_r <= 1'b0;
       prdata_r <= '0;
+      access_r <= 1'b0;
+      refused_r <= 1'b0;
       shadow_r <= BANK_RESET;
       active_r <= BANK_RESET;
       generation_r <= '0;
@@ -426,9 +438,11 @@ module cmr_regs
       count_r <= '0;
       count_inc_r <= '0;
     end else begin
-      pready_r <= 1'b1;
-      prdata_r <= prdata_nxt;
-      shadow_r <= shadow_nxt;
+      pready_r  <= 1'b1;
+      prdata_r  <= prdata_nxt;
+      access_r  <= capture;
+      refused_r <= refused_nxt;
+      shadow_r  <= shadow_nxt;
       if (apply) begin
         active_r <= shadow_r;
         generation_r <= generation_r + 1'b1;
@@ -472,10 +486,26 @@ module cmr_regs
   ) && $stable(
       i_pstrb
   ));
+  a_wait_holds_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_psel && i_penable && !pready_r |=> i_psel && i_penable);
   a_no_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_pready);
+  a_access_follows_bus :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   access == (i_psel && i_penable && pready_r));
   a_error_only_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_pslverr |-> i_psel && i_penable && o_pready);
+  a_error_decided_before :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   capture |=> (o_pslverr == (i_psel && i_penable && $past(
+      refused_nxt
+  ))));
+  a_refused_write_no_effect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> !o_abort_req ##1 $stable(
+      shadow_r
+  ));
   a_error_reads_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> (o_prdata == '0));
   a_read_data_only_in_access :
@@ -483,7 +513,7 @@ module cmr_regs
                    (o_prdata != '0) |-> i_psel && i_penable && !i_pwrite);
   a_read_data_from_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   capture && !i_pwrite && !refused |=> (o_prdata == $past(
+                   capture && !i_pwrite && !refused_nxt |=> (o_prdata == $past(
       read_data
   )));
 
