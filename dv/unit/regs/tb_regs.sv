@@ -24,6 +24,7 @@ module tb_regs;
   localparam int NONE = -1;
   localparam int IN_SETUP = 0;
   localparam int IN_ACCESS = 1;
+  localparam int IN_FIRST_ACCESS = 2;
 
   typedef struct {
     logic [11:0] addr;
@@ -123,6 +124,7 @@ module tb_regs;
       end
     end
     if (!rst_n && (pready || pslverr || irq || abort_req)) fail("output active in reset");
+    if (pslverr && !(psel && penable && pready)) fail("PSLVERR outside a completing access phase");
     if (reset_edge_seen && !(psel && penable && !pwrite) && (prdata !== '0))
       fail("read data outside a read access");
     if (!rst_n) reset_edge_seen = 1'b1;
@@ -540,6 +542,175 @@ module tb_regs;
     check_reg(A_COUNT + 12'h14, 3);
   endtask
 
+  // Two transfers back to back: the second setup phase follows the first access
+  // phase at once. The strobe is placed in the first transfer's access phase or in
+  // the second transfer's setup or access phase.
+  task automatic apb_pair(
+      input bit first_write, input logic [11:0] first_addr, input logic [31:0] first_data,
+      input bit second_write, input logic [11:0] second_addr, input logic [31:0] second_data,
+      input int strobe_at, input bit accept, output bit first_err, output bit second_err);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = first_write;
+    paddr = first_addr;
+    pwdata = first_data;
+    pstrb = first_write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    slot_strobe = (strobe_at == IN_FIRST_ACCESS);
+    slot_accept = (strobe_at == IN_FIRST_ACCESS) && accept;
+    #1;
+    if (!pready) fail("wait state in the first of two transfers");
+    first_err = pslverr;
+    @(negedge clk);
+    penable = 1'b0;
+    pwrite = second_write;
+    paddr = second_addr;
+    pwdata = second_data;
+    pstrb = second_write ? 4'hF : 4'h0;
+    slot_strobe = (strobe_at == IN_SETUP);
+    slot_accept = (strobe_at == IN_SETUP) && accept;
+    #1;
+    if (pslverr) fail("PSLVERR in a setup phase");
+    @(negedge clk);
+    penable = 1'b1;
+    slot_strobe = (strobe_at == IN_ACCESS);
+    slot_accept = (strobe_at == IN_ACCESS) && accept;
+    #1;
+    if (!pready) fail("wait state in the second of two transfers");
+    second_err = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    slot_strobe = 1'b0;
+    slot_accept = 1'b0;
+  endtask
+
+  task automatic check_pair(input string what, input bit first_write, input logic [11:0] first_addr,
+                            input logic [31:0] first_data, input bit second_write,
+                            input logic [11:0] second_addr, input logic [31:0] second_data,
+                            input int strobe_at, input bit want_first, input bit want_second);
+    bit first_err;
+    bit second_err;
+    apb_pair(first_write, first_addr, first_data, second_write, second_addr, second_data, strobe_at,
+             1'b1, first_err, second_err);
+    expect_eq({what, ", first PSLVERR"}, 64'(first_err), 64'(want_first));
+    expect_eq({what, ", second PSLVERR"}, 64'(second_err), 64'(want_second));
+  endtask
+
+  // A write held through reset, decided again in the first cycle after reset
+  task automatic held_write(input logic [11:0] addr, input logic [31:0] data, input bit want_err);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = addr;
+    pwdata = data;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    if (pready || pslverr) fail("held write answered in the first cycle after reset");
+    @(negedge clk);
+    #1;
+    if (!pready) fail("held write not served in the second cycle after reset");
+    expect_eq($sformatf("PSLVERR of write %h to %h held through reset", data, addr), 64'(pslverr),
+              64'(want_err));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // PSLVERR is decided from COMMIT_PENDING as it stands in the setup cycle
+  task automatic run_refusal_timing();
+    logic [31:0] data;
+    bit err;
+
+    // Shadow write set up in the cycle of an applying strobe is refused
+    write_reg(A_GUARD, 32'h0A01, 1'b0);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    write_reg(A_GUARD, 32'h0B02, 1'b1, IN_SETUP);
+    check_reg(A_STATUS, 32'h0001_0000);
+    check_reg(A_GUARD, 32'h0A01);
+    check_reg(A_GUARD + ACTIVE, 32'h0A01);
+
+    // and so is one whose access phase is that cycle
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    write_reg(A_GUARD, 32'h0C03, 1'b1, IN_ACCESS);
+    check_reg(A_STATUS, 32'h0002_0000);
+    check_reg(A_GUARD, 32'h0A01);
+
+    // The first write set up after the applying strobe is taken
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    strobe(1'b1);
+    write_reg(A_GUARD, 32'h0D04, 1'b0);
+    check_reg(A_STATUS, 32'h0003_0000);
+    check_reg(A_GUARD, 32'h0D04);
+    check_reg(A_GUARD + ACTIVE, 32'h0A01);
+
+    // A strobe that drops its slot leaves the commit pending and the write refused
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    apb(1'b1, A_RNTI0, 32'h1234, 4'hF, data, err, IN_SETUP, 1'b0);
+    expect_eq("shadow write set up in an unaccepted strobe cycle", 64'(err), 64'(1));
+    check_reg(A_STATUS, 32'h0003_0001);
+    check_reg(A_RNTI0, 32'h0);
+    strobe(1'b1);
+    check_reg(A_STATUS, 32'h0004_0000);
+
+    // Back to back after COMMIT: refused, also when the setup cycle applies it
+    check_pair("shadow write right after COMMIT", 1'b1, A_CTRL, COMMIT, 1'b1, A_GUARD, 32'h0E05,
+               NONE, 1'b0, 1'b1);
+    check_reg(A_STATUS, 32'h0004_0001);
+    check_reg(A_GUARD, 32'h0D04);
+    write_reg(A_CTRL, CANCEL, 1'b0);
+    check_pair("shadow write right after COMMIT, applying strobe in its setup", 1'b1, A_CTRL,
+               COMMIT, 1'b1, A_GUARD, 32'h0F06, IN_SETUP, 1'b0, 1'b1);
+    check_reg(A_STATUS, 32'h0005_0000);
+    check_reg(A_GUARD, 32'h0D04);
+    check_reg(A_GUARD + ACTIVE, 32'h0D04);
+
+    // Back to back after CANCEL: taken, also when the CANCEL met an applying strobe
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    check_pair("shadow write right after CANCEL", 1'b1, A_CTRL, CANCEL, 1'b1, A_GUARD, 32'h1007,
+               NONE, 1'b0, 1'b0);
+    check_reg(A_STATUS, 32'h0005_0000);
+    check_reg(A_GUARD, 32'h1007);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    write_reg(A_CTRL, CANCEL, 1'b0, IN_ACCESS);
+    check_reg(A_STATUS, 32'h0006_0000);
+    check_reg(A_GUARD + ACTIVE, 32'h1007);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    check_pair("shadow write right after CANCEL in an applying strobe cycle", 1'b1, A_CTRL, CANCEL,
+               1'b1, A_GUARD, 32'h1108, IN_FIRST_ACCESS, 1'b0, 1'b0);
+    check_reg(A_STATUS, 32'h0007_0000);
+    check_reg(A_GUARD, 32'h1108);
+
+    // A refusal ends with its own access phase
+    check_pair("refused, then a legal write", 1'b1, A_ID, 32'h0, 1'b1, A_GUARD, 32'h1209, NONE,
+               1'b1, 1'b0);
+    check_pair("legal write, then a refused one", 1'b1, A_GUARD, 32'h130A, 1'b1, A_ID, 32'h0, NONE,
+               1'b0, 1'b1);
+    check_pair("refused read, then a read", 1'b0, A_ID + 12'h2, 32'h0, 1'b0, A_ID, 32'h0, NONE,
+               1'b1, 1'b0);
+    check_reg(A_GUARD, 32'h130A);
+
+    // Writes held through reset are decided from the reset state
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    held_write(A_GUARD, 32'h140B, 1'b0);
+    check_reg(A_STATUS, 32'h0);
+    check_reg(A_GUARD, 32'h140B);
+    held_write(A_ID, 32'h0, 1'b1);
+    held_write(A_DESC0, 32'h0000_7001, 1'b1);
+    check_reg(A_DESC0, 32'h0);
+    held_write(A_CTRL, COMMIT | CANCEL, 1'b1);
+    check_reg(A_STATUS, 32'h0);
+    held_write(A_CTRL, COMMIT, 1'b0);
+    check_reg(A_STATUS, 32'h1);
+    check_reg(A_GUARD, 32'h800);
+  endtask
+
   // One read with event pulses in the cycle before its setup phase, in the setup
   // phase and in the access phase. The access must complete at once.
   task automatic read_around(input logic [11:0] addr, input event_t earlier, input event_t in_setup,
@@ -842,6 +1013,7 @@ module tb_regs;
       "reset_mid_traffic": run_reset_mid_traffic();
       "read_timing": run_read_timing();
       "read_reset": run_read_reset();
+      "refusal_timing": run_refusal_timing();
       default: fail({"unknown test ", test});
     endcase
 
