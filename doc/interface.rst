@@ -230,10 +230,12 @@ end of the strobe cycle, GENERATION increments and COMMIT_PENDING clears. The
 slot opened by that strobe is the first to use the new generation. A dropped
 strobe leaves the commit pending.
 
-While COMMIT_PENDING is set every shadow write is refused with PSLVERR and has
-no effect, so the committed bank is applied whole. This includes the strobe
-cycle that applies the commit. Writing CANCEL clears COMMIT_PENDING so that
-firmware can edit again. The shadow bank keeps its contents after a commit.
+A shadow write that is set up while COMMIT_PENDING is set is refused with
+PSLVERR and has no effect, so the committed bank is applied whole. This includes
+a write set up in the strobe cycle that applies the commit and a write whose
+access phase is that cycle (see Error timing). Writing CANCEL clears
+COMMIT_PENDING so that firmware can edit again. The shadow bank keeps its
+contents after a commit.
 
 Requests that meet in one cycle:
 
@@ -290,9 +292,9 @@ Registers are 32 bits wide at word-aligned byte addresses. The slave has no
 wait states, except for an access phase held through reset (see Reset). PSLVERR
 is returned, with no effect and read data 0, for an unmapped or unaligned
 address, a write with PSTRB other than 4'hF, a write to a read-only register, a
-shadow write while COMMIT_PENDING is set, and a write of an illegal field value
-(LIST = 0, a DCI size other than 0 or 12 to 140, an AL code above 4 or a CCE
-above 95). PPROT is ignored. Reserved bits read 0 and ignore writes.
+shadow write set up while COMMIT_PENDING is set, and a write of an illegal
+field value (LIST = 0, a DCI size other than 0 or 12 to 140, an AL code above 4
+or a CCE above 95). PPROT is ignored. Reserved bits read 0 and ignore writes.
 
 The shadow bank is at 0x040 to 0x1BC and reads back what was written. The
 active bank reads at the same offsets plus 0x400 (0x440 to 0x5BC) and is read
@@ -351,6 +353,18 @@ by an event in the same cycle as a W1C write clears it stays set. ``o_irq`` chan
 at the same clock edge as IRQ_STATUS and IRQ_ENABLE, so in every cycle it equals
 the OR of IRQ_STATUS AND IRQ_ENABLE as they stand in that cycle.
 
+Interrupt causes:
+
+=========== ===============================================================
+Cause       Set when
+=========== ===============================================================
+SUMMARY     a slot summary (overrun summaries included) enters the FIFO
+DCI         a job record with status DCI enters the FIFO
+COMMIT      a commit is applied
+ABORT_DONE  every context aborted by an ABORT has been released
+ERROR       any ERR_STATUS bit is set by an event
+=========== ===============================================================
+
 Read timing
 ~~~~~~~~~~~
 
@@ -360,8 +374,8 @@ register as it stands in its setup cycle, after the clock edge that starts that
 cycle. A change made at the edge that ends the setup cycle, or later, is seen by
 the next read. From the first clock edge of reset on, ``o_prdata`` is 0 in
 every cycle that is not the access phase of a read, and it is 0 for a read that
-ends with PSLVERR. Writes, W1C clears and PSLVERR are decided in the access
-phase.
+ends with PSLVERR. Writes and W1C clears take effect at the clock edge that ends
+the access phase, and PSLVERR is decided one cycle earlier (see Error timing).
 
 An event in cycle e sets its IRQ_STATUS and ERR_STATUS bits at the edge that ends
 cycle e and steps its counter one edge later, at the end of cycle e+1. A strobe
@@ -398,17 +412,51 @@ read set up right after a read's access phase   each read returns the values of 
                                                 setup cycle
 =============================================== ============================================
 
-Interrupt causes:
+Error timing
+~~~~~~~~~~~~
 
-=========== ===============================================================
-Cause       Set when
-=========== ===============================================================
-SUMMARY     a slot summary (overrun summaries included) enters the FIFO
-DCI         a job record with status DCI enters the FIFO
-COMMIT      a commit is applied
-ABORT_DONE  every context aborted by an ABORT has been released
-ERROR       any ERR_STATUS bit is set by an event
-=========== ===============================================================
+``o_pslverr`` is driven from two registers, an access flag and the refusal, and
+is gated by reset. Both are loaded at the end of the setup phase, or at the end
+of the wait cycle of an access phase held through reset. We therefore decide a
+refusal from the address, PWRITE, PSTRB and PWDATA of that cycle and from
+COMMIT_PENDING as it stands in that cycle, after the clock edge that starts it.
+APB keeps the transfer's signals stable into the access phase, so the only input
+that can differ there is COMMIT_PENDING, which an applying strobe in the setup
+cycle clears. The decision holds for the whole transfer. A write refused in its
+setup cycle has no effect even when COMMIT_PENDING is clear in its access phase,
+and a write accepted in its setup cycle is taken. ``o_pslverr`` is 0 in every
+other cycle, including the setup phase that decided it.
+
+For example, when firmware writes COMMIT and then, back to back, a descriptor,
+COMMIT_PENDING is set at the edge that ends the COMMIT write's access phase.
+That edge starts the descriptor write's setup cycle, so the descriptor write is
+refused.
+
+Refusals that meet other requests:
+
+=============================================== ============================================
+Case                                            Outcome
+=============================================== ============================================
+shadow write set up in the cycle of a strobe    PSLVERR, no effect, the commit is applied
+that applies a commit
+shadow write whose access phase is the cycle    PSLVERR, no effect, the commit is applied
+of an applying strobe
+shadow write set up in a strobe cycle that      PSLVERR, no effect, the commit stays pending
+drops its slot, with a commit pending
+shadow write set up in the cycle after an       written
+applying strobe
+shadow write set up right after a COMMIT        PSLVERR, no effect, also when its setup
+write's access phase (back to back)             cycle is an applying strobe cycle, which
+                                                then applies that COMMIT
+shadow write set up right after a CANCEL        written, also when the CANCEL's access phase
+write's access phase                            was the cycle of an applying strobe
+access set up right after a refused access      PSLVERR only in the refused access phase
+access set up in the first cycle after reset    no wait state, decided from the reset values
+write access phase held through reset           one wait state, decided in the first cycle
+                                                after reset from the reset values, so a
+                                                shadow write that COMMIT_PENDING would have
+                                                refused before the reset is written
+=============================================== ============================================
 
 Records
 -------

@@ -38,9 +38,6 @@ Weaknesses
 * ``o_pready``, ``o_pslverr``, ``o_irq``, ``o_res_tvalid`` and ``o_sb_tready``
   are gated by ``i_rst_n`` so that they are low in the first cycle of a reset,
   which is a combinational path from the reset input to these outputs.
-* ``o_pslverr`` is still decoded in the access phase from ``i_paddr``,
-  ``i_pwrite``, ``i_pstrb`` and ``i_pwdata``, a path from input ports to an
-  output port. ``o_prdata`` and ``o_sb_tready`` come from registers.
 * The synthesis lint warns that two constant-table reads in
   ``cmr_code_crc_table`` can pass the end of their tables. Both reads are
   guarded by a range check one line above, which the tool does not follow.
