@@ -17,7 +17,13 @@ module cmr_regs_ports_cover #(
     input logic [  IRQ_W-1:0] i_irq_set,
     input logic [NUM_CNT-1:0] i_count_step,
     input logic               i_apply,
-    input logic               i_write_ok
+    input logic               i_write_ok,
+    input logic               i_slot_strobe,
+    input logic               i_pending,
+    input logic               i_shadow,
+    input logic               i_commit_write,
+    input logic               i_cancel_write,
+    input logic               i_error
 );
 
   localparam logic [WORD_W-1:0] W_STATUS = WORD_W'(3);
@@ -29,9 +35,11 @@ module cmr_regs_ports_cover #(
   logic counter_read;
   logic counter_steps;
   logic after_reset;
+  logic setup_shadow_write;
 
   assign setup_read = i_capture && !i_penable && !i_pwrite && !i_refused;
   assign access_read = i_access && !i_pwrite;
+  assign setup_shadow_write = i_capture && !i_penable && i_pwrite && i_shadow;
   assign counter_read = i_is_global && (i_word >= W_CNT_FIRST) && (i_word < W_CNT_FIRST + NUM_CNT);
   assign counter_steps = counter_read && i_count_step[3'(i_word-W_CNT_FIRST)];
 
@@ -65,21 +73,45 @@ module cmr_regs_ports_cover #(
       i_write_ok && i_is_global && (i_word == W_IRQ_STATUS)
   ));
 
+  // Refusals decided in the setup phase
+  cp_shadow_setup_at_apply :
+  cover property (@(posedge i_clk) setup_shadow_write && i_apply);
+  cp_shadow_access_at_apply :
+  cover property (@(posedge i_clk) i_access && i_pwrite && i_shadow && i_apply);
+  cp_shadow_setup_kept_pending :
+  cover property (@(posedge i_clk) setup_shadow_write && i_slot_strobe && i_pending && !i_apply);
+  cp_shadow_setup_after_commit :
+  cover property (@(posedge i_clk) setup_shadow_write && $past(i_commit_write));
+  cp_shadow_setup_after_cancel :
+  cover property (@(posedge i_clk) setup_shadow_write && $past(i_cancel_write));
+  cp_setup_after_error :
+  cover property (@(posedge i_clk) i_capture && !i_penable && $past(i_error));
+  cp_write_setup_after_reset :
+  cover property (@(posedge i_clk) i_rst_n && after_reset && i_psel && !i_penable && i_pwrite);
+  cp_write_held_through_reset :
+  cover property (@(posedge i_clk) i_rst_n && after_reset && i_psel && i_penable && i_pwrite);
+
 endmodule
 
 bind cmr_regs cmr_regs_ports_cover u_ports_cover (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_psel      (i_psel),
-    .i_penable   (i_penable),
-    .i_pwrite    (i_pwrite),
-    .i_capture   (capture),
-    .i_access    (access),
-    .i_refused   (refused_nxt),
-    .i_is_global (is_global),
-    .i_word      (word),
-    .i_irq_set   (irq_set),
-    .i_count_step(count_inc_r),
-    .i_apply     (apply),
-    .i_write_ok  (write_ok)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_psel        (i_psel),
+    .i_penable     (i_penable),
+    .i_pwrite      (i_pwrite),
+    .i_capture     (capture),
+    .i_access      (access),
+    .i_refused     (refused_nxt),
+    .i_is_global   (is_global),
+    .i_word        (word),
+    .i_irq_set     (irq_set),
+    .i_count_step  (count_inc_r),
+    .i_apply       (apply),
+    .i_write_ok    (write_ok),
+    .i_slot_strobe (i_slot_strobe),
+    .i_pending     (pending_r),
+    .i_shadow      (bank_hit && !active_half),
+    .i_commit_write(commit_write),
+    .i_cancel_write(cancel_write),
+    .i_error       (o_pslverr)
 );
