@@ -709,6 +709,17 @@ module tb_regs;
     held_write(A_CTRL, COMMIT, 1'b0);
     check_reg(A_STATUS, 32'h1);
     check_reg(A_GUARD, 32'h800);
+
+    // Writes set up in the first cycle after reset, with a commit pending before it
+    do_reset(1);
+    write_reg(A_GUARD, 32'h150C, 1'b0);
+    check_reg(A_GUARD, 32'h150C);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    do_reset(2);
+    write_reg(A_ID, 32'h0, 1'b1);
+    write_reg(A_GUARD, 32'h160D, 1'b0);
+    check_reg(A_STATUS, 32'h0);
+    check_reg(A_GUARD, 32'h160D);
   endtask
 
   // One read with event pulses in the cycle before its setup phase, in the setup
