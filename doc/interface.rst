@@ -417,15 +417,16 @@ Error timing
 
 ``o_pslverr`` is driven from two registers, an access flag and the refusal, and
 is gated by reset. Both are loaded at the end of the setup phase, or at the end
-of the wait cycle of an access phase held through reset. We therefore decide a
-refusal from the address, PWRITE, PSTRB and PWDATA of that cycle and from
-COMMIT_PENDING as it stands in that cycle, after the clock edge that starts it.
-APB keeps the transfer's signals stable into the access phase, so the only input
-that can differ there is COMMIT_PENDING, which an applying strobe in the setup
-cycle clears. The decision holds for the whole transfer. A write refused in its
-setup cycle has no effect even when COMMIT_PENDING is clear in its access phase,
-and a write accepted in its setup cycle is taken. ``o_pslverr`` is 0 in every
-other cycle, including the setup phase that decided it.
+of the wait cycle of an access phase held through reset, so we decide a refusal
+in that cycle. The decision uses the address, PWRITE, PSTRB and PWDATA of that
+cycle and COMMIT_PENDING as it stands in it, after the clock edge that starts
+it. APB keeps the transfer's signals stable into the access phase, so the only
+input that can differ there is COMMIT_PENDING, which an applying strobe in the
+setup cycle clears. The decision holds for the whole transfer. A write refused
+in its setup cycle has no effect even when COMMIT_PENDING is clear in its access
+phase, and a write accepted in its setup cycle is taken. ``o_pslverr`` is 1 only
+in the access phase of a refused transfer and 0 in every other cycle, including
+the setup phase that decided it.
 
 For example, when firmware writes COMMIT and then, back to back, a descriptor,
 COMMIT_PENDING is set at the edge that ends the COMMIT write's access phase.
