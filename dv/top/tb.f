@@ -4,3 +4,4 @@ dv/tb/cmr_tb_sb_source.sv
 dv/tb/cmr_tb_res_sink.sv
 dv/tb/cmr_tb_port_checks.sv
 dv/tb/tb_top.sv
+dv/sva/cmr_path_sorter_sva.sv

@@ -1,2 +1,3 @@
 -f rtl/scl/scl.f
 dv/unit/scl/tb_scl.sv
+dv/sva/cmr_path_sorter_sva.sv
