@@ -1,0 +1,90 @@
+// Cycle budgets of the SCL core's schedule, shared by the formal harness and the checker
+package cmr_scl_progress_pkg;
+  import cmr_pkg::*;
+
+  localparam int unsigned AGE_W = 8;
+
+  // Start to the first node's first beat, the last node's done to the finish
+  // (before the tracker's chunks), and a stop to the finish
+  localparam int unsigned FIRST_CYCLES = 3;
+  localparam int unsigned DRAIN_CYCLES = 7;
+  localparam int unsigned STOP_CYCLES = 11;
+
+  // Cycles of one f or g step whose parent is at this stage: one beat per cycle
+  function automatic logic [AGE_W-1:0] step_cycles(int unsigned stage);
+    return (stage <= 4) ? AGE_W'(1) : AGE_W'(1 << (stage - 4));
+  endfunction
+
+  // Issue cycles from a node's first beat to its last capture beat. The walk
+  // goes up to the common ancestor (the root for the first node) and steps down
+  // to the node, with one bubble after a two-beat step that is followed by another.
+  function automatic logic [AGE_W-1:0] walk_cycles(node_t node, n_log_t n_log);
+    int unsigned top;
+    logic [AGE_W-1:0] total;
+    top = n_log;
+    for (int t = NLOG_MAX - 1; t >= 0; t--) begin
+      if (node.start[t]) top = t + 1;
+    end
+    total = '0;
+    for (int stage = 1; stage <= NLOG_MAX; stage++) begin
+      if ((stage <= top) && (stage > node.size_log)) begin
+        total = total + step_cycles(stage);
+        if ((step_cycles(stage) == AGE_W'(2)) && (stage - 1 > node.size_log)) begin
+          total = total + 1'b1;
+        end
+      end
+    end
+    return total;
+  endfunction
+
+  // Sorter rounds of a node
+  function automatic logic [AGE_W-1:0] node_rounds(node_t node, list_code_e list_code);
+    int unsigned size;
+    int unsigned list;
+    size = 1 << node.size_log;
+    list = list_size(list_code);
+    case (node.kind)
+      NODE_R1:  return AGE_W'((list - 1 < size) ? list - 1 : size);
+      NODE_SPC: return AGE_W'(((list < size) ? list : size) - 1);
+      default:  return AGE_W'(1);
+    endcase
+  endfunction
+
+  // First beat of the node to the node's done pulse, which starts the next node.
+  // After the last capture beat a rate-0 or repetition node needs 5 cycles to
+  // its first sort result, a rate-1 or parity node 3 cycles of ordering, and
+  // every round takes 2 cycles.
+  function automatic logic [AGE_W-1:0] node_period(node_t node, n_log_t n_log,
+                                                   list_code_e list_code);
+    if ((node.kind == NODE_R1) || (node.kind == NODE_SPC)) begin
+      return walk_cycles(node, n_log) + AGE_W'(4) + AGE_W'(2) * node_rounds(node, list_code);
+    end
+    return walk_cycles(node, n_log) + AGE_W'(5);
+  endfunction
+
+  // Tracker chunks of eight information bits for the node's event
+  function automatic logic [AGE_W-1:0] event_chunks(node_t node);
+    int unsigned bits;
+    case (node.kind)
+      NODE_R1:  bits = 1 << node.size_log;
+      NODE_SPC: bits = (1 << node.size_log) - 1;
+      NODE_REP: bits = 1;
+      default:  bits = 0;
+    endcase
+    return (bits <= 8) ? AGE_W'(1) : AGE_W'((bits + 7) / 8);
+  endfunction
+
+  // Legal node of a job: aligned, inside the code, special nodes up to 32 bits
+  function automatic logic node_legal(node_t node, n_log_t n_log);
+    logic aligned;
+    aligned = 1'b1;
+    for (int t = 0; t < NLOG_MAX; t++) begin
+      if ((t < node.size_log) && node.start[t]) aligned = 1'b0;
+    end
+    return aligned && (node.size_log < n_log) && ((32'(node.start) >> n_log) == 0) &&
+        ((node.kind == NODE_R0) || (node.size_log <= 5)) &&
+        ((node.kind != NODE_REP) || (node.size_log >= 1)) &&
+        ((node.kind != NODE_SPC) || (node.size_log >= 2));
+  endfunction
+
+endpackage
