@@ -1,0 +1,35 @@
+[options]
+mode prove
+depth 32
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS cmr_pkg.sv cmr_scl_pkg.sv fakeregfile_32x46.sv cmr_ram_1r1w.sv cmr_path_sorter.sv cmr_crc_tracker.sv cmr_scl_pe_array.sv cmr_scl_llr_mem.sv cmr_scl_psum.sv cmr_scl_node.sv cmr_scl_info.sv cmr_scl_ctrl.sv cmr_scl_core.sv cmr_scl_progress_pkg.sv progress_core.sv --top cmr_progress_formal --unroll-limit=100000 --blackboxed-module cmr_scl_llr_mem --blackboxed-module cmr_scl_psum --blackboxed-module cmr_scl_pe_array
+hierarchy -top cmr_progress_formal
+proc
+flatten
+memory_collect
+cutpoint -blackbox
+cutpoint w:u_core.u_tracker.alive_r
+delete c:* t:$check t:$assert t:$assume %u %u %ci* %d
+opt_clean
+prep -top cmr_progress_formal
+
+[files]
+rtl/common/cmr_pkg.sv
+rtl/scl/cmr_scl_pkg.sv
+rtl/models/fakeregfile_32x46.sv
+rtl/common/cmr_ram_1r1w.sv
+rtl/scl/cmr_path_sorter.sv
+rtl/scl/cmr_crc_tracker.sv
+rtl/scl/cmr_scl_pe_array.sv
+rtl/scl/cmr_scl_llr_mem.sv
+rtl/scl/cmr_scl_psum.sv
+rtl/scl/cmr_scl_node.sv
+rtl/scl/cmr_scl_info.sv
+rtl/scl/cmr_scl_ctrl.sv
+rtl/scl/cmr_scl_core.sv
+dv/sva/cmr_scl_progress_pkg.sv
+formal/progress_core.sv
