@@ -135,10 +135,11 @@ and have no counterpart in simulation.
 Open points
 ~~~~~~~~~~~
 
-The ``list8`` task of ``sorter_select`` and the ``progress_core`` proof are not
-decided yet. In ``progress_core`` the base case found no counterexample in the
-first 16 cycles from reset, and the induction step at depth 32 had not finished
-when it was stopped. Until both are decided they count as failed.
+The ``progress_core`` proof is not decided yet. Its base case found no
+counterexample in the first 16 cycles from reset, and the induction step at
+depth 32 had not finished when it was stopped. Until it is decided it counts as
+failed. The ``list8`` task of ``sorter_select`` is proved, but it takes far
+longer than ``list2`` and ``list4``, so it does not yet fit a short CI run.
 
 No proof covers the time from ABORT to ABORT_DONE yet. The core's part of it is
 stated above (a stop in the cycle the abort is seen, and the result at most 12
