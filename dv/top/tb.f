@@ -15,3 +15,6 @@ dv/cover/cmr_softbit_cover.sv
 dv/cover/cmr_rate_cover.sv
 dv/cover/cmr_result_cover.sv
 dv/cover/cmr_top_cover.sv
+dv/sva/cmr_path_sorter_sva.sv
+dv/sva/cmr_scl_progress_pkg.sv
+dv/sva/cmr_scl_progress_sva.sv
