@@ -15,6 +15,9 @@ gatesyn=${GATESYN:-gatesyn}
 threads=${SYNTH_THREADS:-8}
 reset=${SYNTH_RESET:-i_rst_n}
 out=${SYNTH_BUILD:-build/synth}/$top
+# With SYNTH_PROOF=1 the run also keeps its inner stages and writes the
+# reference of the RTL, both for the equivalence checker
+proof=${SYNTH_PROOF:-0}
 
 fail() {
   echo "synth: $*" >&2
@@ -116,7 +119,12 @@ script=$out/synth.tcl
   # Buffer nets that reach four or more register and macro data pins here
   # rather than leave them to layout, so the netlist's own timing means something.
   echo "set_layout_estimate -figures {pin_trees 4}"
-  echo "synthesize"
+  if [[ $proof == 1 ]]; then
+    echo "write_reference -findings $out/ref.findings $out/ref.v"
+    echo "synthesize -stages $out/stages"
+  else
+    echo "synthesize"
+  fi
   echo "report_results > $out/results.rpt"
   echo "report_checks -path_count 5 > $out/paths.rpt"
   echo "report_checks -path_count 5000 -format end > $out/endpoints.rpt"
@@ -141,6 +149,11 @@ for report in results paths endpoints estimate cells memories checks; do
   [[ -s "$out/$report.rpt" ]] || fail "report $out/$report.rpt is missing or empty"
 done
 [[ -s "$out/$top.v" ]] || fail "netlist $out/$top.v is missing"
+if [[ $proof == 1 ]]; then
+  for file in ref.v stages/ladder.txt; do
+    [[ -s "$out/$file" ]] || fail "proof input $out/$file is missing"
+  done
+fi
 
 flow_note=$(grep -o '\[FLOW-040\].*' "$out/synth.log" | head -1 || true)
 [[ -n "$flow_note" ]] || fail "no result note (FLOW-040) in the log"
