@@ -23,3 +23,17 @@ set_output_delay -clock i_clk -min $port_delay_min [all_outputs]
 # Port electrical environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4.0 [all_outputs]
+
+# Reset gating of the quiet outputs
+# o_pready, o_pslverr, o_irq, o_res_tvalid and o_sb_tready must be low in the
+# first cycle of a reset, so i_rst_n reaches each of them through one gate.
+# The reset comes from a synchronizer on our own clock and the outputs are
+# sampled by neighbours on it, so this is a true single-cycle path. It keeps
+# the port budgets above (1,000 ps for the gate and its wires) and gets no
+# exception. We give it a path group of its own so that the reports show it
+# apart from the register paths.
+set quiet_outputs [get_ports -quiet {o_pready o_pslverr o_irq o_res_tvalid o_sb_tready}]
+set reset_input [get_ports -quiet i_rst_n]
+if {[llength $quiet_outputs] > 0 && [llength $reset_input] > 0} {
+  group_path -name reset_gating -from $reset_input -to $quiet_outputs
+}

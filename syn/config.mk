@@ -1,0 +1,51 @@
+# Layout settings of the OpenROAD flow for cmr_top or one of its units, ASAP7
+
+PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= cmr_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# Netlist and constraints
+# The flow starts from the netlist of our own synthesis step, so its own
+# synthesis never runs. PNR_BUILD is where that step left the netlist.
+PNR_BUILD ?= $(PROJECT_ROOT)/build/pnr
+export SYNTH_NETLIST_FILES ?= $(PNR_BUILD)/synth/$(DESIGN_NAME)/$(DESIGN_NAME).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(PROJECT_ROOT)/syn/cmr_top.sdc
+
+# SRAM macros
+# Every macro that the RAM wrappers can pick. A unit that uses fewer simply
+# leaves the rest unplaced.
+MACROS = \
+	fakeram_512x8 \
+	fakeram7_256x32 \
+	fakeram7_128x64 \
+	fakeram7_64x256 \
+	fakeram7_256x256 \
+	fakeram7_2048x39 \
+	fakeregfile_32x46 \
+	fakeregfile_64x64 \
+	fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+# Repair works at the slow corner. Both corners are timed, so hold is
+# repaired and signed off at the fast one as well. The macros have one
+# Liberty view (typical), which serves both corners.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Sign-off report, written after the flow's own final report
+export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/signoff.tcl
