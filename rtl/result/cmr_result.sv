@@ -292,10 +292,12 @@ module cmr_result
       .o_rd_data (fifo_rd_data)
   );
 
-  // Quiet from the first cycle of a reset, when the FIFO flags still hold old state
+  // Quiet from the first cycle of a reset, when the FIFO flags still hold old state.
+  // TLAST is held low while no beat is valid, because the FIFO words have no reset
+  // and the flag must be known once reset ends.
   assign o_res_tvalid = fifo_rd_valid && i_rst_n;
   assign o_res_tdata  = fifo_rd_data[RES_W-1:0];
-  assign o_res_tlast  = fifo_rd_data[RES_W];
+  assign o_res_tlast  = fifo_rd_valid && fifo_rd_data[RES_W];
 
   // Token fields that the job record takes from elsewhere
   logic unused_close;
