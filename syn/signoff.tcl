@@ -128,3 +128,6 @@ foreach net [$block getNets] {
 puts $out "routed_nets $routed"
 puts $out "unrouted_nets $unrouted"
 close $out
+
+# Design rules of the final layout, fill cells included
+drt::check_drc -output_file $::env(REPORTS_DIR)/signoff_drc.rpt
