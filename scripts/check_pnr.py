@@ -1,0 +1,245 @@
+#!/usr/bin/env python3
+"""Read the reports of make pnr, print the sign-off table and fail on any miss.
+
+A report, section or figure that is missing fails the check, as does a step
+that did not run.
+"""
+import argparse
+import json
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+STEPS = ("synth", "layout", "equivalence")
+
+
+class Check:
+    def __init__(self):
+        self.misses = []
+
+    def miss(self, top, text):
+        self.misses.append(f"{top}: {text}")
+
+
+def read_text(path, check, top):
+    if not os.path.isfile(path):
+        check.miss(top, f"missing report {path}")
+        return None
+    with open(path, errors="replace") as handle:
+        return handle.read()
+
+
+def read_signoff(text, check, top):
+    figures = {"slack": {}, "failing": {}, "tns": {}, "unrouted_names": [], "untimed": []}
+    for number, line in enumerate(text.splitlines(), 1):
+        words = line.split()
+        if not words:
+            continue
+        key = words[0]
+        try:
+            if key == "slack":
+                value = None if words[3] == "none" else float(words[3])
+                figures["slack"][(words[1], words[2])] = value
+            elif key == "failing_ends":
+                figures["failing"][(words[1], words[2])] = int(words[3])
+            elif key == "tns":
+                figures["tns"][(words[1], words[2])] = float(words[3])
+            elif key in ("cell_area", "macro_area", "core_area", "utilization"):
+                figures[key] = float(words[1])
+            elif key == "unrouted_net":
+                figures["unrouted_names"].append(words[1])
+            elif key == "untimed_port":
+                figures["untimed"].append(" ".join(words[1:3]))
+            elif key == "unused_port":
+                figures.setdefault("unused", []).append(words[1])
+            elif key == "design":
+                figures[key] = words[1]
+            elif key in ("cells", "physical_cells", "macros", "routed_nets", "unrouted_nets",
+                         "untimed_ports", "slew_violations", "cap_violations",
+                         "fanout_violations"):
+                figures[key] = int(words[1])
+            else:
+                raise ValueError("unknown line")
+        except (IndexError, ValueError) as error:
+            check.miss(top, f"signoff.rpt line {number} not understood ({error}): {line}")
+    return figures
+
+
+def read_drc(path, check, top):
+    """Count the violations of a DRC report; an empty report has none."""
+    text = read_text(path, check, top)
+    if text is None:
+        return None
+    count = sum(1 for line in text.splitlines() if line.startswith("violation type"))
+    if count == 0 and text.strip():
+        check.miss(top, f"DRC report {path} not understood")
+        return None
+    return count
+
+
+def read_times(path, check, top, steps):
+    times = {}
+    text = read_text(path, check, top)
+    if text is None:
+        return times
+    for line in text.splitlines():
+        words = line.split()
+        if len(words) != 3:
+            check.miss(top, f"times line not understood: {line}")
+            continue
+        times[words[0]] = (int(words[1]), int(words[2]))
+    for step in steps:
+        if step not in times:
+            check.miss(top, f"step {step} did not run")
+        elif times[step][1] != 0:
+            check.miss(top, f"step {step} exited with {times[step][1]}")
+    return times
+
+
+def read_equivalence(folder, check, top):
+    text = read_text(os.path.join(folder, "result"), check, top)
+    if text is None:
+        return "not run"
+    result = text.strip()
+    if result != "equivalent":
+        check.miss(top, f"equivalence not proved: {result}")
+    return result
+
+
+def read_gate_tests(build, check):
+    """Gate-level test logs, as the test runner wrote them."""
+    results = []
+    folder = os.path.join(build, "tests")
+    for suite in ("netlist_top", "netlist_reset"):
+        logs = os.path.join(folder, suite, "event")
+        names = sorted(n for n in os.listdir(logs) if n.endswith(".log") and n != "gen.log") \
+            if os.path.isdir(logs) else []
+        if not names:
+            check.miss("gate", f"no gate-level test log in {logs}")
+            continue
+        for name in names:
+            with open(os.path.join(logs, name), errors="replace") as handle:
+                text = handle.read()
+            passed = "TEST PASSED" in text and "TEST FAILED" not in text
+            results.append((f"{suite}/{name[:-4]}", "passed" if passed else "FAILED"))
+            if not passed:
+                check.miss("gate", f"gate-level test {suite}/{name[:-4]} failed")
+    return results
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/pnr")
+    parser.add_argument("--top", action="append", required=True)
+    parser.add_argument("--gate", action="store_true", help="also read the gate-level tests")
+    parser.add_argument("--json", default=None, help="write the figures here")
+    args = parser.parse_args()
+
+    check = Check()
+    rows = []
+    for top in args.top:
+        reports = os.path.join(args.build, "layout", "reports", "asap7", top, "base")
+        times = read_times(os.path.join(args.build, f"{top}.times"), check, top, STEPS)
+        text = read_text(os.path.join(reports, "signoff.rpt"), check, top)
+        figures = read_signoff(text, check, top) if text is not None else {}
+        route_drc = read_drc(os.path.join(reports, "5_route_drc.rpt"), check, top)
+        final_drc = read_drc(os.path.join(reports, "signoff_drc.rpt"), check, top)
+        drc = None if route_drc is None or final_drc is None else max(route_drc, final_drc)
+        eq = read_equivalence(os.path.join(args.build, "eq", top), check, top)
+
+        # Sign-off rules
+        for corner in CORNERS:
+            for kind in CHECKS:
+                slack = figures.get("slack", {}).get((corner, kind), "missing")
+                if slack == "missing":
+                    check.miss(top, f"no {kind} slack at {corner}")
+                elif slack is None:
+                    check.miss(top, f"no timed {kind} path at {corner}")
+                elif slack < 0:
+                    failing = figures["failing"].get((corner, kind), "?")
+                    check.miss(top, f"{kind} slack {slack:.1f} ps at {corner}, {failing} ends")
+        for key in ("cell_area", "macro_area", "core_area", "utilization", "cells", "macros", "routed_nets", "unrouted_nets",
+                    "untimed_ports", "slew_violations", "cap_violations", "fanout_violations"):
+            if key not in figures:
+                check.miss(top, f"signoff.rpt gives no {key}")
+        if figures.get("unrouted_nets", 0) != 0:
+            check.miss(top, f"{figures['unrouted_nets']} nets unrouted, for example "
+                       + ", ".join(figures["unrouted_names"][:5]))
+        if figures.get("routed_nets") == 0:
+            check.miss(top, "no routed net")
+        if figures.get("untimed_ports", 0) != 0:
+            check.miss(top, "ports without a delay: " + ", ".join(figures["untimed"][:10]))
+        for key in ("slew_violations", "cap_violations", "fanout_violations"):
+            if figures.get(key, 0) != 0:
+                check.miss(top, f"{figures[key]} {key.replace('_', ' ')}")
+        if drc is None:
+            check.miss(top, "no router DRC count")
+        elif drc != 0:
+            check.miss(top, f"DRC violations: {route_drc} after routing, {final_drc} in the "
+                       "final layout")
+
+        rows.append({
+            "top": top,
+            "slack": {f"{c} {k}": figures.get("slack", {}).get((c, k))
+                      for c in CORNERS for k in CHECKS},
+            "failing": {f"{c} {k}": figures.get("failing", {}).get((c, k))
+                        for c in CORNERS for k in CHECKS},
+            "area": (figures["cell_area"] + figures["macro_area"]
+                     if "cell_area" in figures and "macro_area" in figures else None),
+            "macros": figures.get("macros"),
+            "unused_ports": figures.get("unused", []),
+            "utilization": figures.get("utilization"),
+            "cells": figures.get("cells"),
+            "drc": drc,
+            "unrouted": figures.get("unrouted_nets"),
+            "equivalence": eq,
+            "times": {step: value[0] for step, value in times.items()},
+        })
+
+    gate = read_gate_tests(args.build, check) if args.gate else []
+
+    # Table
+    def fmt(value, spec="{:.1f}"):
+        return "-" if value is None else spec.format(value)
+
+    header = ("Top", "WC setup", "WC hold", "BC setup", "BC hold", "Area um2", "Util %",
+              "Cells", "Macros", "DRC", "Unrouted", "Equivalence", "Wall s (synth/layout/eq)")
+    lines = [header]
+    for row in rows:
+        slack = row["slack"]
+        lines.append((
+            row["top"], fmt(slack["WC setup"]), fmt(slack["WC hold"]), fmt(slack["BC setup"]),
+            fmt(slack["BC hold"]), fmt(row["area"], "{:,.0f}"), fmt(row["utilization"]),
+            fmt(row["cells"], "{:,}"), fmt(row["macros"], "{}"), fmt(row["drc"], "{}"), fmt(row["unrouted"], "{}"),
+            row["equivalence"],
+            "/".join(str(row["times"].get(step, "-")) for step in STEPS),
+        ))
+    widths = [max(len(str(line[i])) for line in lines) for i in range(len(header))]
+    for line in lines:
+        print("  ".join(str(cell).ljust(width) for cell, width in zip(line, widths)))
+    print("Slacks in ps at the worst endpoint of each corner and check. Area holds cells and")
+    print("macros, without fill and tap cells.")
+    for row in rows:
+        if row["unused_ports"]:
+            print(f"{row['top']}: ports that nothing reads, so untimed: "
+                  + ", ".join(row["unused_ports"]))
+    for name, result in gate:
+        print(f"gate-level test {name}: {result}")
+
+    if args.json:
+        with open(args.json, "w") as handle:
+            json.dump({"rows": rows, "gate": gate, "misses": check.misses}, handle, indent=1)
+
+    if check.misses:
+        print(f"\n{len(check.misses)} misses:")
+        for text in check.misses:
+            print(f"  {text}")
+        return 1
+    print("\nall sign-off checks met")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
