@@ -1,0 +1,6 @@
+-f build/pnr/gate/netlist.f
+dv/tb/cmr_tb_apb.sv
+dv/tb/cmr_tb_sb_source.sv
+dv/tb/cmr_tb_res_sink.sv
+dv/tb/cmr_tb_port_checks.sv
+dv/tb/tb_top.sv
