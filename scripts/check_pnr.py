@@ -148,6 +148,10 @@ def main():
         final_drc = read_drc(os.path.join(reports, "signoff_drc.rpt"), check, top)
         drc = None if route_drc is None or final_drc is None else max(route_drc, final_drc)
         eq = read_equivalence(os.path.join(args.build, "eq", top), check, top)
+        results = os.path.join(args.build, "layout", "results", "asap7", top, "base")
+        gds = os.path.join(results, "6_final.gds")
+        if not os.path.isfile(gds) or os.path.getsize(gds) == 0:
+            check.miss(top, f"no GDS {gds}")
 
         # Sign-off rules
         for corner in CORNERS:
