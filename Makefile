@@ -9,6 +9,7 @@ TEST_ROOT ?= build/tests
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 export PYTHON
 
