@@ -27,13 +27,13 @@ PNR_GATE_TEST ?= regs
 # Every block runs to the end even if an earlier one failed, so that the
 # check sees them all. The check fails on any miss.
 pnr:
-	-$(MAKE) pnr-blocks
+	-$(MAKE) -k pnr-blocks
 	-$(MAKE) pnr-gate
 	$(MAKE) pnr-check
 
 pnr-blocks: $(addprefix pnr-block-,$(PNR_TOPS))
 
-pnr-block-%:
+$(addprefix pnr-block-,$(PNR_TOPS)): pnr-block-%:
 	@test -n "$(PNR_F_$*)" || { echo "pnr: no file list for $*"; exit 1; }
 	NUM_CORES=$(PNR_CORES) SYNTH_THREADS=$(PNR_SYNTH_THREADS) EQ_BUDGET_S=$(PNR_EQ_BUDGET_S) \
 	  LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) GATESYN=$(GATESYN) PNR_BUILD=$(PNR_BUILD) \
