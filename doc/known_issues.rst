@@ -26,11 +26,16 @@ Missed targets
 Not built or not run yet
 ------------------------
 
-* Line and branch coverage (``make coverage``), the formal proofs
-  (``make formal``) and the layout flow with the equivalence check and the
-  gate-level test (``make pnr``) do not exist yet.
-* Hold timing and the fast corner have not been analysed, because no layout
-  exists.
+* Line and branch coverage (``make coverage``) and the formal proofs
+  (``make formal``) do not exist yet.
+* ``make pnr`` has not yet signed off the whole instance. Its layout ran to
+  detailed routing with setup and hold met at both corners after global
+  routing, and its routed figures, proof and check are still missing. The
+  layout page has the figures.
+* The netlist instance test (``netlist_top/regs``) fails in four states,
+  because ``o_sb_tready`` follows ``i_sb_tuser`` through logic and the
+  testbench drives TUSER unknown between beats. Every record matches, and the
+  RTL run in four states shows the same unknown output.
 
 Weaknesses
 ----------
