@@ -160,12 +160,12 @@ brought the design rule violations from 64,006 in its first iteration to
 1,467 in its eighth, and had not finished when this page was written, so the
 instance has no routed figures, no proof and no check yet.
 
-Almost all of the remaining violations (1,211 of 1,467 are spacing faults on
+Every one of the remaining violations (1,211 of the 1,467 are spacing faults on
 M4, the pin layer of the macros) lie in the corner of about 140 by 130 um where
 the macro placer packed the 22 ``fakeregfile_128x64`` macros of the soft-bit
 banks, 2 um apart. Each of these macros has 212 pins on an 8.4 by 33.6 um
-outline. The SCL core's 22 ``fakeregfile_32x46`` macros in the opposite corner
-show almost none. If routing ends with violations there, the next attempt
+outline. The SCL core's 24 ``fakeregfile_32x46`` macros in the opposite corner
+show none. If routing ends with violations there, the next attempt
 should give these macros wider channels, for example by a lower
 ``CORE_UTILIZATION`` or a macro placement of our own
 (``MACRO_PLACEMENT_TCL``), while the halo stays at 2 um.
