@@ -161,7 +161,7 @@ brought the design rule violations from 64,006 in its first iteration to
 instance has no routed figures, no proof and no check yet.
 
 Every one of the remaining violations (1,211 of the 1,467 are spacing faults on
-M4, the pin layer of the macros) lie in the corner of about 140 by 130 um where
+M4, the pin layer of the macros) lies in the corner of about 140 by 130 um where
 the macro placer packed the 22 ``fakeregfile_128x64`` macros of the soft-bit
 banks, 2 um apart. Each of these macros has 212 pins on an 8.4 by 33.6 um
 outline. The SCL core's 24 ``fakeregfile_32x46`` macros in the opposite corner
