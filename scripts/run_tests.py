@@ -1,24 +1,42 @@
 #!/usr/bin/env python3
-"""Run the testbench suites of dv/ in one simulator and summarize the results.
-
-A suite is a folder with tb.f and tests.txt (see doc/verification.rst). The
-event simulator's command comes from the environment (CMR_SIM_RUN, set by the
-tool include), Verilator is called directly.
-"""
+"""Run the testbench suites of dv/ in the event simulator, in Verilator, or in both."""
 import argparse
-import concurrent.futures
+import hashlib
+import heapq
+import json
 import os
 import shlex
+import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
+import traceback
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+KNOWN = os.path.join(ROOT, "dv", "known_issues.txt")
+
+# Folders whose files feed the generators of every suite
+GEN_INPUTS = ("dv/model", "dv/tests", "dv/tb")
+
+# Verilator always builds with line, branch and user coverage, so that make
+# coverage reads the data of the run that make test made
+VERILATOR_FLAGS = ("--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
+                   "--x-assign unique --x-initial unique -O2 "
+                   "--coverage-line --coverage-user")
+
+
+class SuiteError(Exception):
+    pass
 
 
 def read_suite(path):
     suite = {"top": None, "dut": None, "gen": [], "tests": []}
-    with open(os.path.join(path, "tests.txt")) as handle:
+    tests_file = os.path.join(ROOT, path, "tests.txt")
+    if not os.path.exists(tests_file):
+        raise SuiteError(f"{path}: no tests.txt")
+    with open(tests_file) as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith("#"):
@@ -32,9 +50,12 @@ def read_suite(path):
                 parts = shlex.split(rest)
                 suite["tests"].append((parts[0], parts[1:]))
             else:
-                sys.exit(f"{path}/tests.txt:{number}: cannot parse '{line}'")
+                raise SuiteError(f"{path}/tests.txt:{number}: cannot parse '{line}'")
     if not suite["top"] or not suite["tests"]:
-        sys.exit(f"{path}/tests.txt: needs a top line and at least one test")
+        raise SuiteError(f"{path}/tests.txt: needs a top line and at least one test")
+    names = [name for name, _ in suite["tests"]]
+    if len(set(names)) != len(names):
+        raise SuiteError(f"{path}/tests.txt: a test name is used twice")
     return suite
 
 
@@ -50,103 +71,372 @@ def read_known(path):
     return known
 
 
-def run(cmd, log, timeout):
+def expand_filelist(path, found=None):
+    """Source files named by a file list, with nested -f (from the root) and -F
+    (from the list's own folder) lists. A file that is not there is an error."""
+    found = [] if found is None else found
+    full = os.path.join(ROOT, path)
+    if not os.path.exists(full):
+        raise SuiteError(f"file list {path} is missing")
+    words = []
+    with open(full) as handle:
+        for line in handle:
+            words += shlex.split(line.split("//")[0], comments=True)
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F", "-v", "-y", "-I") and index + 1 < len(words):
+            name = words[index + 1]
+            index += 2
+            if word == "-F":
+                name = os.path.relpath(os.path.join(os.path.dirname(full), name), ROOT)
+            if word in ("-f", "-F"):
+                expand_filelist(name, found)
+            elif word == "-v":
+                found.append(name)
+            continue
+        index += 1
+        if word.startswith(("-", "+")):
+            continue
+        if not os.path.exists(os.path.join(ROOT, word)):
+            raise SuiteError(f"{path}: {word} is missing")
+        if word not in found:
+            found.append(word)
+    return found
+
+
+def digest(paths, extra=""):
+    """sha256 over the names and contents of the files and folders given."""
+    files = []
+    for path in paths:
+        full = os.path.join(ROOT, path)
+        if os.path.isdir(full):
+            for folder, dirs, names in os.walk(full):
+                dirs[:] = sorted(d for d in dirs if d != "__pycache__")
+                files += [os.path.join(folder, n) for n in sorted(names) if not n.endswith(".pyc")]
+        elif os.path.exists(full):
+            files.append(full)
+        else:
+            raise SuiteError(f"{path} is missing")
+    sha = hashlib.sha256(extra.encode())
+    for full in files:
+        sha.update(os.path.relpath(full, ROOT).encode() + b"\0")
+        with open(full, "rb") as handle:
+            sha.update(handle.read())
+    return sha.hexdigest()
+
+
+class Suite:
+    def __init__(self, path, build_root, verilator):
+        self.path = path.rstrip("/")
+        self.name = os.path.basename(self.path)
+        self.spec = read_suite(self.path)
+        self.filelist = os.path.join(self.path, "tb.f")
+        self.sources = expand_filelist(self.filelist)
+        self.gen_dir = os.path.join(os.path.abspath(build_root), self.name)
+        self.gen_digest = digest((self.path,) + GEN_INPUTS, "\n".join(self.spec["gen"]))
+        self.build_cmd = (f"{verilator} {VERILATOR_FLAGS} -f {self.filelist} "
+                          f"--top-module {self.spec['top']}")
+        # Coverage data is current only for these sources, tests and build
+        self.coverage_digest = digest(self.sources, self.gen_digest + self.build_cmd +
+                                      repr(self.spec["tests"]))
+        # Source size stands in for run time when no earlier run has been timed
+        self.weight = sum(os.path.getsize(os.path.join(ROOT, f)) for f in self.sources)
+
+    def sim_dir(self, sim):
+        return os.path.join(self.gen_dir, sim)
+
+
+def run(cmd, log, timeout, procs=None, cwd=ROOT):
+    """Runs cmd into log. Returns (exit code, seconds); a wall-clock time-out
+    gives None."""
     start = time.time()
     with open(log, "w") as out:
+        proc = subprocess.Popen(cmd, shell=True, cwd=cwd, stdout=out,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        if procs is not None:
+            procs.add(proc)
         try:
-            proc = subprocess.run(cmd, shell=True, cwd=ROOT, stdout=out,
-                                  stderr=subprocess.STDOUT, timeout=timeout)
-            code = proc.returncode
+            code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            out.write("\nTEST FAILED: wall-clock time-out of the runner\n")
-            code = -1
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            out.write("\nTIME-OUT: wall-clock limit of the runner\n")
+            code = None
+        finally:
+            if procs is not None:
+                procs.discard(proc)
     return code, time.time() - start
 
 
 def verdict(code, log):
+    if code is None:
+        return "TIMEOUT"
     text = open(log, errors="replace").read()
-    if "TEST FAILED" in text:
-        return "FAIL"
-    if code != 0:
-        return "FAIL"
-    if "TEST PASSED" not in text:
+    if code != 0 or "TEST FAILED" in text or "TEST PASSED" not in text:
         return "FAIL"
     return "PASS"
 
 
+def test_command(suite, sim, test, plusargs, run_template):
+    seed = next((p.split("=", 1)[1] for p in plusargs if p.startswith("+seed=")), "1")
+    extra = plusargs + [f"+build={suite.gen_dir}"]
+    if sim == "verilator":
+        coverage = os.path.join(suite.sim_dir(sim), f"{test}.dat")
+        extra.append(f"+verilator+coverage+file+{coverage}")
+        return (f"{os.path.join(suite.sim_dir(sim), 'obj', 'sim')} +verilator+seed+{seed} "
+                f"+verilator+rand+reset+2 " + " ".join(shlex.quote(p) for p in extra))
+    return run_template.format(filelist=suite.filelist, top=suite.spec["top"],
+                               dut=suite.spec["dut"] or suite.spec["top"], seed=seed,
+                               plusargs=" ".join(shlex.quote(p) for p in extra))
+
+
+def prepare_gen(suite, timeout):
+    """Runs the suite's generators unless their inputs are unchanged since the
+    last run that completed. Returns an error text or None."""
+    os.makedirs(suite.gen_dir, exist_ok=True)
+    stamp = os.path.join(suite.gen_dir, "gen.stamp")
+    if os.path.exists(stamp) and open(stamp).read().strip() == suite.gen_digest:
+        return None
+    if os.path.exists(stamp):
+        os.remove(stamp)
+    log = os.path.join(suite.gen_dir, "gen.log")
+    for command in suite.spec["gen"]:
+        command = command.replace("{build}", suite.gen_dir)
+        code, _ = run(command, log, timeout)
+        if code != 0:
+            return f"'{command}' exited {code}, see {log}"
+    with open(stamp, "w") as handle:
+        handle.write(suite.gen_digest + "\n")
+    return None
+
+
+class Scheduler:
+    """A pool of worker threads that takes the ready task of highest priority.
+    A task is (priority, order, function, list of tasks that wait for it)."""
+
+    def __init__(self, workers):
+        self.workers = workers
+        self.lock = threading.Condition()
+        self.ready = []
+        self.pending = 0
+        self.order = 0
+        self.errors = 0
+
+    def add(self, priority, function):
+        with self.lock:
+            self.order += 1
+            heapq.heappush(self.ready, (priority, self.order, function))
+            self.pending += 1
+            self.lock.notify()
+
+    def _worker(self):
+        while True:
+            with self.lock:
+                while not self.ready and self.pending:
+                    self.lock.wait()
+                if not self.pending:
+                    self.lock.notify_all()
+                    return
+                _, _, function = heapq.heappop(self.ready)
+            try:
+                function()
+            except Exception:
+                traceback.print_exc()
+                with self.lock:
+                    self.errors += 1
+            finally:
+                with self.lock:
+                    self.pending -= 1
+                    self.lock.notify_all()
+
+    def run(self):
+        threads = [threading.Thread(target=self._worker) for _ in range(self.workers)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+
+
+def load_times(build_root):
+    path = os.path.join(build_root, "times.json")
+    try:
+        with open(path) as handle:
+            return json.load(handle)
+    except (OSError, ValueError):
+        return {}
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--sim", choices=("event", "verilator"), required=True)
+    parser.add_argument("--sim", choices=("event", "verilator"), action="append", required=True)
     parser.add_argument("--suite", action="append", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", default=None, help="run only this test name")
     parser.add_argument("--timeout", type=int, default=1200)
-    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.txt"))
+    parser.add_argument("--known", default=KNOWN)
     parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "tests"))
     args = parser.parse_args()
+    sims = list(dict.fromkeys(args.sim))
 
     run_template = os.environ.get("CMR_SIM_RUN")
-    if args.sim == "event" and not run_template:
-        sys.exit("CMR_SIM_RUN is not set: the event simulator cannot run")
+    if "event" in sims and not run_template:
+        print("FAIL  CMR_SIM_RUN is not set: the event simulator cannot run")
+        return 1
     verilator = os.environ.get("VERILATOR", "verilator")
     known = read_known(args.known)
+    build_root = os.path.abspath(args.build_root)
+    times = load_times(build_root)
+    build_jobs = 2 if args.jobs > 1 else 1
+    # The suites share Verilator's runtime objects through the compiler cache
+    make_flags = ""
+    if shutil.which("ccache"):
+        os.environ.setdefault("CCACHE_DIR", os.path.join(build_root, "ccache"))
+        make_flags = " -MAKEFLAGS OBJCACHE=ccache"
 
-    jobs = []
-    for suite_dir in args.suite:
-        suite = read_suite(os.path.join(ROOT, suite_dir))
-        name = os.path.basename(suite_dir.rstrip("/"))
-        gen_dir = os.path.join(os.path.abspath(args.build_root), name)
-        sim_dir = os.path.join(gen_dir, args.sim)
-        os.makedirs(sim_dir, exist_ok=True)
-        for command in suite["gen"]:
-            command = command.replace("{build}", gen_dir)
-            code, _ = run(command, os.path.join(sim_dir, "gen.log"), args.timeout)
-            if code != 0:
-                print(f"FAIL  {name}/gen: '{command}' exited {code}, see {sim_dir}/gen.log")
-                return 1
-        filelist = os.path.join(suite_dir, "tb.f")
-        if args.sim == "verilator":
-            obj = os.path.join(sim_dir, "obj")
-            cmd = (f"{verilator} --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
-                   f"--x-assign unique --x-initial unique -O2 -j {args.jobs} "
-                   f"-f {filelist} --top-module {suite['top']} -Mdir {obj} -o sim")
-            code, seconds = run(cmd, os.path.join(sim_dir, "build.log"), args.timeout)
-            if code != 0:
-                print(f"FAIL  {name}/build ({seconds:.0f} s), see {sim_dir}/build.log")
-                return 1
-        for test, plusargs in suite["tests"]:
-            if args.only and test != args.only:
-                continue
-            seed = next((p.split("=", 1)[1] for p in plusargs if p.startswith("+seed=")), "1")
-            extra = " ".join(shlex.quote(p) for p in plusargs + [f"+build={gen_dir}"])
-            if args.sim == "verilator":
-                cmd = (f"{os.path.join(sim_dir, 'obj', 'sim')} +verilator+seed+{seed} "
-                       f"+verilator+rand+reset+2 {extra}")
-            else:
-                cmd = run_template.format(filelist=filelist, top=suite["top"],
-                                          dut=suite["dut"] or suite["top"], seed=seed,
-                                          plusargs=extra)
-            jobs.append((f"{name}/{test}", cmd, os.path.join(sim_dir, f"{test}.log")))
+    try:
+        suites = [Suite(path, build_root, verilator) for path in args.suite]
+    except SuiteError as error:
+        print(f"FAIL  {error}")
+        return 1
+    if len({s.name for s in suites}) != len(suites):
+        print("FAIL  two suites share a folder name")
+        return 1
 
-    failures = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run, cmd, log, args.timeout): (label, log)
-                   for label, cmd, log in jobs}
-        for future in concurrent.futures.as_completed(futures):
-            label, log = futures[future]
-            code, seconds = future.result()
-            result = verdict(code, log)
-            reason = known.get((label, args.sim)) or known.get((label, "*"))
-            if result == "FAIL" and reason:
-                result = "XFAIL"
-            elif result == "PASS" and reason:
-                result = "XPASS"
-            if result == "FAIL":
-                failures += 1
-            note = f"  known issue: {reason}" if reason else ""
-            print(f"{result:5} {label} [{args.sim}] ({seconds:.1f} s) {log}{note}", flush=True)
-    print(f"{len(jobs)} tests in {args.sim}, {failures} failed")
-    return 1 if failures else 0
+    lock = threading.Lock()
+    results = []
+    new_times = dict(times)
+    procs = set()
+    scheduler = Scheduler(args.jobs)
+
+    def report(label, sim, result, seconds, log):
+        reason = known.get((label, sim)) or known.get((label, "*"))
+        if result in ("FAIL", "TIMEOUT") and reason:
+            result = "XFAIL"
+        elif result == "PASS" and reason:
+            result = "XPASS"
+        note = f"  known issue: {reason}" if reason else ""
+        with lock:
+            results.append((label, sim, result))
+            new_times[f"{label}/{sim}"] = round(seconds, 1)
+            print(f"{result:5} {label} [{sim}] ({seconds:.1f} s) {log}{note}", flush=True)
+        return result
+
+    def estimate(suite, key):
+        return times.get(key, suite.weight / 1000.0)
+
+    def selected(suite):
+        return [(t, p) for t, p in suite.spec["tests"] if not args.only or t == args.only]
+
+    def add_tests(suite, sim, manifest):
+        for test, plusargs in selected(suite):
+            label = f"{suite.name}/{test}"
+            priority = (1, -estimate(suite, f"{label}/{sim}"))
+            scheduler.add(priority, lambda t=test, p=plusargs, l=label:
+                          run_test(suite, sim, t, p, l, manifest))
+
+    def run_test(suite, sim, test, plusargs, label, manifest):
+        log = os.path.join(suite.sim_dir(sim), f"{test}.log")
+        coverage = os.path.join(suite.sim_dir(sim), f"{test}.dat")
+        if os.path.exists(coverage):
+            os.remove(coverage)
+        cmd = test_command(suite, sim, test, plusargs, run_template)
+        code, seconds = run(cmd, log, args.timeout, procs)
+        result = report(label, sim, verdict(code, log), seconds, log)
+        if manifest is not None:
+            with lock:
+                manifest["tests"][test] = {"result": result,
+                                           "coverage": os.path.exists(coverage)}
+                write_manifest(suite, manifest)
+
+    def write_manifest(suite, manifest):
+        path = os.path.join(suite.sim_dir("verilator"), "manifest.json")
+        with open(path + ".tmp", "w") as handle:
+            json.dump(manifest, handle, indent=1, sort_keys=True)
+        os.replace(path + ".tmp", path)
+
+    def build(suite):
+        sim_dir = suite.sim_dir("verilator")
+        log = os.path.join(sim_dir, "build.log")
+        cmd = (f"{suite.build_cmd} -j {build_jobs}{make_flags} "
+               f"-Mdir {os.path.join(sim_dir, 'obj')} -o sim")
+        code, seconds = run(cmd, log, args.timeout, procs)
+        with lock:
+            new_times[f"{suite.name}/build"] = round(seconds, 1)
+        if code != 0:
+            for test, _ in selected(suite):
+                report(f"{suite.name}/{test}", "verilator", "FAIL", 0.0, log)
+            with lock:
+                print(f"FAIL  {suite.name}/build ({seconds:.0f} s), see {log}", flush=True)
+                results.append((f"{suite.name}/build", "verilator", "FAIL"))
+            return
+        manifest = {"digest": suite.coverage_digest, "tests": {}}
+        path = os.path.join(sim_dir, "manifest.json")
+        if args.only and os.path.exists(path):
+            old = json.load(open(path))
+            if old.get("digest") == suite.coverage_digest:
+                manifest = old
+        write_manifest(suite, manifest)
+        add_tests(suite, "verilator", manifest)
+
+    def gen(suite):
+        start = time.time()
+        error = prepare_gen(suite, args.timeout)
+        with lock:
+            new_times[f"{suite.name}/gen"] = round(time.time() - start, 1)
+        if error:
+            with lock:
+                print(f"FAIL  {suite.name}/gen: {error}", flush=True)
+                results.append((f"{suite.name}/gen", "*", "FAIL"))
+            for sim in sims:
+                for test, _ in selected(suite):
+                    report(f"{suite.name}/{test}", sim, "FAIL", 0.0,
+                           os.path.join(suite.gen_dir, "gen.log"))
+            return
+        if "event" in sims:
+            add_tests(suite, "event", None)
+        if "verilator" in sims:
+            scheduler.add((0, -estimate(suite, f"{suite.name}/build")), lambda: build(suite))
+
+    for suite in suites:
+        for sim in sims:
+            os.makedirs(suite.sim_dir(sim), exist_ok=True)
+        if "verilator" in sims:
+            path = os.path.join(suite.sim_dir("verilator"), "manifest.json")
+            if os.path.exists(path) and not args.only:
+                os.remove(path)
+        scheduler.add((0, -estimate(suite, f"{suite.name}/gen")), lambda s=suite: gen(s))
+    try:
+        scheduler.run()
+    except KeyboardInterrupt:
+        for proc in list(procs):
+            os.killpg(proc.pid, signal.SIGKILL)
+        raise
+
+    with open(os.path.join(build_root, "times.json"), "w") as handle:
+        json.dump(new_times, handle, indent=1, sort_keys=True)
+
+    failed = passed = expected = 0
+    for sim in sims:
+        ran = [r for r in results if r[1] == sim and not r[0].endswith(("/build", "/gen"))]
+        bad = [r for r in ran if r[2] in ("FAIL", "TIMEOUT")]
+        print(f"{len(ran)} tests in {sim}, {len(bad)} failed")
+    for label, sim, result in results:
+        if result in ("PASS", "XPASS"):
+            passed += 1
+        elif result == "XFAIL":
+            expected += 1
+        elif not label.endswith(("/build", "/gen")):
+            failed += 1
+    steps = [r for r in results if r[0].endswith(("/build", "/gen"))]
+    missing = sum(len(selected(s)) for s in suites) * len(sims) - (passed + failed + expected)
+    if missing or scheduler.errors:
+        print(f"FAIL  {missing} tests have no result, {scheduler.errors} runner errors")
+        failed += missing
+    if expected:
+        print(f"{expected} known issues failed as listed in {os.path.relpath(args.known, ROOT)}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or steps or scheduler.errors or passed + expected == 0 else 0
 
 
 if __name__ == "__main__":
