@@ -4,16 +4,23 @@
 draw: picks lines with shuf (fixed random source) across the units' RTL, half in
 control logic and half in datapath, applies the first operator of the fixed list
 that fits, and appends the rows to dv/mutants/mutants.tsv. Existing rows are never
-redrawn. run: applies each selected row to a copy of the tree and runs the row's
-suite in the event simulator. A mutant is killed when a test fails. A copy that
-does not build is reported as such, never as killed.
+redrawn. run: applies each selected row to a copy of the tree and runs the tests
+of the row's suite in the event simulator, those that execute the drawn line in
+the last coverage run first, until one fails. A mutant is killed when a test
+fails. A copy that does not build and a wall-clock time-out are reported as
+such, never as killed.
 """
 import argparse
+import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+
+import run_tests
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -179,67 +186,221 @@ def read_waivers():
     return waived
 
 
-def run_one(row, jobs):
-    work = os.path.join(ROOT, "build", "mutants", f"m{row['id']}")
-    shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    for folder in ("rtl", "dv", "scripts", "sw"):
-        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
-    path = os.path.join(work, row["file"])
-    lines = open(path).read().split("\n")
-    # The line may have moved since the draw: take the matching line nearest to it
-    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
-        return "LINE-GONE"
-    index = min(matches, key=lambda i: abs(i - (int(row["line"]) - 1)))
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
-    open(path, "w").write("\n".join(lines))
-    log = os.path.join(work, "run.log")
-    top = next(line.split()[1] for line in open(os.path.join(work, row["suite"], "tests.txt"))
-               if line.startswith("top "))
-    with open(os.path.join(work, "build.log"), "w") as out:
-        check = subprocess.run([os.environ.get("VERILATOR", "verilator"), "--lint-only", "--timing",
-                                "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f",
-                                os.path.join(row["suite"], "tb.f"), "--top-module", top],
-                               cwd=work, stdout=out, stderr=subprocess.STDOUT)
-    if check.returncode != 0:
-        return "NO-BUILD"
-    with open(log, "w") as out:
-        proc = subprocess.run([sys.executable, os.path.join(work, "scripts", "run_tests.py"),
-                               "--sim", "event", "--jobs", str(jobs), "--suite", row["suite"],
-                               "--known", os.devnull],
-                              cwd=work, stdout=out, stderr=subprocess.STDOUT)
-    text = open(log).read()
-    if re.search(r"^FAIL  \S+/(build|gen)[ :]", text, re.MULTILINE):
-        return "NO-BUILD"
-    return "KILLED" if proc.returncode != 0 else "SURVIVED"
+def coverage_reach(suite, path):
+    """Per test of the suite, {line: hits} of the file from the coverage data
+    of the last Verilator run, or None when that data is missing or stale."""
+    manifest = os.path.join(suite.sim_dir("verilator"), "manifest.json")
+    try:
+        with open(manifest) as handle:
+            if json.load(handle).get("digest") != suite.coverage_digest:
+                return None
+    except (OSError, ValueError):
+        return None
+    reach = {}
+    for test, _ in suite.spec["tests"]:
+        hits = {}
+        try:
+            handle = open(os.path.join(suite.sim_dir("verilator"), f"{test}.dat"), errors="replace")
+        except OSError:
+            return None
+        with handle:
+            for line in handle:
+                match = re.match(r"^C '(.*)' (\d+)$", line.rstrip("\n"))
+                if not match:
+                    continue
+                fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+                if fields.get("f") != path:
+                    continue
+                count = int(match.group(2))
+                numbers = [int(fields.get("l", 0))]
+                if fields.get("t") == "line":
+                    numbers = []
+                    for part in fields.get("S", "").split(","):
+                        first, _, last = part.partition("-")
+                        if first.isdigit():
+                            numbers += range(int(first), int(last or first) + 1)
+                for number in numbers:
+                    hits[number] = hits.get(number, 0) + count
+        reach[test] = hits
+    return reach
+
+
+class Mutant:
+    def __init__(self, row, suite):
+        self.row = row
+        self.suite = suite
+        self.work = os.path.join(ROOT, "build", "mutants", f"m{row['id']}")
+        self.result = None
+        self.note = ""
+        self.tests = []
+        self.waiting = 0
+        self.timeouts = []
+        self.procs = set()
+        self.line = None
+
+    def prepare(self):
+        """Applies the row to a copy of the tree and checks that the copy builds."""
+        row = self.row
+        shutil.rmtree(self.work, ignore_errors=True)
+        os.makedirs(self.work)
+        for folder in ("rtl", "dv"):
+            shutil.copytree(os.path.join(ROOT, folder), os.path.join(self.work, folder),
+                            ignore=shutil.ignore_patterns("__pycache__"))
+        path = os.path.join(self.work, row["file"])
+        lines = open(path).read().split("\n")
+        # The line may have moved since the draw: take the matching line nearest to it
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            return "LINE-GONE"
+        index = min(matches, key=lambda i: abs(i - (int(row["line"]) - 1)))
+        self.line = index + 1
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"]
+        open(path, "w").write("\n".join(lines))
+        with open(os.path.join(self.work, "build.log"), "w") as out:
+            check = subprocess.run([os.environ.get("VERILATOR", "verilator"), "--lint-only",
+                                    "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f",
+                                    os.path.join(row["suite"], "tb.f"), "--top-module",
+                                    self.suite.spec["top"]],
+                                   cwd=self.work, stdout=out, stderr=subprocess.STDOUT)
+        return "NO-BUILD" if check.returncode != 0 else None
+
+    def order(self, times, reach):
+        """Tests that execute the mutated line come first, the shortest first."""
+        hits = None
+        if reach is not None and any(self.line in r for r in reach.values()):
+            hits = {t: r.get(self.line, 0) for t, r in reach.items()}
+        position = {t: i for i, (t, _) in enumerate(self.suite.spec["tests"])}
+
+        def key(test):
+            rank = 1 if hits is None else (0 if hits.get(test[0]) else 2)
+            seconds = times.get(f"{self.suite.name}/{test[0]}/event", 1e9)
+            return (rank, seconds, position[test[0]])
+        self.tests = sorted(self.suite.spec["tests"], key=key)
+
+
+def build_error(log):
+    """A failing run that never started simulating is a build error, not a kill."""
+    text = open(log, errors="replace").read()
+    return "TEST " not in text and re.search(r"^\S+:\d+: error:", text, re.MULTILINE) is not None
 
 
 def run(args):
     rows = [r for r in read_table() if r["unit"] in args.unit or
             any(r["suite"].endswith("/" + u) for u in args.unit)]
     waived = read_waivers()
-    bad = 0
-    for row in rows:
-        result = run_one(row, args.jobs)
-        note = ""
+    template = os.environ.get("CMR_SIM_RUN")
+    if not template:
+        print("CMR_SIM_RUN is not set: the event simulator cannot run")
+        return 1
+    build_root = os.path.abspath(args.build_root)
+    times = run_tests.load_times(build_root)
+    lock = threading.Lock()
+    scheduler = run_tests.Scheduler(args.jobs)
+
+    # Vectors of each suite, made once and shared by its mutants
+    suites, gen_errors = {}, {}
+    for path in sorted({r["suite"] for r in rows}):
+        try:
+            suites[path] = run_tests.Suite(path, build_root, os.environ.get("VERILATOR", "verilator"))
+        except run_tests.SuiteError as error:
+            gen_errors[path] = str(error)
+            continue
+        error = run_tests.prepare_gen(suites[path], args.timeout)
+        if error:
+            gen_errors[path] = error
+    mutants = [Mutant(r, suites.get(r["suite"])) for r in rows]
+
+    def decide(mutant, result, note=""):
+        with lock:
+            if mutant.result is not None:
+                return
+            mutant.result, mutant.note = result, note
+            for proc in list(mutant.procs):
+                try:
+                    os.killpg(proc.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+            row = mutant.row
+            print(f"{result:10} m{row['id']} {row['file']}:{row['line']} {row['operator']} "
+                  f"[{row['suite']}] {note}", flush=True)
+
+    def run_test(mutant, test, plusargs):
+        if mutant.result is not None:
+            return
+        suite = mutant.suite
+        log = os.path.join(mutant.work, f"{test}.log")
+        cmd = run_tests.test_command(suite, "event", test, plusargs, template)
+        code, _ = run_tests.run(cmd, log, args.timeout, mutant.procs, cwd=mutant.work)
+        if mutant.result is not None:
+            return
+        result = run_tests.verdict(code, log)
+        if result == "FAIL":
+            if build_error(log):
+                decide(mutant, "NO-BUILD", f"see {os.path.relpath(log, ROOT)}")
+            else:
+                decide(mutant, "KILLED", f"by {test}")
+            return
+        with lock:
+            if result == "TIMEOUT":
+                mutant.timeouts.append(test)
+            mutant.waiting -= 1
+            last = mutant.waiting == 0
+        if last:
+            finish(mutant)
+
+    def finish(mutant):
+        row = mutant.row
+        if mutant.timeouts:
+            decide(mutant, "TIME-OUT", "wall-clock limit in " + " ".join(mutant.timeouts))
+            return
+        result, note = "SURVIVED", ""
         proof = os.path.join(ROOT, "dv", "mutants", "eqy", f"m{row['id']}", "run.sh")
-        if result == "SURVIVED" and os.path.exists(proof):
+        if os.path.exists(proof):
             # A survivor with an equivalence proof passes only when the proof passes now
-            with open(os.path.join(ROOT, "build", "mutants", f"m{row['id']}", "proof.log"), "w") as out:
+            with open(os.path.join(mutant.work, "proof.log"), "w") as out:
                 code = subprocess.run(["sh", proof], cwd=ROOT, stdout=out,
                                       stderr=subprocess.STDOUT).returncode
             result = "EQUIVALENT" if code == 0 else "SURVIVED"
             note = f"proof {os.path.relpath(proof, ROOT)}" + ("" if code == 0 else " failed")
         if result == "SURVIVED" and row["id"] in waived:
             result, note = "WAIVED", waived[row["id"]]
-        if result in ("SURVIVED", "LINE-GONE", "NO-BUILD"):
-            bad += 1
-        print(f"{result:10} m{row['id']} {row['file']}:{row['line']} {row['operator']} "
-              f"[{row['suite']}] {note}", flush=True)
-    print(f"{len(rows)} mutants run, {bad} not killed")
-    return 1 if bad else 0
+        decide(mutant, result, note)
+
+    def prepare(mutant):
+        if mutant.row["suite"] in gen_errors:
+            decide(mutant, "NO-GEN", gen_errors[mutant.row["suite"]])
+            return
+        result = mutant.prepare()
+        if result:
+            decide(mutant, result)
+            return
+        mutant.order(times, file_reach(mutant.suite, mutant.row["file"]))
+        mutant.waiting = len(mutant.tests)
+        for rank, (test, plusargs) in enumerate(mutant.tests):
+            scheduler.add((1, rank, int(mutant.row["id"])),
+                          lambda t=test, p=plusargs: run_test(mutant, t, p))
+
+    cache = {}
+
+    def file_reach(suite, path):
+        with lock:
+            key = (suite.path, path)
+            if key not in cache:
+                cache[key] = coverage_reach(suite, path)
+            return cache[key]
+
+    for mutant in mutants:
+        scheduler.add((0, 0, int(mutant.row["id"])), lambda m=mutant: prepare(m))
+    scheduler.run()
+
+    bad = [m for m in mutants if m.result not in ("KILLED", "EQUIVALENT", "WAIVED")]
+    for mutant in bad:
+        print(f"not killed: m{mutant.row['id']} {mutant.result}")
+    if scheduler.errors:
+        print(f"{scheduler.errors} runner errors")
+    print(f"{len(rows)} mutants run, {len(bad)} not killed")
+    return 1 if bad or scheduler.errors else 0
 
 
 def main():
@@ -251,6 +412,9 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--unit", action="append", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--timeout", type=int, default=1200)
+    run_parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "tests"),
+                            help="where the suites' vectors and coverage data are kept")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
