@@ -3,14 +3,20 @@
 SHELL := /bin/bash
 PYTHON ?= python3
 VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 JOBS ?= $(shell nproc)
 TEST_ROOT ?= build/tests
+COVERAGE_ROOT ?= build/coverage
+
+# What make coverage does when a suite's Verilator data is missing or older than
+# its sources: stale runs that suite first, never fails
+COVERAGE_RUN ?= stale
 
 include tools/tools.mk
 include tools/synth.mk
 
-export PYTHON
+export PYTHON VERILATOR VERILATOR_COVERAGE
 
 TOP := cmr_top
 TOP_F := rtl/top/top.f
@@ -25,12 +31,16 @@ SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 # Units whose mutants run in make mutants
 MUTANT_UNITS := regs sched softbit rate code result sorter tracker scl
 
-.PHONY: bler perf-full all ci lint lint-verilator lint-slang test test-model test-event test-verilator elab mutants mutants-draw clean
+.PHONY: bler perf-full all ci lint lint-verilator lint-slang test test-model test-event test-verilator coverage elab mutants mutants-draw clean
+
+RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
 
 all: lint test elab
 
-# What continuous integration runs
-ci: lint test elab mutants
+# What continuous integration runs. Coverage reads the data of the Verilator
+# pass of make test and fails if it is missing or stale.
+ci: COVERAGE_RUN = never
+ci: lint test elab coverage formal mutants
 
 lint: lint-verilator lint-slang
 
@@ -40,16 +50,29 @@ lint-verilator:
 lint-slang:
 	$(SLANG) -q -f $(TOP_F) --top $(TOP)
 
-test: test-model test-event test-verilator
+# The model's own tests run beside the suites, which run in both simulators
+# from one generation of their vectors
+test:
+	@mkdir -p $(BUILD)
+	$(PYTHON) dv/model/tests/run_all.py > $(BUILD)/test-model.log 2>&1 & model=$$!; \
+	$(RUN_TESTS) --sim event --sim verilator; suites=$$?; \
+	wait $$model; status=$$?; \
+	echo "Model tests ($(BUILD)/test-model.log):"; cat $(BUILD)/test-model.log; \
+	[ $$suites -eq 0 ] && [ $$status -eq 0 ]
 
 test-model:
 	$(PYTHON) dv/model/tests/run_all.py
 
 test-event:
-	$(PYTHON) scripts/run_tests.py --sim event --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
+	$(RUN_TESTS) --sim event
 
 test-verilator:
-	VERILATOR=$(VERILATOR) $(PYTHON) scripts/run_tests.py --sim verilator --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
+	$(RUN_TESTS) --sim verilator
+
+# Line, branch and cover-point coverage of every suite, merged
+coverage:
+	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build-root $(TEST_ROOT) --out $(COVERAGE_ROOT) \
+		--run $(COVERAGE_RUN) $(addprefix --suite ,$(SUITES))
 
 # Error-rate run: 2 x 5,000 realizations through the instance against the floating-point baseline
 bler:
@@ -64,7 +87,7 @@ elab:
 	$(ELAB_CMD) -f $(TOP_F)
 
 mutants:
-	$(PYTHON) scripts/mutants.py run $(addprefix --unit ,$(MUTANT_UNITS))
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --unit ,$(MUTANT_UNITS))
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
