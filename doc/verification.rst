@@ -53,3 +53,109 @@ it). Rows are never redrawn. ``make mutants`` applies each row of the enabled
 units to a copy of the tree and runs its suite. These are deliberate test bugs
 and never part of the product. A copy that does not build is reported as such
 and is not counted as killed.
+
+Coverage
+--------
+
+Verilator builds every suite with line, branch and user coverage
+(``--coverage-line --coverage-user``), and each test writes its own data file
+beside its log. The Verilator pass of ``make test`` is therefore also the
+coverage run, and nothing is built or simulated twice for coverage. Beside the
+data the runner writes a manifest with a digest of the suite's sources, test
+list, vector inputs and build command.
+
+``make coverage`` merges the data of every passing test of every unit and
+top-level suite with ``verilator_coverage`` and reports each file under
+``rtl/`` and the total. A line is a source line inside one of Verilator's line
+blocks, taken from the tool's lcov output of the line points. A branch is one of
+Verilator's branch points (an if or else arm, a case item or an arm of a
+conditional operator), taken from its lcov output of the branch points. Note
+that Verilator counts no continuous assignment and no line of a package
+function. The run prints the total, the lowest file for lines and for branches,
+and the hit count of every cover point.
+
+The targets are the requirements' figures: at least 90% of the lines and at
+least 90% of the branches over ``rtl/``. The run fails when either is missed,
+when a suite has no data or its digest no longer matches (stale data), when a
+test of the suite has no data file, when a line of the tool's output cannot be
+parsed, and when a cover point is never hit or is not in the data. Run alone,
+``make coverage`` first runs the suites whose data is missing or stale. Within
+``make ci`` it fails instead (``COVERAGE_RUN=never``), because the data must be
+that of the run just made. A test listed in ``dv/known_issues.txt`` for
+Verilator is left out of the merge and named in the report.
+
+``dv/coverage/exclusions.txt`` holds every exclusion with its reason, one a
+line. A rule names a path pattern and either ``*`` (the whole file), ``none``
+(a shipped file that has no coverage points and must keep none) or the text of
+a line. The behavioural models of the memory macros under ``rtl/models`` are
+excluded because they are not shipped logic. A rule that matches nothing fails
+the run, and so does a shipped file of ``rtl/top/top.f`` that has no points and
+no rule.
+
+The cover points are listed by name in ``dv/coverage/cover_points.txt``. Each
+is a labelled ``cover property`` (the label is the name) in a testbench or in a
+checker module under ``dv/cover/`` bound into the unit, and it must be listed in
+the suite's ``tb.f``. Its count is read from the merged data, summed over every
+instance, because ``get_coverage()`` returns 0 in Verilator.
+
+The reports are left in ``build/coverage``: the merged data (``merged.dat``)
+and lcov files of the lines and branches, which ``genhtml`` can show.
+
+======================= ================== ==================
+Figure (make coverage)  Measured            Target
+======================= ================== ==================
+Lines over ``rtl/``     1,326 of 1,399,    at least 90%
+                        94.8%
+Branches over ``rtl/``  4,934 of 5,105,    at least 90%
+                        96.7%
+Lowest file, lines      ``cmr_ram_1p``,
+                        23.1%
+Lowest file, branches   ``cmr_ram_1r1w``,
+                        35.0%
+Cover points hit        0 of 58            all
+======================= ================== ==================
+
+None of the cover points exists in the testbenches or under ``dv/cover/`` yet,
+so ``make coverage`` fails on all 58 of them.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages it needs, makes a Python environment with
+``dv/requirements.txt`` and calls ``make ci``, which runs ``lint``, ``test``,
+``elab``, ``coverage``, ``formal`` and ``mutants`` in that order. ``JOBS``
+sets the number of parallel jobs and defaults to the number of cores.
+
+``make test`` runs the model's own tests beside one call of the test runner,
+which runs every suite in both simulators. The runner keeps a queue of jobs
+across all suites: each suite's generator runs once and feeds both simulators,
+the generators and Verilator builds of different suites run in parallel, and a
+test starts as soon as its vectors (and, for Verilator, its build) are ready.
+Builds go first, then the tests with the longest run times of the last run
+(``build/tests/times.json``). Without such a record, as in a fresh clone, the
+size of a suite's sources stands in for its run time. A generator runs again
+only when the suite folder, ``dv/model``, ``dv/tests`` or ``dv/tb`` changed.
+When ``ccache`` is installed the Verilator builds share the compiled runtime
+library through it.
+
+The simulator compiles a test in about 3 s. Its batch mode compiles once for
+all rows only while they share one random start state, and each of our tests
+has its own (``--two-state=random:SEED``), so every test stays a compile and a
+run of its own.
+
+``make mutants`` generates each suite's vectors once, in the same folder as
+``make test``, and runs every row's tests in the event simulator until one
+fails. Tests that executed the drawn line in the last coverage run go first,
+the shortest first, and the rows share one queue of parallel jobs. A row whose
+tests all pass runs all of them, and then its equivalence proof if it has one.
+
+================================ ============ ============ ======================
+Run                              Before       Now          Conditions
+================================ ============ ============ ======================
+``make test``, ``JOBS=8``        61.4 min     20.8 min     8 cores shared, load
+                                                           25 to 40
+``make mutants``, ``JOBS=8``     not measured 5.8 min      the same
+================================ ============ ============ ======================
+
+The machine was shared with other work during every measurement, so the times
+vary by a factor of two or more between runs.
