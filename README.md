@@ -66,10 +66,12 @@ slang and the simulator and synthesis tool named in `tools/README.rst`.
     make ci
 
 runs what continuous integration runs: `make lint` (Verilator -Wall and slang
-on `rtl/top/top.f`), `make test` (the reference model's own tests, then every
-suite in both simulators), `make elab` (the synthesis lint of the whole design)
-and `make mutants` (the enabled units' rows of the mutant table). `.ci/run`
-installs the packages and calls `make ci`.
+on `rtl/top/top.f`), `make test` (the reference model's own tests and every
+suite in both simulators), `make elab` (the synthesis lint of the whole design),
+`make coverage` (line, branch and cover-point coverage of the Verilator runs of
+`make test`), `make formal` (the formal proofs) and `make mutants` (the enabled
+units' rows of the mutant table). `.ci/run` installs the packages and calls
+`make ci`.
 
 py3gpp 0.6.0 supplies the polar tables and the encoding chain where it covers
 the case (rate matching with E at least N). It has no DCI encoder, no rate
