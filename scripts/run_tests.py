@@ -323,7 +323,13 @@ def main():
         return result
 
     def estimate(suite, key):
-        return times.get(key, suite.weight / 1000.0)
+        # A Verilator test without a record of its own is ranked by its event run
+        # of this run, which has usually finished by the time its build is done
+        if key in times:
+            return times[key]
+        if key.endswith("/verilator") and key[:-9] + "event" in new_times:
+            return new_times[key[:-9] + "event"]
+        return suite.weight / 1000.0
 
     def selected(suite):
         return [(t, p) for t, p in suite.spec["tests"] if not args.only or t == args.only]
