@@ -26,9 +26,11 @@ Missed targets
 Not built or not run yet
 ------------------------
 
-* Line and branch coverage (``make coverage``), the formal proofs
-  (``make formal``) and the layout flow with the equivalence check and the
-  gate-level test (``make pnr``) do not exist yet.
+* The formal proofs (``make formal``) and the layout flow with the
+  equivalence check and the gate-level test (``make pnr``) do not exist yet.
+* ``make coverage`` fails because none of the 58 cover points of
+  ``dv/coverage/cover_points.txt`` has been written yet. Lines (94.8%) and
+  branches (96.7%) meet their targets.
 * Hold timing and the fast corner have not been analysed, because no layout
   exists.
 
