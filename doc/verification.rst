@@ -155,6 +155,8 @@ Run                              Before       Now          Conditions
 ``make test``, ``JOBS=8``        61.4 min     20.8 min     8 cores shared, load
                                                            25 to 40
 ``make mutants``, ``JOBS=8``     not measured 5.8 min      the same
+``make mutants``, ``JOBS=2``     not measured 9.4 min      two cores by
+                                                           ``taskset -c 2,3``
 ================================ ============ ============ ======================
 
 The machine was shared with other work during every measurement, so the times
