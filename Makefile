@@ -9,8 +9,8 @@ JOBS ?= $(shell nproc)
 TEST_ROOT ?= build/tests
 COVERAGE_ROOT ?= build/coverage
 
-# What make coverage does when a suite's Verilator data is missing or older than
-# its sources: stale runs that suite first, never fails
+# What make coverage does when a suite's Verilator data is missing or was made
+# from other sources: stale runs that suite first, never fails
 COVERAGE_RUN ?= stale
 
 include tools/tools.mk
