@@ -154,7 +154,11 @@ Run                              Before       Now          Conditions
 ================================ ============ ============ ======================
 ``make test``, ``JOBS=8``        61.4 min     20.8 min     8 cores shared, load
                                                            25 to 40
-``make mutants``, ``JOBS=8``     not measured 5.8 min      the same
+``make test``, ``JOBS=2``        not measured stopped at   two cores by
+                                              37.5 min     ``taskset -c 0,1``,
+                                              with 169 of  load 17 to 25
+                                              256 passed
+``make mutants``, ``JOBS=8``     not measured 5.8 min      8 cores shared
 ``make mutants``, ``JOBS=2``     not measured 9.4 min      two cores by
                                                            ``taskset -c 2,3``
 ================================ ============ ============ ======================
