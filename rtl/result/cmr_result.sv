@@ -6,7 +6,9 @@
 // post the context's overrun entry, if any, and then release the context.
 module cmr_result
   import cmr_pkg::*;
-(
+#(
+    parameter int unsigned FIFO_DEPTH = RES_FIFO_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -40,7 +42,7 @@ module cmr_result
   localparam int unsigned PAY_BEATS = REC_MAX_BEATS - 2;
   localparam int unsigned BEAT_W = RES_W + 1;
   localparam int unsigned WCOUNT_W = $clog2(REC_MAX_BEATS + 1);
-  localparam int unsigned FREE_W = $clog2(RES_FIFO_DEPTH + 1);
+  localparam int unsigned FREE_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned SUM_CNT_W = 6;
   localparam logic [3:0] NO_RNTI_INDEX = 4'hF;
 
@@ -278,7 +280,7 @@ module cmr_result
 
   cmr_fifo #(
       .WIDTH    (BEAT_W),
-      .DEPTH    (RES_FIFO_DEPTH),
+      .DEPTH    (FIFO_DEPTH),
       .WRITE_MAX(REC_MAX_BEATS)
   ) u_fifo (
       .i_clk     (i_clk),

@@ -5,7 +5,10 @@
 module cmr_sched
   import cmr_pkg::*;
   import cmr_sched_pkg::*;
-(
+#(
+    parameter int unsigned LIST_LEN = MAX_JOBS,
+    parameter int unsigned DESC_LEN = NUM_DESC
+) (
     input  logic            i_clk,
     input  logic            i_rst_n,
     input  logic            i_slot_strobe,
@@ -60,7 +63,7 @@ module cmr_sched
   logic ev_abort_done;
 
   // Job lists
-  job_entry_t [1:0][MAX_JOBS-1:0] jobs;
+  job_entry_t [1:0][LIST_LEN-1:0] jobs;
   job_cnt_t [1:0] job_count;
   logic [1:0] exp_done;
   logic [1:0][SKIP_CNT_W-1:0] skipped;
@@ -108,7 +111,10 @@ module cmr_sched
       .o_ev_abort_done(ev_abort_done)
   );
 
-  cmr_sched_expand u_expand (
+  cmr_sched_expand #(
+      .LIST_LEN(LIST_LEN),
+      .DESC_LEN(DESC_LEN)
+  ) u_expand (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_open      (slot_accept),
@@ -124,7 +130,9 @@ module cmr_sched
       .o_skip_event(ev_skip)
   );
 
-  cmr_sched_seq u_seq (
+  cmr_sched_seq #(
+      .LIST_LEN(LIST_LEN)
+  ) u_seq (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_open            (slot_accept),

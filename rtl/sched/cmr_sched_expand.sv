@@ -7,7 +7,10 @@
 module cmr_sched_expand
   import cmr_pkg::*;
   import cmr_sched_pkg::*;
-(
+#(
+    parameter int unsigned LIST_LEN = MAX_JOBS,
+    parameter int unsigned DESC_LEN = NUM_DESC
+) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
     input  logic                                      i_open,
@@ -16,14 +19,14 @@ module cmr_sched_expand
     input  pay_len_t   [NUM_SIZE-1:0]                 i_size,
     input  logic       [NUM_SEED-1:0][   CINIT_W-1:0] i_cinit,
     output logic                                      o_running,
-    output job_entry_t [         1:0][  MAX_JOBS-1:0] o_jobs,
+    output job_entry_t [         1:0][  LIST_LEN-1:0] o_jobs,
     output job_cnt_t   [         1:0]                 o_count,
     output logic       [         1:0]                 o_done,
     output logic       [         1:0][SKIP_CNT_W-1:0] o_skipped,
     output logic                                      o_skip_event
 );
 
-  localparam int unsigned LAST_DESC = NUM_DESC - 1;
+  localparam int unsigned LAST_DESC = DESC_LEN - 1;
   localparam int unsigned IDX_W = JOB_CNT_W + 1;
 
   typedef logic [NUM_SIZE-1:0] pair_vec_t;
@@ -66,16 +69,16 @@ module cmr_sched_expand
   pair_vec_t [NUM_SIZE-1:0] s1_dup_of_r;
 
   // Stage 1 compare
-  job_entry_t [MAX_JOBS-1:0] s1_list;
-  logic [MAX_JOBS-1:0] s1_key_hit;
-  logic [NUM_SIZE-1:0][MAX_JOBS-1:0] s1_hit;
+  job_entry_t [LIST_LEN-1:0] s1_list;
+  logic [LIST_LEN-1:0] s1_key_hit;
+  logic [NUM_SIZE-1:0][LIST_LEN-1:0] s1_hit;
   logic [NUM_SIZE-1:0] s1_hit_any;
   logic s1_prev_key;
   pair_vec_t [NUM_SIZE-1:0] s1_prev_hit;
   n_log_t [NUM_SIZE-1:0] s1_n_log;
   e_len_t s1_e;
   job_cnt_t s1_count;
-  logic [MAX_JOBS:0] s1_count_oh;
+  logic [LIST_LEN:0] s1_count_oh;
 
   // Stage 2 registers
   logic s2_valid_r;
@@ -91,12 +94,12 @@ module cmr_sched_expand
   pair_vec_t s2_skip_r;
   pay_len_t [NUM_SIZE-1:0] s2_a_r;
   pair_vec_t [NUM_SIZE-1:0] s2_dup_of_r;
-  logic [NUM_SIZE-1:0][MAX_JOBS-1:0] s2_hit_r;
+  logic [NUM_SIZE-1:0][LIST_LEN-1:0] s2_hit_r;
   pair_vec_t s2_hit_any_r;
   pair_vec_t [NUM_SIZE-1:0] s2_prev_hit_r;
   n_log_t [NUM_SIZE-1:0] s2_n_log_r;
   job_cnt_t s2_count_r;
-  logic [MAX_JOBS:0] s2_count_oh_r;
+  logic [LIST_LEN:0] s2_count_oh_r;
 
   // Stage 2 merge and append
   job_cnt_t s2_count;
@@ -111,9 +114,9 @@ module cmr_sched_expand
   logic [NUM_SIZE-1:0][2:0] s2_pre;
   pair_vec_t s2_room;
   pair_vec_t s2_prev_target;
-  logic [MAX_JOBS-1:0] s2_or_en;
-  logic [MAX_JOBS-1:0] s2_app_en;
-  logic [MAX_JOBS-1:0][1:0] s2_app_pair;
+  logic [LIST_LEN-1:0] s2_or_en;
+  logic [LIST_LEN-1:0] s2_app_en;
+  logic [LIST_LEN-1:0][1:0] s2_app_pair;
   logic [2:0] s2_app_count;
   logic [2:0] s2_skip_count;
   logic [2:0] s2_skip_count_r;
@@ -123,7 +126,7 @@ module cmr_sched_expand
   job_idx_t [NUM_SIZE-1:0] last_idx_r;
 
   // Job lists
-  job_entry_t [1:0][MAX_JOBS-1:0] jobs_r;
+  job_entry_t [1:0][LIST_LEN-1:0] jobs_r;
   job_cnt_t [1:0] count_r;
   logic [1:0] done_r;
   logic [1:0][SKIP_CNT_W-1:0] skipped_r;
@@ -211,14 +214,14 @@ module cmr_sched_expand
   // Stage 1: compare against the list and the previous descriptor
   always_comb begin
     s1_list = jobs_r[s1_ctx_r];
-    for (int j = 0; j < MAX_JOBS; j++) begin
+    for (int j = 0; j < LIST_LEN; j++) begin
       s1_key_hit[j] = (JOB_CNT_W'(j) < count_r[s1_ctx_r]) &&
                       (s1_list[j].cce == s1_cce_r) &&
                       (s1_list[j].al == s1_al_r) &&
                       (s1_list[j].cinit == s1_cinit_r);
     end
     for (int s = 0; s < NUM_SIZE; s++) begin
-      for (int j = 0; j < MAX_JOBS; j++) begin
+      for (int j = 0; j < LIST_LEN; j++) begin
         s1_hit[s][j] = s1_key_hit[j] && (s1_list[j].a == s1_a_r[s]);
       end
       s1_hit_any[s] = |s1_hit[s];
@@ -248,7 +251,7 @@ module cmr_sched_expand
     if (i_open && (i_open_ctx == s1_ctx_r)) begin
       s1_count = '0;
     end
-    for (int j = 0; j <= MAX_JOBS; j++) begin
+    for (int j = 0; j <= LIST_LEN; j++) begin
       s1_count_oh[j] = (s1_count == JOB_CNT_W'(j));
     end
   end
@@ -300,7 +303,7 @@ module cmr_sched_expand
       // Room for job count + pre, from the one-hot count
       s2_room[s] = 1'b1;
       for (int k = 0; k < NUM_SIZE; k++) begin
-        if ((3'(k) <= pre) && s2_count_oh_r[MAX_JOBS-k]) begin
+        if ((3'(k) <= pre) && s2_count_oh_r[LIST_LEN-k]) begin
           s2_room[s] = 1'b0;
         end
       end
@@ -333,7 +336,7 @@ module cmr_sched_expand
       end
     end
 
-    for (int j = 0; j < MAX_JOBS; j++) begin
+    for (int j = 0; j < LIST_LEN; j++) begin
       s2_or_en[j] = 1'b0;
       s2_app_en[j] = 1'b0;
       s2_app_pair[j] = '0;
@@ -358,7 +361,7 @@ module cmr_sched_expand
   // Job list writes
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
-      for (int j = 0; j < MAX_JOBS; j++) begin
+      for (int j = 0; j < LIST_LEN; j++) begin
         if (s2_app_en[j]) begin
           jobs_r[s2_ctx_r][j].desc <= s2_desc_r;
           jobs_r[s2_ctx_r][j].css <= s2_css_r;
@@ -444,7 +447,7 @@ module cmr_sched_expand
   property p_length;
     @(posedge i_clk) disable iff (!i_rst_n) $rose(
         running_r
-    ) |-> running_r [* 96] ##1 !running_r;
+    ) |-> running_r [* 2 * DESC_LEN] ##1 !running_r;
   endproperty
   a_length :
   assert property (p_length)
@@ -461,8 +464,8 @@ module cmr_sched_expand
 
   a_count_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r[0] <= job_cnt_t'(MAX_JOBS) && count_r[1] <= job_cnt_t'(MAX_JOBS))
-  else $error("job list past 40 entries");
+    count_r[0] <= job_cnt_t'(LIST_LEN) && count_r[1] <= job_cnt_t'(LIST_LEN))
+  else $error("job list past its length");
 
   a_skip_saturate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !skip_pend_sum[SKIP_PEND_W])
@@ -471,10 +474,10 @@ module cmr_sched_expand
   a_count_carried :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> (s2_count_r == count_r[s2_ctx_r]) &&
-                   (s2_count_oh_r == ((MAX_JOBS + 1)'(1) << s2_count_r)))
+                   (s2_count_oh_r == ((LIST_LEN + 1)'(1) << s2_count_r)))
   else $error("carried job count out of step");
 
-  for (genvar j = 0; j < MAX_JOBS; j++) begin : g_app_en_chk
+  for (genvar j = 0; j < LIST_LEN; j++) begin : g_app_en_chk
     a_app_en_decode :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid_r |-> s2_app_en[j] == |{s2_append[0] && (s2_idx[0] == IDX_W'(j)),
@@ -486,14 +489,14 @@ module cmr_sched_expand
 
   a_append_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r |-> ((!s2_append[0] || (s2_idx[0] < IDX_W'(MAX_JOBS))) &&
-                    (!s2_append[1] || (s2_idx[1] < IDX_W'(MAX_JOBS))) &&
-                    (!s2_append[2] || (s2_idx[2] < IDX_W'(MAX_JOBS))) &&
-                    (!s2_append[3] || (s2_idx[3] < IDX_W'(MAX_JOBS))) &&
-                    (!s2_limit[0] || (s2_idx[0] >= IDX_W'(MAX_JOBS))) &&
-                    (!s2_limit[1] || (s2_idx[1] >= IDX_W'(MAX_JOBS))) &&
-                    (!s2_limit[2] || (s2_idx[2] >= IDX_W'(MAX_JOBS))) &&
-                    (!s2_limit[3] || (s2_idx[3] >= IDX_W'(MAX_JOBS)))))
+    s2_valid_r |-> ((!s2_append[0] || (s2_idx[0] < IDX_W'(LIST_LEN))) &&
+                    (!s2_append[1] || (s2_idx[1] < IDX_W'(LIST_LEN))) &&
+                    (!s2_append[2] || (s2_idx[2] < IDX_W'(LIST_LEN))) &&
+                    (!s2_append[3] || (s2_idx[3] < IDX_W'(LIST_LEN))) &&
+                    (!s2_limit[0] || (s2_idx[0] >= IDX_W'(LIST_LEN))) &&
+                    (!s2_limit[1] || (s2_idx[1] >= IDX_W'(LIST_LEN))) &&
+                    (!s2_limit[2] || (s2_idx[2] >= IDX_W'(LIST_LEN))) &&
+                    (!s2_limit[3] || (s2_idx[3] >= IDX_W'(LIST_LEN)))))
   else $error("append against the list bound differs");
 
   a_single_write :

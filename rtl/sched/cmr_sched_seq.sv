@@ -7,12 +7,14 @@
 module cmr_sched_seq
   import cmr_pkg::*;
   import cmr_sched_pkg::*;
-(
+#(
+    parameter int unsigned LIST_LEN = MAX_JOBS
+) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
     input  logic                             i_open,
     input  logic                             i_open_ctx,
-    input  job_entry_t [1:0][  MAX_JOBS-1:0] i_jobs,
+    input  job_entry_t [1:0][  LIST_LEN-1:0] i_jobs,
     input  job_cnt_t   [1:0]                 i_count,
     input  logic       [1:0]                 i_exp_done,
     input  logic       [1:0][SKIP_CNT_W-1:0] i_skipped,
@@ -73,7 +75,7 @@ module cmr_sched_seq
 
   // Issue decision
   always_comb begin
-    read_idx = (next_r < job_idx_t'(MAX_JOBS)) ? next_r : job_idx_t'(0);
+    read_idx = (next_r < job_idx_t'(LIST_LEN)) ? next_r : job_idx_t'(0);
     entry = i_jobs[cur_r][read_idx];
     avail = pend_r[cur_r] && (next_r < i_count[cur_r]);
     halt = i_halt_abort[cur_r] || i_expired[cur_r];
@@ -246,7 +248,7 @@ module cmr_sched_seq
   // Core start with the merged RNTI mask
   always_comb begin
     o_core_job = q_tok_r[0];
-    head_idx = (q_tok_r[0].job < job_idx_t'(MAX_JOBS)) ? q_tok_r[0].job : job_idx_t'(0);
+    head_idx = (q_tok_r[0].job < job_idx_t'(LIST_LEN)) ? q_tok_r[0].job : job_idx_t'(0);
     o_core_job.rnti_mask = i_jobs[q_tok_r[0].ctx][head_idx].rnti_mask;
   end
 
@@ -326,7 +328,7 @@ module cmr_sched_seq
   else $error("release of a free buffer");
 
   a_index_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) next_r <= job_idx_t'(MAX_JOBS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) next_r <= job_idx_t'(LIST_LEN))
   else $error("job index past the list");
 `endif
 
