@@ -3,3 +3,4 @@ rtl/common/cmr_fifo.sv
 rtl/result/cmr_result_extract.sv
 rtl/result/cmr_result.sv
 dv/unit/result/tb_result.sv
+dv/sva/cmr_result_sva.sv

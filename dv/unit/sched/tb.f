@@ -6,3 +6,4 @@ rtl/sched/cmr_sched_seq.sv
 rtl/sched/cmr_sched_close_queue.sv
 rtl/sched/cmr_sched.sv
 dv/unit/sched/tb_sched.sv
+dv/sva/cmr_sched_sva.sv

@@ -1,0 +1,168 @@
+// Record checks of the result unit, bound into cmr_result
+module cmr_result_sva
+  import cmr_pkg::*;
+#(
+    parameter int unsigned FREE_W   = 7,
+    parameter int unsigned WCOUNT_W = 3
+) (
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input logic                                  i_close_valid,
+    input logic                                  i_close_ready,
+    input close_t                                i_close,
+    input logic                                  i_fire,
+    input logic     [     WCOUNT_W-1:0]          i_count,
+    input logic     [REC_MAX_BEATS-1:0][RES_W:0] i_beats,
+    input logic     [       FREE_W-1:0]          i_free,
+    input logic                                  i_ext_take,
+    input job_t                                  i_ext_job,
+    input logic     [              1:0]          i_ctx_aborted,
+    input overrun_t [              1:0]          i_overrun,
+    input logic     [              1:0]          i_ctx_free
+);
+
+  logic [RES_W-1:0] beat0;
+  logic [RES_W-1:0] beat1;
+  logic rec_job;
+  logic rec_summary;
+  logic rec_overrun;
+  status_e status;
+  logic take;
+  logic head_ctx;
+  logic tlast_ok;
+
+  assign beat0 = i_beats[0][RES_W-1:0];
+  assign beat1 = i_beats[1][RES_W-1:0];
+  assign rec_job = i_fire && (beat0[63:60] == REC_JOB);
+  assign rec_summary = i_fire && (beat0[63:60] == REC_SUMMARY) && !beat0[57];
+  assign rec_overrun = i_fire && (beat0[63:60] == REC_SUMMARY) && beat0[57];
+  assign status = status_e'(beat0[59:58]);
+  assign take = i_close_valid && i_close_ready;
+  assign head_ctx = i_close.ctx;
+
+  always_comb begin
+    tlast_ok = 1'b1;
+    for (int b = 0; b < REC_MAX_BEATS; b++) begin
+      if ((WCOUNT_W'(b) < i_count) && (i_beats[b][RES_W] != (WCOUNT_W'(b + 1) == i_count))) begin
+        tlast_ok = 1'b0;
+      end
+    end
+  end
+
+  // Overrun record owed after a summary, and per-slot tallies
+  logic owed_r;
+  logic owed_ctx_r;
+  gen_t owed_gen_r;
+  logic [1:0][5:0] dci_r;
+  logic [1:0][5:0] deadline_r;
+  logic [1:0][5:0] aborted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= 1'b0;
+      owed_ctx_r <= 1'b0;
+      owed_gen_r <= '0;
+      dci_r <= '0;
+      deadline_r <= '0;
+      aborted_r <= '0;
+    end else begin
+      if (rec_summary) begin
+        owed_r <= i_overrun[head_ctx].pending;
+        owed_ctx_r <= head_ctx;
+        owed_gen_r <= i_close.generation;
+        dci_r[head_ctx] <= '0;
+        deadline_r[head_ctx] <= '0;
+        aborted_r[head_ctx] <= '0;
+      end
+      if (rec_overrun) owed_r <= 1'b0;
+      if (rec_job) begin
+        if (status == ST_DCI) dci_r[head_ctx] <= dci_r[head_ctx] + 6'd1;
+        if (status == ST_DEADLINE) deadline_r[head_ctx] <= deadline_r[head_ctx] + 6'd1;
+        if (status == ST_ABORTED) aborted_r[head_ctx] <= aborted_r[head_ctx] + 6'd1;
+      end
+    end
+  end
+
+  r_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fire |-> (i_count >= WCOUNT_W'(2)) && (i_count <= WCOUNT_W'(REC_MAX_BEATS)) &&
+               (FREE_W'(i_count) <= i_free) && tlast_ok)
+  else $error("record entered the FIFO in part");
+
+  r_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fire |-> rec_job || rec_summary || rec_overrun)
+  else $error("record of unknown type");
+
+  r_token_per_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rec_job || rec_summary) |-> take)
+  else $error("record without its close token");
+
+  r_record_per_token :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> rec_job || rec_summary)
+  else $error("close token taken without its record");
+
+  r_overrun_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fire |-> (rec_overrun == owed_r))
+  else $error("overrun summary not right after its slot summary");
+
+  r_job_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_job |-> (i_close.kind != CLOSE_SUMMARY) && (beat0[23:18] == i_close.job.job))
+  else $error("job record out of token order");
+
+  r_decode_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ext_take |-> take && (i_ext_job.ctx == i_close.job.ctx) && (i_ext_job.job == i_close.job.job))
+  else $error("core result of another job");
+
+  r_abort_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_job && i_ctx_aborted[i_close.job.ctx] |-> status == ST_ABORTED)
+  else $error("record of an aborted context posted with a result");
+
+  r_summary_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_summary |-> (i_close.kind == CLOSE_SUMMARY) && (beat0[55:40] == i_close.slot_seq) &&
+                    (beat0[39:24] == i_close.generation) && (beat0[23:18] == i_close.jobs) &&
+                    (beat0[17:12] == dci_r[head_ctx]) && (beat0[11:6] == deadline_r[head_ctx]) &&
+                    (beat0[5:0] == aborted_r[head_ctx]))
+  else $error("summary does not match its slot's records");
+
+  r_overrun_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_overrun |-> i_overrun[owed_ctx_r].pending &&
+                    (beat0[55:40] == i_overrun[owed_ctx_r].first_seq) &&
+                    (beat0[39:24] == owed_gen_r))
+  else $error("overrun summary does not match its entry");
+
+  r_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ctx_free == ((rec_summary && !i_overrun[head_ctx].pending) ? (2'b01 << head_ctx) :
+                   rec_overrun ? (2'b01 << owed_ctx_r) : 2'b00))
+  else $error("context released before or after its last record");
+
+  logic unused;
+  assign unused = ^beat1;
+
+endmodule
+
+bind cmr_result cmr_result_sva #(
+    .FREE_W  (FREE_W),
+    .WCOUNT_W(WCOUNT_W)
+) u_result_sva (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_close_valid(i_close_valid),
+    .i_close_ready(o_close_ready),
+    .i_close      (i_close),
+    .i_fire       (fire),
+    .i_count      (rec_count),
+    .i_beats      (rec_beats),
+    .i_free       (fifo_free),
+    .i_ext_take   (ext_take),
+    .i_ext_job    (ext_job),
+    .i_ctx_aborted(i_ctx_aborted),
+    .i_overrun    (i_overrun),
+    .i_ctx_free   (o_ctx_free)
+);

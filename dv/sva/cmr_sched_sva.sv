@@ -1,0 +1,255 @@
+// Order, ownership and generation checks of the scheduler, bound into cmr_sched
+module cmr_sched_sva
+  import cmr_pkg::*;
+  import cmr_sched_pkg::*;
+(
+    input logic            i_clk,
+    input logic            i_rst_n,
+    input logic            i_slot_strobe,
+    input logic            i_slot_accept,
+    input logic            i_open_ctx,
+    input slot_seq_t       i_strobe_seq,
+    input gen_t            i_generation,
+    input logic            i_abort_req,
+    input slot_cfg_t [1:0] i_ctx_cfg,
+    input logic      [1:0] i_ctx_busy,
+    input logic      [1:0] i_ctx_aborted,
+    input logic            i_expanding,
+    input job_cnt_t  [1:0] i_count,
+    input logic      [1:0] i_exp_done,
+    input logic            i_prep_start,
+    input job_t            i_prep_job,
+    input logic            i_core_start,
+    input job_t            i_core_job,
+    input logic            i_llr_release,
+    input logic            i_cc_release,
+    input logic            i_close_valid,
+    input logic            i_close_ready,
+    input close_t          i_close,
+    input logic      [1:0] i_ctx_free
+);
+
+  // Slots in opening order, each until its context is released
+  logic [1:0] open_valid_r;
+  slot_seq_t [1:0] open_seq_r;
+  gen_t [1:0] open_gen_r;
+  logic [1:0] open_live_r;
+  logic [1:0] open_closed_r;
+  job_idx_t closed_r;
+  logic close_take;
+  logic close_job;
+  logic close_summary;
+  logic opened_r;
+  logic opened_ctx_r;
+
+  assign close_take = i_close_valid && i_close_ready;
+  assign close_job = close_take && (i_close.kind != CLOSE_SUMMARY);
+  assign close_summary = close_take && (i_close.kind == CLOSE_SUMMARY);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_valid_r <= '0;
+      open_live_r <= '0;
+      open_closed_r <= '0;
+      closed_r <= '0;
+      opened_r <= 1'b0;
+    end else begin
+      opened_r <= i_slot_accept;
+      opened_ctx_r <= i_open_ctx;
+      for (int c = 0; c < 2; c++) begin
+        if (open_valid_r[c]) open_live_r[c] <= 1'b1;
+        if (i_ctx_free[c]) begin
+          open_valid_r[c]  <= 1'b0;
+          open_live_r[c]   <= 1'b0;
+          open_closed_r[c] <= 1'b0;
+        end
+      end
+      if (close_job) closed_r <= closed_r + job_idx_t'(1);
+      if (close_summary) begin
+        closed_r <= '0;
+        open_closed_r[i_close.ctx] <= 1'b1;
+      end
+      if (i_slot_accept) begin
+        open_valid_r[i_open_ctx] <= 1'b1;
+        open_live_r[i_open_ctx] <= 1'b0;
+        open_closed_r[i_open_ctx] <= 1'b0;
+        open_seq_r[i_open_ctx] <= i_strobe_seq;
+      end
+      // The snapshot takes the generation of the cycle after the strobe
+      if (opened_r) open_gen_r[opened_ctx_r] <= i_generation;
+    end
+  end
+
+  // Slots close in the order they opened, A first after a reset
+  logic head;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head <= 1'b0;
+    end else if (close_summary) begin
+      head <= !head;
+    end
+  end
+
+  s_close_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_take |-> open_valid_r[head] && !open_closed_r[head] && (i_close.ctx == head) && (i_close.slot_seq == open_seq_r[head]))
+  else $error("close token of a slot that is not the oldest open one");
+
+  s_close_job_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_job |-> (i_close.job.ctx == head) && (i_close.job.job == closed_r))
+  else $error("close token out of job order");
+
+  s_summary_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_summary |-> (i_close.jobs == closed_r) && (i_count[head] == closed_r) && i_exp_done[head])
+  else $error("summary before every listed job has its close token");
+
+  s_close_generation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_take && open_live_r[head] |-> i_close.generation == open_gen_r[head])
+  else $error("close token with another generation than its slot");
+
+  // Lists only grow during expansion and hold afterwards
+  for (genvar c = 0; c < 2; c++) begin : g_list
+    s_list_final :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_exp_done[c] && !(i_slot_accept && (i_open_ctx == 1'(c))) |=> $stable(
+        i_count[c]
+    ))
+    else $error("job list changed after its expansion");
+
+    s_snapshot_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_live_r[c] && open_valid_r[c] |-> i_ctx_cfg[c].generation == open_gen_r[c] &&
+                                            i_ctx_cfg[c].slot_seq == open_seq_r[c])
+    else $error("snapshot of an open slot changed");
+  end
+
+  // One bank per expansion
+  s_accept_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_accept |-> !i_expanding)
+  else $error("strobe accepted during expansion");
+
+  s_expansion_generation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_expanding && $past(
+      i_expanding
+  ) |-> $stable(
+      i_generation
+  ))
+  else $error("active generation changed during expansion");
+
+  s_reopen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slot_accept |-> !open_valid_r[i_open_ctx])
+  else $error("context reopened before its release");
+
+  // Buffers: one token each, released in preparation order
+  logic [1:0] llr_owner_r;
+  logic [1:0] cc_owner_r;
+  logic llr_next_r;
+  logic cc_next_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      llr_owner_r <= '0;
+      cc_owner_r  <= '0;
+      llr_next_r  <= 1'b0;
+      cc_next_r   <= 1'b0;
+    end else begin
+      if (i_llr_release) begin
+        llr_owner_r[llr_next_r] <= 1'b0;
+        llr_next_r <= !llr_next_r;
+      end
+      if (i_cc_release) begin
+        cc_owner_r[cc_next_r] <= 1'b0;
+        cc_next_r <= !cc_next_r;
+      end
+      if (i_prep_start) begin
+        llr_owner_r[i_prep_job.buf_sel] <= 1'b1;
+        cc_owner_r[i_prep_job.buf_sel]  <= 1'b1;
+      end
+    end
+  end
+
+  s_llr_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_prep_start |-> !llr_owner_r[i_prep_job.buf_sel] && !cc_owner_r[i_prep_job.buf_sel])
+  else $error("buffer given to a second token");
+
+  s_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_llr_release |-> llr_owner_r[llr_next_r]) and (i_cc_release |-> cc_owner_r[cc_next_r]))
+  else $error("release of a buffer that no token holds");
+
+  // Core starts in preparation order, after expansion, never for an aborted slot
+  logic [2:0] prep_fill_r;
+  logic [2:0][JOB_CNT_W:0] prep_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prep_fill_r <= '0;
+    end else begin
+      if (i_core_start) begin
+        prep_tag_r[0] <= prep_tag_r[1];
+        prep_tag_r[1] <= prep_tag_r[2];
+      end
+      if (i_prep_start) begin
+        prep_tag_r[prep_fill_r-3'(i_core_start)] <= {i_prep_job.ctx, i_prep_job.job};
+      end
+      prep_fill_r <= prep_fill_r + 3'(i_prep_start) - 3'(i_core_start);
+    end
+  end
+
+  s_core_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_core_start |-> (prep_fill_r != '0) && (prep_tag_r[0] == {i_core_job.ctx, i_core_job.job}))
+  else $error("core start out of preparation order");
+
+  s_core_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_core_start |-> i_exp_done[i_core_job.ctx] && (i_core_job.job < i_count[i_core_job.ctx]))
+  else $error("core start before expansion ended");
+
+  s_prep_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_fill_r <= 3'd2)
+  else $error("more than two prepared tokens");
+
+  s_prep_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_prep_start |-> !i_ctx_aborted[i_prep_job.ctx] &&
+                     !(i_abort_req && i_ctx_busy[i_prep_job.ctx]))
+  else $error("job of an aborted slot prepared");
+
+  logic unused;
+  assign unused = i_slot_strobe;
+
+endmodule
+
+bind cmr_sched cmr_sched_sva u_sched_sva (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_slot_strobe(i_slot_strobe),
+    .i_slot_accept(o_slot_accept),
+    .i_open_ctx   (o_open_ctx),
+    .i_strobe_seq (o_strobe_seq),
+    .i_generation (i_generation),
+    .i_abort_req  (i_abort_req),
+    .i_ctx_cfg    (o_ctx_cfg),
+    .i_ctx_busy   (o_ctx_busy),
+    .i_ctx_aborted(o_ctx_aborted),
+    .i_expanding  (expanding),
+    .i_count      (job_count),
+    .i_exp_done   (exp_done),
+    .i_prep_start (o_prep_start),
+    .i_prep_job   (o_prep_job),
+    .i_core_start (o_core_start),
+    .i_core_job   (o_core_job),
+    .i_llr_release(i_core_llr_release),
+    .i_cc_release (i_res_cc_release),
+    .i_close_valid(o_close_valid),
+    .i_close_ready(i_close_ready),
+    .i_close      (o_close),
+    .i_ctx_free   (i_ctx_free)
+);
