@@ -1,0 +1,126 @@
+// Abstract expansion for the scheduler proof: the walk and pipeline timing of
+// cmr_sched_expand, with list growth, entries and skips chosen by the solver.
+// Its contract with the real module is proved by expand.sby.
+module cmr_sched_expand
+  import cmr_pkg::*;
+  import cmr_sched_pkg::*;
+#(
+    parameter int unsigned LIST_LEN = MAX_JOBS,
+    parameter int unsigned DESC_LEN = NUM_DESC
+) (
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_open,
+    input  logic                                      i_open_ctx,
+    input  desc_t      [NUM_DESC-1:0]                 i_desc,
+    input  pay_len_t   [NUM_SIZE-1:0]                 i_size,
+    input  logic       [NUM_SEED-1:0][   CINIT_W-1:0] i_cinit,
+    output logic                                      o_running,
+    output job_entry_t [         1:0][  LIST_LEN-1:0] o_jobs,
+    output job_cnt_t   [         1:0]                 o_count,
+    output logic       [         1:0]                 o_done,
+    output logic       [         1:0][SKIP_CNT_W-1:0] o_skipped,
+    output logic                                      o_skip_event
+);
+
+  localparam int unsigned LAST_DESC = DESC_LEN - 1;
+
+  // Solver choices, read from the harness inputs
+  logic [2:0] grow;
+  assign grow = cmr_fv_sched.i_list_grow;
+
+  // Descriptor walk, as in the real module
+  logic running_r;
+  logic ctx_r;
+  logic pass_r;
+  desc_idx_t desc_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+      ctx_r <= 1'b0;
+      pass_r <= 1'b0;
+      desc_idx_r <= '0;
+    end else if (i_open) begin
+      running_r <= 1'b1;
+      ctx_r <= i_open_ctx;
+      pass_r <= 1'b0;
+      desc_idx_r <= '0;
+    end else if (running_r) begin
+      if (desc_idx_r == desc_idx_t'(LAST_DESC)) begin
+        desc_idx_r <= '0;
+        pass_r <= 1'b1;
+        if (pass_r) begin
+          running_r <= 1'b0;
+        end
+      end else begin
+        desc_idx_r <= desc_idx_r + desc_idx_t'(1);
+      end
+    end
+  end
+
+  // Pipeline stages 1 and 2
+  logic s1_valid_r;
+  logic s1_last_r;
+  logic s1_ctx_r;
+  logic s2_valid_r;
+  logic s2_last_r;
+  logic s2_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_last_r  <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s2_last_r  <= 1'b0;
+    end else begin
+      s1_valid_r <= running_r;
+      s1_last_r  <= running_r && pass_r && (desc_idx_r == desc_idx_t'(LAST_DESC));
+      s2_valid_r <= s1_valid_r;
+      s2_last_r  <= s1_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_ctx_r <= ctx_r;
+    s2_ctx_r <= s1_ctx_r;
+  end
+
+  // Lists grow by up to four jobs per stage-2 cycle, never past LIST_LEN
+  job_cnt_t [1:0] count_r;
+  logic [1:0] done_r;
+  logic [JOB_CNT_W:0] grown;
+
+  assign grown = {1'b0, count_r[s2_ctx_r]} + (JOB_CNT_W + 1)'(grow);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      done_r  <= '0;
+    end else begin
+      if (s2_valid_r) begin
+        if ((grow <= 3'd4) && (grown <= (JOB_CNT_W + 1)'(LIST_LEN))) begin
+          count_r[s2_ctx_r] <= grown[JOB_CNT_W-1:0];
+        end
+        if (s2_last_r) begin
+          done_r[s2_ctx_r] <= 1'b1;
+        end
+      end
+      if (i_open) begin
+        count_r[i_open_ctx] <= '0;
+        done_r[i_open_ctx]  <= 1'b0;
+      end
+    end
+  end
+
+  assign o_running = running_r;
+  assign o_jobs = cmr_fv_sched.i_list_entries;
+  assign o_count = count_r;
+  assign o_done = done_r;
+  assign o_skipped = '0;
+  assign o_skip_event = 1'b0;
+
+  logic unused;
+  assign unused = ^{i_desc, i_size, i_cinit};
+
+endmodule

@@ -1,0 +1,15 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS cmr_pkg.sv cmr_regs.sv cmr_fv_regs.sv --top cmr_fv_regs
+prep -top cmr_fv_regs
+
+[files]
+rtl/common/cmr_pkg.sv
+rtl/regs/cmr_regs.sv
+formal/cmr_fv_regs.sv
