@@ -5,6 +5,7 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
 JOBS ?= $(shell nproc)
+FORMAL_JOBS ?= 2
 TEST_ROOT ?= build/tests
 
 include tools/tools.mk
@@ -25,12 +26,12 @@ SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 # Units whose mutants run in make mutants
 MUTANT_UNITS := regs sched softbit rate code result sorter tracker scl
 
-.PHONY: bler perf-full all ci lint lint-verilator lint-slang test test-model test-event test-verilator elab mutants mutants-draw clean
+.PHONY: bler perf-full formal all ci lint lint-verilator lint-slang test test-model test-event test-verilator elab mutants mutants-draw clean
 
 all: lint test elab
 
 # What continuous integration runs
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 lint: lint-verilator lint-slang
 
@@ -62,6 +63,10 @@ perf-full:
 elab:
 	mkdir -p $(BUILD)/elab
 	$(ELAB_CMD) -f $(TOP_F)
+
+# Formal proofs: every task of every formal/*.sby must end in PASS
+formal:
+	$(PYTHON) formal/run_formal.py --jobs $(FORMAL_JOBS)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run $(addprefix --unit ,$(MUTANT_UNITS))
