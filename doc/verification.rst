@@ -110,10 +110,15 @@ instantiates those units.
      - Size
      - Depth
      - Result
-   * - Close tokens of a slot are pushed in job order, then its summary with the list's final length, and slots close in opening order
+   * - Job tokens are pushed in job order
      - scheduler
      - 4 jobs, 2 descriptors
      - unbounded
+     - pass
+   * - Every close token belongs to the oldest open slot not yet closed and carries its generation, and the summary carries the list's final length
+     - scheduler
+     - 4 jobs, 1 descriptor
+     - bounded, 18 cycles
      - pass
    * - Summary tokens leave the close queue in slot order
      - scheduler
@@ -157,18 +162,23 @@ instantiates those units.
      - pass
    * - Job tokens pushed after an ABORT, or in its cycle, are ABORTED retirements
      - scheduler
-     - 4 jobs, 2 descriptors
-     - unbounded
+     - 4 jobs, 1 descriptor
+     - bounded, 18 cycles
      - pass
    * - Dropped slots join the latest open slot, and its overrun entry is pending exactly when it had drops
      - scheduler
      - 4 jobs, 1 descriptor
      - bounded, 18 cycles
      - pass
-   * - No strobe is accepted during expansion, expansion reads the bank of its slot's snapshot, and the snapshot holds while the slot is open
+   * - No strobe is accepted during expansion, and the snapshot holds while the slot is open
      - scheduler
      - 4 jobs, 2 descriptors
      - unbounded
+     - pass
+   * - Expansion reads the bank of its slot's snapshot
+     - scheduler
+     - 4 jobs, 1 descriptor
+     - bounded, 18 cycles
      - pass
    * - Expansion contract: list emptied at the open, growing by at most four jobs in a stage-2 cycle up to its length, done at a fixed time, final list unchanged
      - expansion
@@ -206,10 +216,12 @@ instantiates those units.
      - unbounded
      - pass
 
-The results are those of ``make formal``. The properties of the three bounded
-rows were not decided by the property-directed engine within ten minutes, so
-they run in the bounded engine (``abc bmc3``) to the depth it reaches in about
-two minutes. The proofs are composed by the
+The results are those of ``make formal``. The properties of the bounded rows
+run in the bounded engine (``abc bmc3``) to the depth it reaches in two to four
+minutes. The property-directed engine did not decide four of them (core start,
+drops, overrun entry and summaries leaving the queue) within ten minutes. It
+decided the other four in eight minutes in one run and not within fifteen in
+the next, which is too long and too uneven for CI. The proofs are composed by the
 contracts above and not run as one proof of the scheduler and result unit
 together, which did not finish. The harnesses assume what the neighbouring
 units do: rate recovery and the code constructor give one done pulse per

@@ -1,24 +1,22 @@
 [tasks]
-prove pdr
-prove_order pdr
+prove
 bmc
 
 [options]
-pdr: mode prove
+prove: mode prove
 bmc: mode bmc
 bmc: depth 18
 
 [engines]
-pdr: abc pdr
+prove: abc pdr
 bmc: abc bmc3
 
 [script]
-pdr: read_slang -D SYNTHESIS -G LIST_LEN=4 -G DESC_LEN=2 cmr_pkg.sv cmr_sched_pkg.sv cmr_sched_slots.sv cmr_fv_expand_model.sv cmr_sched_seq.sv cmr_sched_close_queue.sv cmr_sched.sv cmr_fv_sched.sv --top cmr_fv_sched
+prove: read_slang -D SYNTHESIS -G LIST_LEN=4 -G DESC_LEN=2 cmr_pkg.sv cmr_sched_pkg.sv cmr_sched_slots.sv cmr_fv_expand_model.sv cmr_sched_seq.sv cmr_sched_close_queue.sv cmr_sched.sv cmr_fv_sched.sv --top cmr_fv_sched
 bmc: read_slang -D SYNTHESIS -G LIST_LEN=4 -G DESC_LEN=1 cmr_pkg.sv cmr_sched_pkg.sv cmr_sched_slots.sv cmr_fv_expand_model.sv cmr_sched_seq.sv cmr_sched_close_queue.sv cmr_sched.sv cmr_fv_sched.sv --top cmr_fv_sched
 prep -top cmr_fv_sched
 prove: chformal -assert -remove c:f_abort_token c:f_close_slot c:f_expand_bank c:f_summary_count c:f_core_start c:f_drop_owner c:f_overrun_entry c:f_summary_taken
-bmc: chformal -assert -remove c:f_abort_token c:f_close_slot c:f_expand_bank c:f_summary_count c:f_abort_flag c:f_accept_idle c:f_busy c:f_cc_held c:f_cc_owner c:f_close_job_order c:f_core_order c:f_llr_held c:f_llr_owner c:f_overrun_first c:f_prep_fill c:f_prep_not_aborted c:f_reopen c:f_snapshot_0 c:f_snapshot_1
-prove_order: chformal -assert -remove c:f_abort_flag c:f_accept_idle c:f_busy c:f_cc_held c:f_cc_owner c:f_close_job_order c:f_core_order c:f_llr_held c:f_llr_owner c:f_overrun_first c:f_prep_fill c:f_prep_not_aborted c:f_reopen c:f_snapshot_0 c:f_snapshot_1 c:f_core_start c:f_drop_owner c:f_overrun_entry c:f_summary_taken
+bmc: chformal -assert -remove c:f_abort_flag c:f_accept_idle c:f_busy c:f_cc_held c:f_cc_owner c:f_close_job_order c:f_core_order c:f_llr_held c:f_llr_owner c:f_overrun_first c:f_prep_fill c:f_prep_not_aborted c:f_reopen c:f_snapshot_0 c:f_snapshot_1
 
 [files]
 rtl/common/cmr_pkg.sv
