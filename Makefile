@@ -6,6 +6,7 @@ VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 JOBS ?= $(shell nproc)
+FORMAL_JOBS ?= 2
 TEST_ROOT ?= build/tests
 COVERAGE_ROOT ?= build/coverage
 
@@ -32,7 +33,7 @@ SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 # Units whose mutants run in make mutants
 MUTANT_UNITS := regs sched softbit rate code result sorter tracker scl
 
-.PHONY: bler perf-full all ci lint lint-verilator lint-slang test test-model test-event test-verilator coverage elab mutants mutants-draw clean
+.PHONY: bler perf-full formal all ci lint lint-verilator lint-slang test test-model test-event test-verilator coverage elab mutants mutants-draw clean
 
 RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
 
@@ -86,6 +87,10 @@ perf-full:
 elab:
 	mkdir -p $(BUILD)/elab
 	$(ELAB_CMD) -f $(TOP_F)
+
+# Formal proofs: every task of every formal/*.sby must end in PASS
+formal:
+	$(PYTHON) formal/run_formal.py --jobs $(FORMAL_JOBS)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --unit ,$(MUTANT_UNITS))

@@ -4,3 +4,4 @@ rtl/result/cmr_result_extract.sv
 rtl/result/cmr_result.sv
 dv/unit/result/tb_result.sv
 dv/cover/cmr_result_cover.sv
+dv/sva/cmr_result_sva.sv
