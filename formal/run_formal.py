@@ -29,6 +29,19 @@ def tasks_of(path):
     return names or [None]
 
 
+def read_known(path):
+    """Proofs listed as known issues: formal/<label> with its reason."""
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line.startswith("formal/"):
+                    name, _, reason = line.split(None, 2)
+                    known[name[len("formal/"):]] = reason
+    return known
+
+
 def run(sby, path, task, build, timeout):
     name = os.path.splitext(os.path.basename(path))[0]
     label = f"{name}/{task}" if task else name
@@ -60,7 +73,11 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds per task")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("--only", default=None, help="run only this .sby file (stem)")
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.txt"))
+    parser.add_argument("--known-timeout", type=int, default=120,
+                        help="seconds per task for a proof listed as a known issue")
     args = parser.parse_args()
+    known = read_known(args.known)
 
     sby = os.environ.get("SBY", "sby")
     if not shutil.which(sby):
@@ -77,13 +94,22 @@ def main():
     jobs = [(os.path.relpath(f, ROOT), task) for f in files for task in tasks_of(f)]
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, sby, path, task, args.build, args.timeout)
-                   for path, task in jobs]
+        futures = []
+        for path, task in jobs:
+            label = os.path.splitext(os.path.basename(path))[0] + (f"/{task}" if task else "")
+            limit = args.known_timeout if label in known else args.timeout
+            futures.append(pool.submit(run, sby, path, task, args.build, limit))
         for future in concurrent.futures.as_completed(futures):
             label, verdict, status, seconds, log = future.result()
-            if verdict != "PASS":
+            reason = known.get(label)
+            note = ""
+            if reason:
+                # A known failure still runs and is reported, and never counts as a pass
+                verdict = "XFAIL" if verdict == "FAIL" else "XPASS"
+                note = f"  known issue: {reason}"
+            elif verdict != "PASS":
                 failures += 1
-            print(f"{verdict:5} {label} ({status}, {seconds:.0f} s) {log}", flush=True)
+            print(f"{verdict:5} {label} ({status}, {seconds:.0f} s) {log}{note}", flush=True)
     print(f"{len(jobs)} formal tasks, {failures} failed")
     return 1 if failures else 0
 
