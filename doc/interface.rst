@@ -306,7 +306,7 @@ only.
 Address Register         Access Reset       Fields
 ======= ================ ====== =========== =====================================================
 0x000   ID               RO     0x434D5253  block identifier
-0x004   VERSION          RO     0x00010000  version
+0x004   VERSION          RO     0x00010000  bits 31:16 major, bits 15:0 minor (release 1.0)
 0x008   CTRL             WO     0           bit 0 COMMIT, bit 1 CANCEL, bit 2 ABORT (write 1)
 0x00C   STATUS           RO     0           bit 0 COMMIT_PENDING, bit 1 ABORT_BUSY,
                                             bit 2 CTX_A_BUSY, bit 3 CTX_B_BUSY,
