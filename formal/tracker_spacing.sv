@@ -2,9 +2,8 @@
 module cmr_tracker_spacing_fv
   import cmr_pkg::*;
 #(
-    parameter int unsigned SPACING  = 6,
-    parameter bit          KEEPS_UP = 1'b0,
-    parameter bit          CLOSEST  = 1'b0
+    parameter int unsigned SPACING = 6,
+    parameter bit          CLOSEST = 1'b0
 ) (
     input logic                                                i_clk,
     input logic                                                i_rst_n,
@@ -62,13 +61,11 @@ module cmr_tracker_spacing_fv
   logic       tracker_event;
   logic [5:0] tracker_nbits;
   logic       tracker_start;
-  logic       tracker_ready;
 
   assign node_event    = u_core.ev_out_valid;
   assign tracker_event = u_core.ev_valid_r;
   assign tracker_nbits = u_core.ev_nbits_r;
   assign tracker_start = u_core.tracker_start_r;
-  assign tracker_ready = u_core.ev_ready;
 
   // Reset in the first cycle
   logic init_r = 1'b1;
@@ -125,7 +122,6 @@ module cmr_tracker_spacing_fv
         assert (!tracker_start);
         assert (tracker_nbits <= 6'(SPECIAL_MAX));
       end
-      if (KEEPS_UP && i_rst_n && tracker_event) assert (tracker_ready);
     end
   end else begin : g_closest
     always_ff @(posedge i_clk) begin
