@@ -22,3 +22,4 @@ dv/sva/cmr_regs_sva.sv
 dv/sva/cmr_sched_sva.sv
 dv/sva/cmr_result_sva.sv
 dv/sva/cmr_top_sva.sv
+dv/sva/cmr_scl_tracker_sva.sv
