@@ -81,6 +81,9 @@ module cmr_sched_slots
   logic [BEAT_CNT_W-1:0] beats_nxt;
   logic [BEAT_CNT_W-1:0] spill_r;
   logic [BEAT_CNT_W-1:0] spill_nxt;
+  logic taken_r;
+  logic [BEAT_CNT_W-1:0] beats_now;
+  logic [BEAT_CNT_W-1:0] spill_now;
 
   // A strobe in the first cycle of a reset sees stale flags, so it is ignored
   assign accept = i_rst_n && i_slot_strobe && !busy_r[need_r] && !i_expanding;
@@ -236,20 +239,20 @@ module cmr_sched_slots
   end
 
   // Beats for the next summary; while a shown summary waits, new beats spill
-  // into the count of the one after it
+  // into the count of the one after it. The take arrives late in the cycle, so
+  // the spill count moves into the beat count one cycle later, and until then
+  // beats_now and spill_now give the counts as if it had moved.
   always_comb begin
+    beats_now = taken_r ? spill_r : beats_r;
+    spill_now = taken_r ? '0 : spill_r;
     beats_add = 2'(i_disc_open) + 2'(i_disc_drop && !drop_to_entry);
-    beats_sum = {1'b0, beats_r} + (BEAT_CNT_W + 1)'(beats_add);
-    spill_sum = {1'b0, spill_r} + (BEAT_CNT_W + 1)'(beats_add);
+    beats_sum = {1'b0, beats_now} + (BEAT_CNT_W + 1)'(beats_add);
+    spill_sum = {1'b0, spill_now} + (BEAT_CNT_W + 1)'(beats_add);
     beats_nxt = beats_sum[BEAT_CNT_W] ? BEATS_SAT : beats_sum[BEAT_CNT_W-1:0];
-    spill_nxt = spill_r;
+    spill_nxt = spill_now;
     if (i_summary_show) begin
-      beats_nxt = beats_r;
+      beats_nxt = beats_now;
       spill_nxt = spill_sum[BEAT_CNT_W] ? BEATS_SAT : spill_sum[BEAT_CNT_W-1:0];
-      if (i_summary_take) begin
-        beats_nxt = spill_nxt;
-        spill_nxt = '0;
-      end
     end
   end
 
@@ -257,13 +260,15 @@ module cmr_sched_slots
     if (!i_rst_n) begin
       beats_r <= '0;
       spill_r <= '0;
+      taken_r <= 1'b0;
     end else begin
       beats_r <= beats_nxt;
       spill_r <= spill_nxt;
+      taken_r <= i_summary_take;
     end
   end
 
-  assign o_summary_beats = beats_r;
+  assign o_summary_beats = beats_now;
 
   assign o_slot_accept = accept;
   assign o_open_ctx = need_r;
@@ -309,7 +314,7 @@ module cmr_sched_slots
   else $error("summary taken without being shown");
 
   a_spill_while_shown :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_summary_show |-> (spill_r == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_summary_show |-> (spill_now == '0))
   else $error("spilled beats without a waiting summary");
 
   // Each discarded beat is in exactly one count, posted or pending
@@ -324,7 +329,7 @@ module cmr_sched_slots
       chk_sat_r <= 1'b0;
     end else begin
       chk_disc_r <= chk_disc_r + 32'(i_disc_open) + 32'(i_disc_drop);
-      chk_posted_r <= chk_posted_r + (i_summary_take ? 32'(beats_r) : 0) +
+      chk_posted_r <= chk_posted_r + (i_summary_take ? 32'(beats_now) : 0) +
           ((i_ctx_free[0] && overrun_r[0].pending) ? 32'(overrun_r[0].beats) : 0) +
           ((i_ctx_free[1] && overrun_r[1].pending) ? 32'(overrun_r[1].beats) : 0);
       chk_sat_r <= chk_sat_r || (beats_nxt == BEATS_SAT) || (spill_nxt == BEATS_SAT) ||
@@ -334,7 +339,7 @@ module cmr_sched_slots
 
   a_beats_counted_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !chk_sat_r |-> (chk_disc_r == chk_posted_r + 32'(beats_r) + 32'(spill_r) +
+    !chk_sat_r |-> (chk_disc_r == chk_posted_r + 32'(beats_now) + 32'(spill_now) +
       32'(overrun_r[0].beats) + 32'(overrun_r[1].beats)))
   else $error("discarded beat lost or counted twice");
 
