@@ -1,5 +1,6 @@
 // Unit testbench of the code constructor
 module tb_code;
+  import cmr_tb_pkg::*;
   import cmr_pkg::*;
 
   localparam int unsigned MAX_CASES = 128;
@@ -60,11 +61,6 @@ module tb_code;
   string build;
   string set_name;
   string mode;
-
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, "%s", reason);
-  endtask
 
   task automatic load_cases(input string path);
     int fd;

@@ -1,3 +1,4 @@
+dv/tb/cmr_tb_pkg.sv
 -f rtl/softbit/softbit.f
 -f rtl/common/ram.f
 rtl/common/cmr_const_pkg.sv

@@ -1,6 +1,7 @@
 // Rate recovery testbench: slots are streamed into the soft-bit buffer and the
 // job's channel LLR buffer is compared with the reference model's.
 module tb_rate_recovery;
+  import cmr_tb_pkg::*;
   import cmr_pkg::*;
 
   localparam int unsigned WATCHDOG = 4_000_000;
@@ -105,11 +106,6 @@ module tb_rate_recovery;
     cycle <= cycle + 1;
     if (cycle > longint'(WATCHDOG)) fail("watchdog expired");
   end
-
-  task automatic fail(string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, "TEST FAILED: %s", reason);
-  endtask
 
   // Current case
   int unsigned case_cce;

@@ -1,3 +1,4 @@
+dv/tb/cmr_tb_pkg.sv
 rtl/common/cmr_pkg.sv
 rtl/regs/cmr_regs.sv
 dv/cover/cmr_regs_ports_cover.sv

@@ -1,5 +1,6 @@
 // Unit testbench of the register file
 module tb_regs;
+  import cmr_tb_pkg::*;
   import cmr_pkg::*;
 
   localparam logic [11:0] A_ID = 12'h000;
@@ -92,11 +93,6 @@ module tb_regs;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
-
-  task automatic fail(string reason);
-    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
-    $fatal(1);
-  endtask
 
   task automatic expect_eq(string what, logic [63:0] got, logic [63:0] want);
     checks++;

@@ -1,3 +1,4 @@
+dv/tb/cmr_tb_pkg.sv
 rtl/common/cmr_pkg.sv
 rtl/common/cmr_fifo.sv
 rtl/result/cmr_result_extract.sv

@@ -1,5 +1,6 @@
 // Unit testbench of the result unit
 module tb_result;
+  import cmr_tb_pkg::*;
   import cmr_pkg::*;
 
   localparam int unsigned PI_TABLE_W = K_MAX * 8;
@@ -104,11 +105,6 @@ module tb_result;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
-
-  task automatic fail(string reason);
-    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
-    $fatal(1);
-  endtask
 
   // Scenario file, see gen_cases.py
   task automatic load_scenario(string path);

@@ -1,3 +1,4 @@
+dv/tb/cmr_tb_pkg.sv
 rtl/common/cmr_pkg.sv
 rtl/sched/cmr_sched_pkg.sv
 rtl/sched/cmr_sched_slots.sv

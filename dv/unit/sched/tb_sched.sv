@@ -1,5 +1,6 @@
 // Unit testbench of the candidate scheduler
 module tb_sched;
+  import cmr_tb_pkg::*;
   import cmr_pkg::*;
 
   localparam int MAX_BANKS = 32;
@@ -94,11 +95,6 @@ module tb_sched;
 
   initial cyc = 0;
   always @(posedge clk) cyc <= cyc + 1;
-
-  task automatic fail(string reason);
-    $display("TEST FAILED: %s (cycle %0d)", reason, cyc);
-    $fatal(1, "TEST FAILED");
-  endtask
 
   task automatic check(bit ok, string what);
     if (!ok) begin

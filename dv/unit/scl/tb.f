@@ -1,3 +1,4 @@
+dv/tb/cmr_tb_pkg.sv
 -f rtl/scl/scl.f
 dv/cover/cmr_scl_cover.sv
 dv/unit/scl/tb_scl.sv

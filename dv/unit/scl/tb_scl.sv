@@ -1,5 +1,6 @@
 // Unit testbench of the SCL core against the reference model's reports
 module tb_scl;
+  import cmr_tb_pkg::*;
   import cmr_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
@@ -88,11 +89,6 @@ module tb_scl;
   string test_name;
   int seed;
   int fd;
-
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, "%s", reason);
-  endtask
 
   always @(posedge clk) begin
     if (rst_n && llr_release) releases <= releases + 1;

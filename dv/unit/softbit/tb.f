@@ -1,3 +1,4 @@
+dv/tb/cmr_tb_pkg.sv
 -f rtl/softbit/softbit.f
 -f rtl/common/ram.f
 dv/cover/cmr_softbit_ports_cover.sv

@@ -2,6 +2,7 @@
 // replayed on the stream, and every closed slot is read back through the read
 // stream and compared, together with its flags and the discard counts.
 module tb_softbit_buf;
+  import cmr_tb_pkg::*;
   import cmr_pkg::*;
 
   localparam int unsigned WATCHDOG = 2_000_000;
@@ -64,11 +65,6 @@ module tb_softbit_buf;
       .o_rd_data    (rd_data),
       .o_rd_last    (rd_last)
   );
-
-  task automatic fail(string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, "TEST FAILED: %s", reason);
-  endtask
 
   // Monitors: cycle count, transfers, discard pulses, quiet reset
   longint unsigned cycle = 0;

@@ -1,5 +1,6 @@
 // Unit testbench of the path sorter
 module tb_path_sorter;
+  import cmr_tb_pkg::*;
   import cmr_pkg::*;
 
   localparam int unsigned NUM_CAND = 2 * LMAX;
@@ -84,11 +85,6 @@ module tb_path_sorter;
       $fatal(1);
     end
   end
-
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1);
-  endtask
 
   // Case file reader
   task automatic load_cases(input string path);

@@ -1,5 +1,6 @@
 // Unit testbench of the CRC tracker
 module tb_crc_tracker;
+  import cmr_tb_pkg::*;
   import cmr_pkg::*;
 
   localparam int unsigned MAX_EVENTS = 256;
@@ -94,11 +95,6 @@ module tb_crc_tracker;
       $fatal(1);
     end
   end
-
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1);
-  endtask
 
   // Job reader: header, tables, then events with the state expected after each
   task automatic load_job();
