@@ -203,6 +203,7 @@ class Writer:
         self.control_index = -1
         self.control_cycle = 0
         self.held = []
+        self.on_hold = False
         self.continuations = []
         self.strobe_applied = False
         self.after_strobe = False
@@ -267,6 +268,9 @@ class Writer:
     def reset(self, spec):
         self.control("X", spec)
         self.model.reset()
+        if self.on_hold:
+            self.held.pop(0)
+            self.on_hold = False
         self.strobe_applied = False
         self.after_strobe = False
         self.flush_continuations()
@@ -465,14 +469,21 @@ class Writer:
             self.stream.append(f"B {beat.data:016x} {beat.tuser:02x} {int(beat.last)}")
 
     def feed(self, beat):
-        if self.held or not self.model.beat(beat):
+        """Beats queue behind a beat that the model holds back. Before the first
+        strobe a beat is not taken at all, afterwards it is taken and on hold."""
+        if self.held:
             self.held.append(beat)
+        elif not self.model.beat(beat):
+            self.held.append(beat)
+            self.on_hold = self.model.seq >= 0
 
     def release_held(self):
         while self.held:
             if not self.model.beat(self.held[0]):
+                self.on_hold = self.model.seq >= 0
                 return
             self.held.pop(0)
+            self.on_hold = False
 
     def flush_continuations(self):
         for at, beats in self.continuations:
