@@ -326,6 +326,9 @@ class Instance:
         self.last_strobe_dropped = False
         self.open_cycle = None
         self.mode = "idle"
+        self.waiting = None
+        self.carry_beats = 0
+        self.carry_group = -1
 
     # Configuration
 
@@ -390,7 +393,10 @@ class Instance:
         if opened:
             jobs, skipped = expand(self.active)
             slot = Slot(self.seq, needed, self.generation, self.active.copy(), jobs, skipped,
-                        soft=[], epoch=self.epoch)
+                        soft=[], epoch=self.epoch, beats=self.carry_beats,
+                        group=self.carry_group)
+            self.carry_beats = 0
+            self.carry_group = -1
             self.slots[self.seq] = slot
             self.contexts[needed] = slot
             self.next_ctx = 1 - needed
@@ -457,13 +463,19 @@ class Instance:
         """A discarded beat goes to the overrun entry after a dropped strobe, else to
         the next summary issued. That summary is the oldest busy slot's, unless it
         has been issued already, so such counts are checked as a sum over the slots
-        in between."""
+        in between. While the caller states that a slot's summary waits for room in
+        the result FIFO, that summary is skipped, and with no later slot busy the
+        beats go to the next slot opened."""
         if self.seq < 0:
             raise ValueError("beat before the first strobe is never accepted")
         if self.last_strobe_dropped:
             self.last_open.overrun["beats"] += count
             return
-        busy = sorted((s for s in self.contexts if s is not None), key=lambda s: s.seq)
+        busy = sorted((s for s in self.contexts if s is not None and s is not self.waiting),
+                      key=lambda s: s.seq)
+        if self.waiting is not None and not busy:
+            self.carry_beats += count
+            return
         target = busy[0] if busy else self.last_open
         target.beats += count
         if target is not self.last_open:
@@ -597,7 +609,11 @@ class Instance:
             masks = [records.WORD_MASK] * 2
             if slot.aborted:
                 masks[0] &= ~records.field_mask(58, 58)
-            out.append(ExpectedRecord(overrun, masks, text=records.describe(overrun)))
+            group = entry.get("group", -1)
+            if group >= 0:
+                masks[1] &= ~records.field_mask(63, 48)
+            out.append(ExpectedRecord(overrun, masks, group=group,
+                                      text=records.describe(overrun)))
         for record in out:
             record.optional = slot.lost
         return out

@@ -459,10 +459,36 @@ class Writer:
         split = spec.get("split")
         head = framed if split is None else framed[: split["beat"]]
         self.emit_beats(head)
+        self.model.waiting = self.waiting_summary(spec)
         for beat in head:
             self.feed(beat)
+        self.model.waiting = None
+        if spec.get("release_inside"):
+            self.share_overrun()
         if split is not None:
             self.continuations.append((split.get("at", 0), framed[split["beat"]:]))
+
+    def waiting_summary(self, spec):
+        """The scenario states that the oldest busy slot's summary waits for room in
+        the result FIFO while this packet is discarded."""
+        if not spec.get("summary_waits"):
+            return None
+        busy = sorted((s for s in self.model.contexts if s is not None), key=lambda s: s.seq)
+        if not busy:
+            raise ValueError("summary_waits with no busy slot")
+        return busy[0]
+
+    def share_overrun(self):
+        """The scenario states that the context holding the overrun entry is released
+        while this packet is discarded. Beats from the release cycle on go to the
+        next slot opened, so the entry and that slot are checked as one sum."""
+        entry = self.model.last_open.overrun
+        if entry is None or not self.model.last_strobe_dropped:
+            raise ValueError("release_inside needs a packet for a dropped slot")
+        group = self.model.next_group
+        self.model.next_group += 1
+        entry["group"] = group
+        self.model.carry_group = group
 
     def emit_beats(self, beats):
         for beat in beats:
@@ -552,6 +578,9 @@ class Writer:
                     lines.append(f"{beat:016x} {mask:016x}")
             if slot.group >= 0:
                 groups[slot.group] = groups.get(slot.group, 0) + slot.beats
+            entry = slot.overrun or {}
+            if entry.get("group", -1) >= 0:
+                groups[entry["group"]] = groups.get(entry["group"], 0) + entry["beats"]
         for group, total in sorted(groups.items()):
             lines.append(f"G {group} {total}")
         return lines
