@@ -188,6 +188,7 @@ module tb_top;
   longint group_expect[MAX_GROUPS];
   longint group_actual[MAX_GROUPS];
   bit group_used[MAX_GROUPS];
+  bit group_split[MAX_GROUPS];
 
   localparam int FLAG_OPTIONAL = 1;
   localparam int FLAG_JOB = 2;
@@ -270,6 +271,7 @@ module tb_top;
     int alt;
     int alt2;
     longint total;
+    int split;
     logic [63:0] data;
     logic [63:0] mask;
     open_file("expect.txt", file);
@@ -317,9 +319,13 @@ module tb_top;
           record_count++;
         end
       end else if (kind == "G") begin
-        if ($sscanf(line, "G %d %d", group, total) != 2) fail({"expect.txt: bad group ", line});
+        // A third number asks that every record of the group reports part of the total
+        split = 0;
+        if ($sscanf(line, "G %d %d %d", group, total, split) < 2)
+          fail({"expect.txt: bad group ", line});
         group_expect[group] = total;
         group_used[group]   = 1;
+        group_split[group]  = split != 0;
       end else begin
         fail({"expect.txt: cannot parse ", line});
       end
@@ -547,7 +553,20 @@ module tb_top;
              beat0[5:0]
              ));
     end
-    if (record_group[record] >= 0) group_actual[record_group[record]] += beat1[63:48];
+    if (record_group[record] >= 0) begin
+      group_actual[record_group[record]] += beat1[63:48];
+      $display("Beat group %0d: slot %0d%s reports %0d dropped beats", record_group[record],
+               beat0[55:40], beat0[57] ? " (overrun)" : "", beat1[63:48]);
+      if (group_split[record_group[record]] &&
+          (beat1[63:48] == 0 || 64'(beat1[63:48]) >= group_expect[record_group[record]]))
+        fail($sformatf(
+             "beat group %0d: slot %0d reports %0d dropped beats, not a part of the %0d",
+             record_group[record],
+             beat0[55:40],
+             beat1[63:48],
+             group_expect[record_group[record]]
+             ));
+    end
     queue_next[chosen]++;
   endtask
 

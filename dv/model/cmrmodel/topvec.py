@@ -481,7 +481,8 @@ class Writer:
     def share_overrun(self):
         """The scenario states that the context holding the overrun entry is released
         while this packet is discarded. Beats from the release cycle on go to the
-        next slot opened, so the entry and that slot are checked as one sum."""
+        next slot opened, so the entry and that slot are checked as one sum, and
+        each of them must report part of it."""
         entry = self.model.last_open.overrun
         if entry is None or not self.model.last_strobe_dropped:
             raise ValueError("release_inside needs a packet for a dropped slot")
@@ -562,6 +563,7 @@ class Writer:
     def expected(self):
         lines = []
         groups = {}
+        split = set()
         for qid, slot in enumerate(self.model.queues):
             out = self.model.slot_records(slot)
             lines.append(f"Q {qid} {slot.epoch} {len(out)}")
@@ -581,8 +583,9 @@ class Writer:
             entry = slot.overrun or {}
             if entry.get("group", -1) >= 0:
                 groups[entry["group"]] = groups.get(entry["group"], 0) + entry["beats"]
+                split.add(entry["group"])
         for group, total in sorted(groups.items()):
-            lines.append(f"G {group} {total}")
+            lines.append(f"G {group} {total}" + (" 1" if group in split else ""))
         return lines
 
     def write(self, folder):
