@@ -203,6 +203,7 @@ class Writer:
         self.control_index = -1
         self.control_cycle = 0
         self.held = []
+        self.on_hold = False
         self.continuations = []
         self.strobe_applied = False
         self.after_strobe = False
@@ -267,6 +268,9 @@ class Writer:
     def reset(self, spec):
         self.control("X", spec)
         self.model.reset()
+        if self.on_hold:
+            self.held.pop(0)
+            self.on_hold = False
         self.strobe_applied = False
         self.after_strobe = False
         self.flush_continuations()
@@ -455,24 +459,58 @@ class Writer:
         split = spec.get("split")
         head = framed if split is None else framed[: split["beat"]]
         self.emit_beats(head)
+        self.model.waiting = self.waiting_summary(spec)
         for beat in head:
             self.feed(beat)
+        self.model.waiting = None
+        if spec.get("release_inside"):
+            self.share_overrun()
         if split is not None:
             self.continuations.append((split.get("at", 0), framed[split["beat"]:]))
+
+    def waiting_summary(self, spec):
+        """The scenario states that the oldest busy slot's summary waits for room in
+        the result FIFO while this packet is discarded."""
+        if not spec.get("summary_waits"):
+            return None
+        busy = sorted((s for s in self.model.contexts if s is not None), key=lambda s: s.seq)
+        if not busy:
+            raise ValueError("summary_waits with no busy slot")
+        return busy[0]
+
+    def share_overrun(self):
+        """The scenario states that the context holding the overrun entry is released
+        while this packet is discarded. Beats from the release cycle on go to the
+        next slot opened, so the entry and that slot are checked as one sum, and
+        each of them must report part of it."""
+        entry = self.model.last_open.overrun
+        if entry is None or not self.model.last_strobe_dropped:
+            raise ValueError("release_inside needs a packet for a dropped slot")
+        group = self.model.next_group
+        self.model.next_group += 1
+        entry["group"] = group
+        self.model.carry_group = group
 
     def emit_beats(self, beats):
         for beat in beats:
             self.stream.append(f"B {beat.data:016x} {beat.tuser:02x} {int(beat.last)}")
 
     def feed(self, beat):
-        if self.held or not self.model.beat(beat):
+        """Beats queue behind a beat that the model holds back. Before the first
+        strobe a beat is not taken at all, afterwards it is taken and on hold."""
+        if self.held:
             self.held.append(beat)
+        elif not self.model.beat(beat):
+            self.held.append(beat)
+            self.on_hold = self.model.seq >= 0
 
     def release_held(self):
         while self.held:
             if not self.model.beat(self.held[0]):
+                self.on_hold = self.model.seq >= 0
                 return
             self.held.pop(0)
+            self.on_hold = False
 
     def flush_continuations(self):
         for at, beats in self.continuations:
@@ -525,6 +563,7 @@ class Writer:
     def expected(self):
         lines = []
         groups = {}
+        split = set()
         for qid, slot in enumerate(self.model.queues):
             out = self.model.slot_records(slot)
             lines.append(f"Q {qid} {slot.epoch} {len(out)}")
@@ -541,8 +580,12 @@ class Writer:
                     lines.append(f"{beat:016x} {mask:016x}")
             if slot.group >= 0:
                 groups[slot.group] = groups.get(slot.group, 0) + slot.beats
+            entry = slot.overrun or {}
+            if entry.get("group", -1) >= 0:
+                groups[entry["group"]] = groups.get(entry["group"], 0) + entry["beats"]
+                split.add(entry["group"])
         for group, total in sorted(groups.items()):
-            lines.append(f"G {group} {total}")
+            lines.append(f"G {group} {total}" + (" 1" if group in split else ""))
         return lines
 
     def write(self, folder):
