@@ -36,117 +36,6 @@ dv/top              the instance through its ports: APB, slot timing,
                     soft-bit source with gaps, result sink with backpressure
 =================== =========================================================
 
-Known issues
-------------
-
-A test that fails stays in its suite and is listed in ``dv/known_issues.txt``
-with its reason. The runner reports it as XFAIL and CI does not fail on it. The
-same list is kept in readable form in the known-issues page.
-
-Mutants
--------
-
-``make mutants-draw`` draws one-line faults with ``shuf`` on a fixed random
-source, half on control lines and half on datapath lines, and appends them to
-``dv/mutants/mutants.tsv`` (old text, new text and the suite that must catch
-it). Rows are never redrawn. ``make mutants`` applies each row of the enabled
-units to a copy of the tree and runs its suite. These are deliberate test bugs
-and never part of the product. A copy that does not build is reported as such
-and is not counted as killed.
-
-Formal proofs
--------------
-
-Each proof is a SymbiYosys job in ``formal/`` that runs alone from the
-repository root, for example ``sby -f formal/sorter_select.sby list8``. The
-open flow takes no implication or sequence operators, so the harnesses state
-every property as an immediate assertion. The same properties are written a second time as concurrent SVA in the
-checkers of ``dv/sva/``, which are bound into the same modules and run in every
-simulation that builds them (``dv/unit/sorter``, ``dv/unit/scl``, ``dv/top``
-and ``dv/perf``).
-
-================= ========================================= ===================== =======================
-Proof             Property                                  Method                Checker in simulation
-================= ========================================= ===================== =======================
-``sorter_select`` Two cycles after every input the sorter   k-induction, depth 3  ``cmr_path_sorter_sva``
-(``list2``,       gives the candidates of rank 0 to L - 1   (bitwuzla)
-``list4``,        in slots 0 to L - 1, their metrics minus
-``list8``)        the best one saturated to 12 bits, and
-                  the best metric. The rank of a candidate
-                  is the number of competing candidates
-                  that beat it on (metric, candidate
-                  index).
-``progress_core`` Every phase of a job in the SCL core ends k-induction, depth 32 ``cmr_scl_progress_sva``
-                  within its bound (below), the nodes start (yices)
-                  one after another exactly as listed, and
-                  an abort stops the job in the cycle it is
-                  seen.
-================= ========================================= ===================== =======================
-
-The sorter harness checks the stage-1 registers against the candidate sums and
-their order, and then the survivors against a ranking of those registers. It
-gathers the survivor of rank r with an OR over the candidates of that rank,
-because in a strict total order exactly one candidate holds each rank below the
-number of competing candidates. The solver therefore never has to prove that
-counting argument.
-
-Progress bound of the SCL core
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-We count the phases of a job from the cycle in which ``i_start`` is taken. The
-first node starts 3 cycles later. Node i then runs for at most P_i cycles, and
-its done pulse starts the next node in the same cycle. After the last node the
-result is ready at most 7 + c cycles later, where c is the number of 8-bit
-chunks of the last node's CRC event (1 to 4). ``o_res_valid`` follows one cycle
-after that, so a job takes at most
-
-    T = 11 + c + P_0 + P_1 + ... + P_(n-1)
-
-cycles from its start to its result, for a node list of n entries.
-
-P_i is the walk W_i plus the node's own cycles. The walk is one cycle per beat
-of every f or g step from the common ancestor down to the node, where a step
-whose parent sits at stage s has max(1, 2^(s-4)) beats, plus one bubble after
-the two-beat step at stage 5 when another step follows. A rate-0 or repetition
-node adds 5 cycles, and a rate-1 or parity node adds 4 cycles plus 2 per round
-(min(L - 1, M) rounds for rate-1 and min(L, M) - 1 for parity, M being the node
-size). For example, the first node of a code with N = 512 that is a rate-0 node
-of 256 positions walks one f step from stage 9 (32 beats) and takes P = 37.
-
-When a job stops (abort, or early termination with no path alive), the result
-is ready at most 11 cycles after the stop. An abort of the job's context stops
-it in the same cycle while nodes are being walked. During the drain the drain
-bound applies.
-
-The proof runs on the whole core with three parts cut to free values: the LLR
-memory, the partial sums and the PE array are black boxes, and the tracker's
-alive flags are free, which allows any early-termination stop. None of these
-parts feeds the control. The harness assumes a start only while ``o_ready`` is
-high, N from 32 to 512, a list size of 2, 4 or 8, a node count from 1 to 64,
-and legal nodes (aligned, inside the code, rate-1, repetition and parity nodes
-up to 32 positions). The node table may change at any time. The checker in
-simulation asserts the same legality and also sums the phase bounds of every
-job and checks the job against the sum.
-
-The progress harness also asserts helper invariants that tie its phases to the
-controller's state, node counter and walk position. They only help the proof
-and have no counterpart in simulation.
-
-Open points
-~~~~~~~~~~~
-
-The ``progress_core`` proof is not decided yet. Its base case found no
-counterexample in the first 16 cycles from reset, and the induction step at
-depth 32 had not finished when it was stopped. Until it is decided it counts as
-failed. The ``list8`` task of ``sorter_select`` is proved, but it takes far
-longer than ``list2`` and ``list4``, so it does not yet fit a short CI run.
-
-No proof covers the time from ABORT to ABORT_DONE yet. The core's part of it is
-stated above (a stop in the cycle the abort is seen, and the result at most 12
-cycles later), is checked in simulation and waits on the ``progress_core``
-proof. The summary of an aborted slot still waits until the slot's
-packet is frozen, by its TLAST or by the next strobe, so ABORT_DONE has no bound
-of its own while the soft-bit stream stalls in mid-packet and no strobe comes.
 Coverage
 --------
 
@@ -211,53 +100,9 @@ Cover points hit        0 of 58            all
 None of the cover points exists in the testbenches or under ``dv/cover/`` yet,
 so ``make coverage`` fails on all 58 of them.
 
-Continuous integration
-----------------------
+Formal proofs
+-------------
 
-``.ci/run`` installs the packages it needs, makes a Python environment with
-``dv/requirements.txt`` and calls ``make ci``, which runs ``lint``, ``test``,
-``elab``, ``coverage``, ``formal`` and ``mutants`` in that order. ``JOBS``
-sets the number of parallel jobs and defaults to the number of cores.
-
-``make test`` runs the model's own tests beside one call of the test runner,
-which runs every suite in both simulators. The runner keeps a queue of jobs
-across all suites: each suite's generator runs once and feeds both simulators,
-the generators and Verilator builds of different suites run in parallel, and a
-test starts as soon as its vectors (and, for Verilator, its build) are ready.
-Builds go first, then the tests with the longest run times of the last run
-(``build/tests/times.json``). Without such a record, as in a fresh clone, the
-size of a suite's sources stands in for its run time. A generator runs again
-only when the suite folder, ``dv/model``, ``dv/tests`` or ``dv/tb`` changed.
-When ``ccache`` is installed the Verilator builds share the compiled runtime
-library through it.
-
-The simulator compiles a test in about 3 s. Its batch mode compiles once for
-all rows only while they share one random start state, and each of our tests
-has its own (``--two-state=random:SEED``), so every test stays a compile and a
-run of its own.
-
-``make mutants`` generates each suite's vectors once, in the same folder as
-``make test``, and runs every row's tests in the event simulator until one
-fails. Tests that executed the drawn line in the last coverage run go first,
-the shortest first, and the rows share one queue of parallel jobs. A row whose
-tests all pass runs all of them, and then its equivalence proof if it has one.
-
-================================ ============ ============ ======================
-Run                              Before       Now          Conditions
-================================ ============ ============ ======================
-``make test``, ``JOBS=8``        61.4 min     20.8 min     8 cores shared, load
-                                                           25 to 40
-``make test``, ``JOBS=2``        not measured stopped at   two cores by
-                                              37.5 min     ``taskset -c 0,1``,
-                                              with 169 of  load 17 to 25
-                                              256 passed
-``make mutants``, ``JOBS=8``     not measured 5.8 min      8 cores shared
-``make mutants``, ``JOBS=2``     not measured 9.4 min      two cores by
-                                                           ``taskset -c 2,3``
-================================ ============ ============ ======================
-
-The machine was shared with other work during every measurement, so the times
-vary by a factor of two or more between runs.
 ``make formal`` runs every task of every SymbiYosys file in ``formal/``
 (``formal/run_formal.py``, two at a time, at most 900 s each). A task passes only when
 it ends in PASS. A failed or undecided proof, a time-out, a missing engine or a
@@ -430,3 +275,243 @@ prepared job, the core gives one LLR release and one result per started job
 in start order, and the result unit takes a decode token only after its core
 result. No proof covers progress, so a fault that only stalls the scheduler
 (for example a buffer that is never released) passes them.
+
+Sorter selection and SCL progress
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+
+Each proof is a SymbiYosys job in ``formal/`` that runs alone from the
+repository root, for example ``sby -f formal/sorter_select.sby list8``. The
+open flow takes no implication or sequence operators, so the harnesses state
+every property as an immediate assertion. The same properties are written a second time as concurrent SVA in the
+checkers of ``dv/sva/``, which are bound into the same modules and run in every
+simulation that builds them (``dv/unit/sorter``, ``dv/unit/scl``, ``dv/top``
+and ``dv/perf``).
+
+================= ========================================= ===================== =======================
+Proof             Property                                  Method                Checker in simulation
+================= ========================================= ===================== =======================
+``sorter_select`` Two cycles after every input the sorter   k-induction, depth 3  ``cmr_path_sorter_sva``
+(``list2``,       gives the candidates of rank 0 to L - 1   (bitwuzla)
+``list4``,        in slots 0 to L - 1, their metrics minus
+``list8``)        the best one saturated to 12 bits, and
+                  the best metric. The rank of a candidate
+                  is the number of competing candidates
+                  that beat it on (metric, candidate
+                  index).
+``progress_core`` Every phase of a job in the SCL core ends k-induction, depth 32 ``cmr_scl_progress_sva``
+                  within its bound (below), the nodes start (yices)
+                  one after another exactly as listed, and
+                  an abort stops the job in the cycle it is
+                  seen.
+================= ========================================= ===================== =======================
+
+The sorter harness checks the stage-1 registers against the candidate sums and
+their order, and then the survivors against a ranking of those registers. It
+gathers the survivor of rank r with an OR over the candidates of that rank,
+because in a strict total order exactly one candidate holds each rank below the
+number of competing candidates. The solver therefore never has to prove that
+counting argument.
+
+Progress bound of the SCL core
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We count the phases of a job from the cycle in which ``i_start`` is taken. The
+first node starts 3 cycles later. Node i then runs for at most P_i cycles, and
+its done pulse starts the next node in the same cycle. After the last node the
+result is ready at most 7 + c cycles later, where c is the number of 8-bit
+chunks of the last node's CRC event (1 to 4). ``o_res_valid`` follows one cycle
+after that, so a job takes at most
+
+    T = 11 + c + P_0 + P_1 + ... + P_(n-1)
+
+cycles from its start to its result, for a node list of n entries.
+
+P_i is the walk W_i plus the node's own cycles. The walk is one cycle per beat
+of every f or g step from the common ancestor down to the node, where a step
+whose parent sits at stage s has max(1, 2^(s-4)) beats, plus one bubble after
+the two-beat step at stage 5 when another step follows. A rate-0 or repetition
+node adds 5 cycles, and a rate-1 or parity node adds 4 cycles plus 2 per round
+(min(L - 1, M) rounds for rate-1 and min(L, M) - 1 for parity, M being the node
+size). For example, the first node of a code with N = 512 that is a rate-0 node
+of 256 positions walks one f step from stage 9 (32 beats) and takes P = 37.
+
+When a job stops (abort, or early termination with no path alive), the result
+is ready at most 11 cycles after the stop. An abort of the job's context stops
+it in the same cycle while nodes are being walked. During the drain the drain
+bound applies.
+
+The proof runs on the whole core with three parts cut to free values: the LLR
+memory, the partial sums and the PE array are black boxes, and the tracker's
+alive flags are free, which allows any early-termination stop. None of these
+parts feeds the control. The harness assumes a start only while ``o_ready`` is
+high, N from 32 to 512, a list size of 2, 4 or 8, a node count from 1 to 64,
+and legal nodes (aligned, inside the code, rate-1, repetition and parity nodes
+up to 32 positions). The node table may change at any time. The checker in
+simulation asserts the same legality and also sums the phase bounds of every
+job and checks the job against the sum.
+
+The progress harness also asserts helper invariants that tie its phases to the
+controller's state, node counter and walk position. They only help the proof
+and have no counterpart in simulation.
+
+Open points of these proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``progress_core`` proof is not decided yet. Its base case found no
+counterexample in the first 16 cycles from reset, and the induction step at
+depth 32 had not finished when it was stopped. Until it is decided it counts as
+failed. The ``list8`` task of ``sorter_select`` is proved, but it takes far
+longer than ``list2`` and ``list4``, so it does not yet fit a short CI run.
+
+No proof covers the time from ABORT to ABORT_DONE yet. The core's part of it is
+stated above (a stop in the cycle the abort is seen, and the result at most 12
+cycles later), is checked in simulation and waits on the ``progress_core``
+proof. The summary of an aborted slot still waits until the slot's
+packet is frozen, by its TLAST or by the next strobe, so ABORT_DONE has no bound
+of its own while the soft-bit stream stalls in mid-packet and no strobe comes.
+
+Tracker keeping up with the core
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The core offers each tracker event for one cycle only and no longer holds a
+node back for the tracker, so we prove in two halves that the tracker is always
+ready. The tracker clears an event of n information bits in ceil(n / 8)
+cycles, one cycle when n is 0, so at most four cycles for 32 bits.
+``tracker_ready`` assumes events of at most 32 bits, none in the first cycle
+after reset (``o_ev_ready`` is low in that cycle), and at least D cycles
+between two events of a job, a start restarting that count. It proves for
+D = 6 and D = 4 that every event is taken and that the queue never holds more
+than one event. Two covers show that the bound is tight: at D = 4 a 32-bit
+event arrives while the previous one is still queued, and at D = 3 the queue
+fills and an event is refused.
+
+A node takes at least six cycles from one decision to the next. The shortest
+case is a rate-0 or repetition node whose only capture beat is issued with the
+node start. The beat is captured two cycles later, the first round goes to the
+sorter two cycles after that, and the survivors and the done pulse come back
+two cycles later still. ``tracker_spacing`` proves on the whole core that two
+node events are never closer than six cycles, and that the event stage gives
+the tracker exactly what ``tracker_ready`` assumes. ``tracker_spacing_closest``
+reaches two events exactly six cycles apart, from two rate-0 nodes. In this
+proof the tracker, the LLR memory, the partial sums and the PE array are black
+boxes, so any early termination and any drain length are allowed, and jobs,
+aborts and LLRs are free. The node table may change in any cycle but keeps the
+code constructor's kinds and sizes (rate-1 up to 32 positions, repetition from
+2 to 32, parity from 4 to 32, rate-0 up to 512). That size rule is needed.
+The tracker's chunk counter has two bits, so an event of more than 32 bits
+would never leave its queue, and a parity node above 32 positions would give
+one of 63 bits. The simulation checker ``dv/sva/cmr_scl_tracker_sva.sv``
+asserts the same spacing, the 32-bit limit and that every event is taken in
+the cycle it is offered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 12 16 14 8
+
+   * - Property
+     - Unit
+     - Size
+     - Depth
+     - Result
+   * - The tracker takes every event offered at least 6 cycles after the previous event of its job, and its queue holds at most one event (``tracker_ready``, ``prove_spacing6``)
+     - CRC tracker
+     - full size, 4-entry queue
+     - unbounded
+     - pass
+   * - The same with events at least 4 cycles apart (``prove_spacing4``)
+     - CRC tracker
+     - full size, 4-entry queue
+     - unbounded
+     - pass
+   * - Cover: at 4 cycles apart a 32-bit event finds the previous one still queued (``queued_spacing4``)
+     - CRC tracker
+     - full size, 4-entry queue
+     - reached, step 7
+     - pass
+   * - Cover: at 3 cycles apart the queue fills and an event is refused (``refused_spacing3``)
+     - CRC tracker
+     - full size, 4-entry queue
+     - reached, step 39
+     - pass
+   * - Node events come at least 6 cycles apart, and the tracker gets events at least 6 cycles apart, of at most 32 bits, never in the first cycle after reset or with its start (``tracker_spacing``)
+     - SCL core
+     - full size, tracker and datapath cut
+     - unbounded
+     - pass
+   * - Cover: two node events exactly 6 cycles apart (``tracker_spacing_closest``)
+     - SCL core
+     - full size, tracker and datapath cut
+     - reached, step 19
+     - pass
+
+This is why the core's wait for a pending tracker event was removed, with the
+assertion ``a_tracker_keeps_up`` at the end of ``cmr_scl_core`` in its place,
+and why the test plan has no cover point for that wait.
+
+Mutants
+-------
+
+``make mutants-draw`` draws one-line faults with ``shuf`` on a fixed random
+source, half on control lines and half on datapath lines, and appends them to
+``dv/mutants/mutants.tsv`` (old text, new text and the suite that must catch
+it). Rows are never redrawn. ``make mutants`` applies each row of the enabled
+units to a copy of the tree and runs its suite. These are deliberate test bugs
+and never part of the product. A copy that does not build is reported as such
+and is not counted as killed.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages it needs, makes a Python environment with
+``dv/requirements.txt`` and calls ``make ci``, which runs ``lint``, ``test``,
+``elab``, ``coverage``, ``formal`` and ``mutants`` in that order. ``JOBS``
+sets the number of parallel jobs and defaults to the number of cores.
+
+``make test`` runs the model's own tests beside one call of the test runner,
+which runs every suite in both simulators. The runner keeps a queue of jobs
+across all suites: each suite's generator runs once and feeds both simulators,
+the generators and Verilator builds of different suites run in parallel, and a
+test starts as soon as its vectors (and, for Verilator, its build) are ready.
+Builds go first, then the tests with the longest run times of the last run
+(``build/tests/times.json``). Without such a record, as in a fresh clone, the
+size of a suite's sources stands in for its run time. A generator runs again
+only when the suite folder, ``dv/model``, ``dv/tests`` or ``dv/tb`` changed.
+When ``ccache`` is installed the Verilator builds share the compiled runtime
+library through it.
+
+The simulator compiles a test in about 3 s. Its batch mode compiles once for
+all rows only while they share one random start state, and each of our tests
+has its own (``--two-state=random:SEED``), so every test stays a compile and a
+run of its own.
+
+``make mutants`` generates each suite's vectors once, in the same folder as
+``make test``, and runs every row's tests in the event simulator until one
+fails. Tests that executed the drawn line in the last coverage run go first,
+the shortest first, and the rows share one queue of parallel jobs. A row whose
+tests all pass runs all of them, and then its equivalence proof if it has one.
+
+================================ ============ ============ ======================
+Run                              Before       Now          Conditions
+================================ ============ ============ ======================
+``make test``, ``JOBS=8``        61.4 min     20.8 min     8 cores shared, load
+                                                           25 to 40
+``make test``, ``JOBS=2``        not measured stopped at   two cores by
+                                              37.5 min     ``taskset -c 0,1``,
+                                              with 169 of  load 17 to 25
+                                              256 passed
+``make mutants``, ``JOBS=8``     not measured 5.8 min      8 cores shared
+``make mutants``, ``JOBS=2``     not measured 9.4 min      two cores by
+                                                           ``taskset -c 2,3``
+================================ ============ ============ ======================
+
+The machine was shared with other work during every measurement, so the times
+vary by a factor of two or more between runs.
+
+Known issues
+------------
+
+A test that fails stays in its suite and is listed in ``dv/known_issues.txt``
+with its reason. The runner reports it as XFAIL and CI does not fail on it. The
+same list is kept in readable form in the known-issues page.
+
