@@ -54,6 +54,8 @@ def read_signoff(text, check, top):
                 figures["untimed"].append(" ".join(words[1:3]))
             elif key == "unused_port":
                 figures.setdefault("unused", []).append(words[1])
+            elif key == "constant_port":
+                figures.setdefault("constant", []).append(words[1])
             elif key == "design":
                 figures[key] = words[1]
             elif key in ("cells", "physical_cells", "macros", "routed_nets", "unrouted_nets",
@@ -194,6 +196,7 @@ def main():
                      if "cell_area" in figures and "macro_area" in figures else None),
             "macros": figures.get("macros"),
             "unused_ports": figures.get("unused", []),
+            "constant_ports": figures.get("constant", []),
             "utilization": figures.get("utilization"),
             "cells": figures.get("cells"),
             "drc": drc,
@@ -229,6 +232,9 @@ def main():
         if row["unused_ports"]:
             print(f"{row['top']}: ports that nothing reads, so untimed: "
                   + ", ".join(row["unused_ports"]))
+        if row["constant_ports"]:
+            print(f"{row['top']}: outputs tied to a constant, so untimed: "
+                  + ", ".join(row["constant_ports"]))
     for name, result in gate:
         print(f"gate-level test {name}: {result}")
 

@@ -40,6 +40,23 @@ foreach corner $::env(CORNERS) {
 # that nothing inside reads or drives have no path and are only listed.
 set block [ord::get_db_block]
 set clock_ports [get_ports [get_property [all_clocks] sources]]
+# An output that only a tie cell drives is a constant with no path, so it is
+# listed apart as well.
+proc driven_by_tie { net } {
+  foreach iterm [$net getITerms] {
+    if { ![$iterm isOutputSignal] } {
+      continue
+    }
+    foreach mterm [[[$iterm getInst] getMaster] getMTerms] {
+      if { [$mterm getSigType] == "SIGNAL" && [$mterm getIoType] == "INPUT" } {
+        return 0
+      }
+    }
+    return 1
+  }
+  return 0
+}
+
 set untimed 0
 foreach port [concat [all_inputs] [all_outputs]] {
   if { [lsearch -exact $clock_ports $port] >= 0 } {
@@ -50,6 +67,10 @@ foreach port [concat [all_inputs] [all_outputs]] {
   set net [[$block findBTerm $name] getNet]
   if { $net == "NULL" || [llength [$net getITerms]] == 0 } {
     puts $out "unused_port $name"
+    continue
+  }
+  if { $direction == "output" && [driven_by_tie $net] } {
+    puts $out "constant_port $name"
     continue
   }
   foreach delay {min max} {
