@@ -17,29 +17,41 @@ Missed targets
   path at the parity node that holds CRC rows 2 to 7, near the end of the
   decode. No exact rule can stop a list before its CRC checks, so the target
   cannot be met while outputs stay bit-identical.
-* Timing at 400 MHz is met at synthesis only. After one round of pipelining,
-  ``make synth`` of the whole instance meets 2.5 ns on both its estimate and
-  the netlist timing (worst +36 ps), but the SCL core synthesized alone still
-  shows 6 endpoints at -54 ps on the survivor index into the partial sums, and
-  no layout has been run. The figures are in the synthesis page.
+* Timing at 400 MHz. Synthesis of the merged instance by ``make pnr-gate``
+  misses 2.5 ns at 30 endpoints in the path sorter of the SCL core, worst
+  -40.9 ps from ``u_scl_core.u_sorter.s1_ahead_r[203]`` to
+  ``u_scl_core.u_sorter.surv_metric_r[42]`` (total -448 ps). The SCL core
+  synthesized alone still shows 6 endpoints at -54 ps on the survivor index
+  into the partial sums. The synthesis page has the earlier figures and the
+  layout page the list of paths.
+* Layout (``make pnr``). Five units are routed, timed at both corners and
+  proved equal to their RTL, but the release check still fails:
+
+  * ``cmr_softbit_buf`` ended detailed routing with 1,317 violations, 1,295 of
+    them at the pin edges of the ``fakeregfile_128x64`` macros, whose M4 power
+    stripes lie 0.048 um from their M4 pins. Wider channels (6 um halo, 30 %
+    utilization) did not help, and the flow stopped when extraction refused
+    81 nets that touch another. The soft-bit bank needs other macro tiles.
+  * The whole instance ended detailed routing with 2,868 violations (896 at
+    best, in its ninth iteration), all in the corner of the soft-bit macros,
+    and has no routed figures, proof or check.
+  * The SCL core (about 226,000 cells) has not been laid out alone, because
+    it was too large for the time available.
 
 Not built or not run yet
 ------------------------
 
 * Line and branch coverage (``make coverage``) and the formal proofs
   (``make formal``) do not exist yet.
-* ``make pnr`` has not yet signed off the whole instance. Its layout ran to
-  detailed routing with setup and hold met at both corners after global
-  routing, and its routed figures, proof and check are still missing. The
-  layout page has the figures.
-* The netlist instance test (``netlist_top/regs``) fails in four states,
-  because ``o_sb_tready`` follows ``i_sb_tuser`` through logic and the
-  testbench drives TUSER unknown between beats. Every record matches, and the
-  RTL run in four states shows the same unknown output.
+* The units have been laid out alone only, so the paths between them are
+  timed against the port budgets and not together.
 
 Weaknesses
 ----------
 
+* The test runner reports any failure of a test listed in
+  ``dv/known_issues.txt`` as expected, a build error included. The netlist
+  instance test once failed to compile unnoticed in this way.
 * ``o_pready``, ``o_pslverr``, ``o_irq``, ``o_res_tvalid`` and ``o_sb_tready``
   are gated by ``i_rst_n`` so that they are low in the first cycle of a reset,
   which is a combinational path from the reset input to these outputs.
