@@ -73,10 +73,29 @@ Variable                  Value                  Reason
 ``POST_FINAL_REPORT_TCL`` ``syn/signoff.tcl``    the figures that the check reads
 ========================= ====================== =============================================
 
+Three units laid out alone get settings of their own, set in the same file by
+``DESIGN_NAME``:
+
+======================== ====================================== ==========================================
+Unit                     Settings                               Reason
+======================== ====================================== ==========================================
+``cmr_softbit_buf``      ``MACRO_PLACE_HALO`` 6 3 um,           wider channels beside the pin edges of
+                         ``CORE_UTILIZATION`` 30 %              the 22 soft-bit macros
+``cmr_result``           ``PLACE_PINS_ARGS`` with pins on       5,012 ports, more than every second
+                         every track                            track of its die can take
+``cmr_code_constructor`` pins on every track of M4 and M6       14,633 ports
+                         (``IO_PLACER_H``) and of M5 and M7
+                         (``IO_PLACER_V``)
+======================== ====================================== ==========================================
+
+The port counts are those of the units alone. Their buses to the neighbours
+are wide, and inside the instance they never reach pins.
+
 The sign-off hook is written in OpenROAD commands. It times the routed design
 with extracted wires at each corner, for setup and for hold, lists every port
 that has a driver or a load inside but no path for its minimum or maximum
-delay, counts the cells, macros, fill and tap cells and their areas, looks for
+delay, lists apart the outputs that only a tie cell drives (a unit has a few
+constant bits on its buses, which have no path to time), counts the cells, macros, fill and tap cells and their areas, looks for
 signal nets without wires and checks the design rules of the final layout with
 fill cells in place.
 
@@ -137,64 +156,118 @@ clock edge too, and then checks for 64 cycles that ``o_pready``,
 Results
 -------
 
-These figures come from ``make pnr`` steps (``make pnr-block-<top>``) on a
-shared machine under heavy load (load average 30 to 60 on 8 cores). Slacks are
-in ps at the worst endpoint, areas in um\ :sup:`2` without fill and tap cells,
-and the wall times in seconds.
+The units were laid out alone with ``make pnr`` and
+``PNR_TOPS="cmr_sched cmr_result cmr_rate_recovery cmr_code_constructor cmr_regs cmr_softbit_buf"``,
+each block started as ``make pnr-block-<top>`` with ``PNR_CORES=1`` and
+``PNR_SYNTH_THREADS=1``, four at a time, and the table is the one that
+``make pnr-check`` printed. The machine was shared and under heavy load (load
+average 18 to 41 on 8 cores), so the wall times are long. Slacks are in ps at
+the worst endpoint, areas in um\ :sup:`2` without fill and tap cells, and the
+wall times in seconds.
 
-============ ======== ======= ======== ======= ====== ====== ====== ===== ======== =========== ================
-Top          WC setup WC hold BC setup BC hold Area   Util % Cells  DRC   Unrouted Equivalence Wall synth /
-                                                                                               layout / proof
-============ ======== ======= ======== ======= ====== ====== ====== ===== ======== =========== ================
-``cmr_regs`` 232.8    71.6    623.5    22.6    1,962  51.2   14,642 0     0        proved      15 / 493 / 94
-============ ======== ======= ======== ======= ====== ====== ====== ===== ======== =========== ================
+======================== ======== ======= ======== ======= ====== ====== ====== ===== ======== =========== ================
+Top                      WC setup WC hold BC setup BC hold Area   Util % Cells  DRC   Unrouted Equivalence Wall synth /
+                                                                                                           layout / proof
+======================== ======== ======= ======== ======= ====== ====== ====== ===== ======== =========== ================
+``cmr_sched``            109.1    59.0    617.0    26.5    5,868  51.0   43,794 0     0        proved      91 / 1,302 / 330
+``cmr_result``           319.5    75.0    668.5    19.0    4,024  54.8   32,397 0     0        proved      84 / 1,422 / 30
+``cmr_rate_recovery``    311.7    70.7    650.4    32.4    6,810  47.7   47,950 0     0        proved      110 / 1,751 / 63
+``cmr_code_constructor`` 910.6    50.7    1,387.0  22.7    10,852 52.3   88,176 0     0        proved      164 / 1,834 / 65
+``cmr_regs``             650.2    81.3    837.3    27.4    1,963  51.5   14,597 0     0        proved      23 / 257 / 22
+``cmr_softbit_buf``      no figures (routing ended with 1,317 violations, see below)                       12 / 633 / none
+======================== ======== ======= ======== ======= ====== ====== ====== ===== ======== =========== ================
+
+The DRC column is the router's count after its last iteration, and the
+check of the final layout with fill cells found none either. Both netlist
+tests passed in the same check. The check still fails, on the soft-bit unit
+alone.
+
+The sign-off report of ``cmr_sched`` was written once more from its routed
+design (224 s) after the hook learned to list tie-driven outputs apart. Its
+first report had counted nine such outputs (constant bits of ``o_close``,
+``o_core_job``, ``o_prep_job`` and ``o_events``) as untimed ports. The slacks
+and counts did not change.
+
+Soft-bit unit
+~~~~~~~~~~~~~
+
+With 6 um channels and 30 % utilization the soft-bit unit routed no better
+than inside the instance. Detailed routing ended with 1,317 violations, 1,295
+of them within 1 um of the pin edge of a ``fakeregfile_128x64`` and 1,000 on
+M4. The final report then refused to extract the wires, because 81 nets touch
+metal of another net, so the flow stopped there. The cause is the macro's own abstract. Its signal
+pins sit on M4 at the left edge, and its M4 power stripes start 0.048 um from
+that edge, level with some of the pins. ``fakeregfile_32x46`` and
+``fakeregfile_64x64`` keep 0.096 um there, and the 24 ``fakeregfile_32x46`` of
+the SCL core routed clean inside the instance. Wider channels therefore do not
+help. The soft-bit bank should instead be built from ``fakeregfile_64x64``
+tiles, which is a change of the RAM wrapper's macro choice.
+
+Whole instance
+~~~~~~~~~~~~~~
 
 The whole instance was run once with 4 layout threads from the RTL before the
 fix of ``o_res_tlast``. Synthesis gave 409,679 cells, 65,014 registers and
 46 macros in 64,248 um\ :sup:`2` (773 s). The layout steps took, in seconds:
-floorplan 243, placement 1,741, clock tree 821 and global route 917. After
-the clock tree and again after global routing, the flow's reports show no
-setup or hold violation at either corner and no slew, capacitance or fan-out
-violation, with a worst setup slack of +3 ps and +61 ps. Detailed routing
-brought the design rule violations from 64,006 in its first iteration to
-1,467 in its eighth, and had not finished when this page was written, so the
-instance has no routed figures, no proof and no check yet.
+floorplan 243, placement 1,741, clock tree 821, global route 917 and detailed
+route 2,768. After the clock tree and again after global routing, the flow's
+reports show no setup or hold violation at either corner and no slew,
+capacitance or fan-out violation, with a worst setup slack of +3 ps and
++61 ps. Detailed routing went from 64,006 violations in its first iteration to
+896 at best and ended with 2,868. Every one of those lies in the corner of
+about 110 by 100 um where the macro placer packed the 22
+``fakeregfile_128x64`` macros 2 um apart (1,296 of them metal spacing faults),
+the fault explained above. The final report wrote no sign-off figures, so the
+instance has no routed timing, no proof and no check.
 
-Every one of the remaining violations (1,211 of the 1,467 are spacing faults on
-M4, the pin layer of the macros) lies in the corner of about 140 by 130 um where
-the macro placer packed the 22 ``fakeregfile_128x64`` macros of the soft-bit
-banks, 2 um apart. Each of these macros has 212 pins on an 8.4 by 33.6 um
-outline. The SCL core's 24 ``fakeregfile_32x46`` macros in the opposite corner
-show none. If routing ends with violations there, the next attempt
-should give these macros wider channels, for example by a lower
-``CORE_UTILIZATION`` or a macro placement of our own
-(``MACRO_PLACEMENT_TCL``), while the halo stays at 2 um.
+Synthesis of the merged RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Netlist tests on the instance netlist with the ``o_res_tlast`` fix:
+``make pnr-gate`` synthesized the merged ``cmr_top`` again (1,813 s with one
+thread): 410,310 cells, 65,149 registers, 46 macros and 64,258 um\ :sup:`2`.
+The estimate meets 2.5 ns with 3 ps to spare, but the netlist timing does not.
+Thirty endpoints fail, all in the path sorter of the SCL core:
+
+=================================================== ================================================= ==========
+Start                                               End                                               Slack (ps)
+=================================================== ================================================= ==========
+``u_scl_core.u_sorter.s1_ahead_r[203]`` (clock pin) ``u_scl_core.u_sorter.surv_metric_r[42]``         -40.9
+``u_scl_core.u_sorter.s1_ahead_r[203]``             ``u_scl_core.u_sorter.surv_metric_r[90]``         -40.9
+``u_scl_core.u_sorter.s1_ahead_r[203]``             ``u_scl_core.u_sorter.surv_metric_r[7]``          -33.3
+=================================================== ================================================= ==========
+
+The total negative slack is -448 ps. The path from the first stage's
+register to the survivor metrics must be shortened in the RTL, and the clock
+stays at 2.5 ns.
+
+Netlist tests
+~~~~~~~~~~~~~
+
+Both tests ran on that netlist with ``make pnr-gate``. The instance
+testbench gained the port invariants and cover points of ``dv/top`` during the
+merge, and its file list lacked them, so the first run of
+``netlist_top/regs`` did not compile. The test runner showed that as an
+expected failure, because the test was still listed as a known issue. With
+the two files added it was run again by the same command:
 
 ===================================== ===========================================
 Test                                  Result
 ===================================== ===========================================
-``netlist_reset/reset_from_x``        passed (before the fix ``o_res_tlast``
-                                      stayed unknown after reset)
-``netlist_top/regs``                  every record matched, but the test fails
-                                      on its check that the control outputs are
-                                      known (see below)
+``netlist_reset/reset_from_x``        passed (3.6 s)
+``netlist_top/regs``                  passed (19.6 s), two records checked, as
+                                      in the RTL run of the same case
 ===================================== ===========================================
 
-``o_sb_tready`` depends on ``i_sb_tuser`` through logic, and the testbench's
-soft-bit source drives TUSER unknown between beats. In four states
-``o_sb_tready`` is then unknown in 4,464 cycles of the ``regs`` case. The RTL
-run in four states shows exactly the same, so this is no synthesis fault. The
-RTL tests do not see it because they run the design in two states from a
-random start. The test is listed in ``dv/known_issues.txt``.
+``o_sb_tready`` now comes from a register, so it is known in every cycle
+although the soft-bit source drives TUSER unknown between beats.
 
 What was not run
 ----------------
 
-The routed figures, the proof and the check of the whole instance are missing
-(above). No unit other than ``cmr_regs`` has been laid out. The macros' typical
-timing views stand in at both corners, so the macro pins are not timed at the
-slow and fast conditions. No power or IR-drop figure is read. The flow's
-KLayout DRC deck and LVS were not run, and the only design rule check is the
-router's own.
+The SCL core (about 226,000 cells) was not laid out alone, and the soft-bit
+unit and the whole instance have no routed figures (above). No unit has been
+timed together with its neighbours, so the paths between units are checked
+only against the port budgets. The macros' typical timing views stand in at
+both corners, so the macro pins are not timed at the slow and fast
+conditions. No power or IR-drop figure is read. The flow's KLayout DRC deck
+and LVS were not run, and the only design rule check is the router's own.
