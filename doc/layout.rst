@@ -36,23 +36,21 @@ run alone with ``make pnr-blocks``, ``make pnr-gate`` and ``make pnr-check``.
 
 Everything goes to ``build/pnr/``, which is never committed:
 
-============================== ====================================================
-Folder or file                 Contents
-============================== ====================================================
-``synth/<top>/``               netlist, synthesis reports, the RTL reference and
-                               the inner stages of synthesis for the proof
-``layout/``                    the flow's ``results``, ``reports`` and ``logs``
-                               folders, by platform and top
-``layout/reports/.../signoff.rpt``
-                               the sign-off figures that the check reads
-``layout/reports/.../signoff_paths.rpt``
-                               the worst endpoints and the worst path of each
-                               corner and check
-``eq/<top>/``                  the proof job, its log and ``result``
-``tests/``                     the logs of the netlist testbenches
-``<top>.times``                wall time and exit status of each step
-``signoff.json``               the figures of the last check
-============================== ====================================================
+========================================== ====================================================
+Folder or file                             Contents
+========================================== ====================================================
+``synth/<top>/``                           netlist, synthesis reports, the RTL reference and
+                                           the inner stages of synthesis for the proof
+``layout/``                                the flow's ``results``, ``reports`` and ``logs``
+                                           folders, by platform and top
+``layout/reports/.../signoff.rpt``         the sign-off figures that the check reads
+``layout/reports/.../signoff_paths.rpt``   the worst endpoints and the worst path of each
+                                           corner and check
+``eq/<top>/``                              the proof job, its log and ``result``
+``tests/``                                 the logs of the netlist testbenches
+``<top>.times``                            wall time and exit status of each step
+``signoff.json``                           the figures of the last check
+========================================== ====================================================
 
 Settings
 --------
@@ -174,13 +172,14 @@ Top                      WC setup WC hold BC setup BC hold Area   Util % Cells  
 ``cmr_rate_recovery``    311.7    70.7    650.4    32.4    6,810  47.7   47,950 0     0        proved      110 / 1,751 / 63
 ``cmr_code_constructor`` 910.6    50.7    1,387.0  22.7    10,852 52.3   88,176 0     0        proved      164 / 1,834 / 65
 ``cmr_regs``             650.2    81.3    837.3    27.4    1,963  51.5   14,597 0     0        proved      23 / 257 / 22
-``cmr_softbit_buf``      no figures (routing ended with 1,317 violations, see below)                       12 / 633 / none
+``cmr_softbit_buf``      none     none    none     none    none   none   none   1,317 none     not run     12 / 633 / none
 ======================== ======== ======= ======== ======= ====== ====== ====== ===== ======== =========== ================
 
-The DRC column is the router's count after its last iteration, and the
-check of the final layout with fill cells found none either. Both netlist
-tests passed in the same check. The check still fails, on the soft-bit unit
-alone.
+The DRC column is the router's count after its last iteration. The check of
+the final layout with fill cells found no violation in the five routed units.
+The soft-bit unit stopped before its final report (below), so it has no
+timing, no area figures and no proof. Both netlist tests passed in the same
+check. The check still fails, on the soft-bit unit alone.
 
 The sign-off report of ``cmr_sched`` was written once more from its routed
 design (224 s) after the hook learned to list tie-driven outputs apart. Its
@@ -195,13 +194,14 @@ With 6 um channels and 30 % utilization the soft-bit unit routed no better
 than inside the instance. Detailed routing ended with 1,317 violations, 1,295
 of them within 1 um of the pin edge of a ``fakeregfile_128x64`` and 1,000 on
 M4. The final report then refused to extract the wires, because 81 nets touch
-metal of another net, so the flow stopped there. The cause is the macro's own abstract. Its signal
-pins sit on M4 at the left edge, and its M4 power stripes start 0.048 um from
-that edge, level with some of the pins. ``fakeregfile_32x46`` and
-``fakeregfile_64x64`` keep 0.096 um there, and the 24 ``fakeregfile_32x46`` of
-the SCL core routed clean inside the instance. Wider channels therefore do not
-help. The soft-bit bank should instead be built from ``fakeregfile_64x64``
-tiles, which is a change of the RAM wrapper's macro choice.
+metal of another net, so the flow stopped there. The cause is the macro's own
+abstract. Its signal pins sit on M4 at the left edge, and its M4 power stripes
+start 0.048 um from that edge, level with some of the pins.
+``fakeregfile_32x46`` and ``fakeregfile_64x64`` keep 0.096 um there, and the
+24 ``fakeregfile_32x46`` of the SCL core routed clean inside the instance.
+Wider channels therefore do not help. The soft-bit bank should instead be
+built from ``fakeregfile_64x64`` tiles, which is a change of the RAM wrapper's
+macro choice.
 
 Whole instance
 ~~~~~~~~~~~~~~
