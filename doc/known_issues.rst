@@ -1,9 +1,10 @@
 Known issues
 ============
 
-This page lists every missed target, unbuilt step and known weakness, each with
-its reason. No test of ``make test`` fails today, so ``dv/known_issues.txt``,
-where a failing test would be listed for the test runner, is empty.
+This page lists every missed target, unbuilt step and known weakness of
+release 1.0, each with its reason. A test or proof that fails and stays in is
+also listed in ``dv/known_issues.txt``, which the test and proof runners read,
+so that CI reports it as XFAIL and does not fail on it.
 
 Missed targets
 --------------
@@ -17,64 +18,99 @@ Missed targets
   path at the parity node that holds CRC rows 2 to 7, near the end of the
   decode. No exact rule can stop a list before its CRC checks, so the target
   cannot be met while outputs stay bit-identical.
-* Timing at 400 MHz. Synthesis of the merged instance by ``make pnr-gate``
-  misses 2.5 ns at 30 endpoints in the path sorter of the SCL core, worst
-  -40.9 ps from ``u_scl_core.u_sorter.s1_ahead_r[203]`` to
-  ``u_scl_core.u_sorter.surv_metric_r[42]`` (total -448 ps). The SCL core
-  synthesized alone still shows 6 endpoints at -54 ps on the survivor index
-  into the partial sums. The synthesis page has the earlier figures and the
-  layout page the list of paths.
-* Layout (``make pnr``). Five units are routed, timed at both corners and
-  proved equal to their RTL, but the release check still fails:
+TIMING_PLACEHOLDER
+* Layout (``make pnr``). Five units are routed, DRC-clean, timed without
+  negative slack at both corners and proved equal to their RTL, but the release
+  check fails, after two attempts:
 
   * ``cmr_softbit_buf`` ended detailed routing with 1,317 violations, 1,295 of
     them at the pin edges of the ``fakeregfile_128x64`` macros, whose M4 power
-    stripes lie 0.048 um from their M4 pins. Wider channels (6 um halo, 30 %
-    utilization) did not help, and the flow stopped when extraction refused
-    81 nets that touch another. The soft-bit bank needs other macro tiles.
-  * The whole instance ended detailed routing with 2,868 violations (896 at
-    best, in its ninth iteration), all in the corner of the soft-bit macros,
-    and has no routed figures, proof or check.
+    stripes lie 0.048 um from their M4 pins (the other register-file macros
+    keep 0.096 um). Wider channels (6 um halo, 30% utilization) did not help,
+    and the flow stopped when extraction refused 81 nets that touch another.
+    The soft-bit banks need other macro tiles (``fakeregfile_64x64``), a change
+    of the RAM wrapper's macro choice that has not been made.
+  * The whole instance (410,000 cells) ended detailed routing with 2,868
+    violations (896 at best), all in the corner of the soft-bit macros, so it
+    has no routed timing, proof or check. Up to global routing its setup and
+    hold were met at both corners (worst setup +61 ps).
   * The SCL core (about 226,000 cells) has not been laid out alone, because
-    it was too large for the time available.
+    it did not fit the time available.
 
-Not built or not run yet
-------------------------
+Not built or not proved
+-----------------------
 
-* Line and branch coverage (``make coverage``) and the formal proofs
-  (``make formal``) do not exist yet.
-* The units have been laid out alone only, so the paths between them are
-  timed against the port budgets and not together.
+* The units have been laid out alone only, so the paths between them are timed
+  against the port budgets and not together.
+* The progress proof of the SCL core (``formal/progress_core``) is undecided:
+  its base case finds no counterexample in 16 cycles from reset, and its
+  induction step at depth 32 does not finish. ``make formal`` runs it for
+  120 s and reports it as XFAIL. The bound itself is asserted in every
+  simulation that builds the core.
+* No proof bounds the time from ABORT to ABORT_DONE. The summary of an aborted
+  slot waits until its packet has ended (TLAST or the next strobe), as
+  specified, so ABORT_DONE has no bound of its own while the soft-bit stream
+  stalls in mid-packet and no strobe comes.
+* Eight of the scheduler's formal properties are proved to a depth of 18 cycles
+  only (core start, drops and the overrun entry, summaries leaving the queue,
+  close-token fields, ABORTED retirements and the bank read by expansion), and
+  the FIFO is proved at a depth of 8 entries, not 64. The scheduler and result
+  proofs are joined by contracts, not run as one proof, and the scheduler proof
+  draws DCI sizes from four values and CCE offsets from 0 to 3.
+* The coverage report leaves lines and branches unreached that have not each
+  been reached by a test or proved unreachable. Most unreached lines are
+  property declarations and constant functions that run at elaboration (the
+  RAM wrappers' macro choice), which is why ``cmr_ram_1p`` and
+  ``cmr_ram_1r1w`` are the lowest files. The unreached branches are spread over
+  the register file, the soft-bit input, the scheduler's slot logic and the
+  path sorter, among them the saturation arms of counters (the scheduler's
+  pending skip count, the overrun count and beat counts) and arms of the
+  sorter's simulation-only checks.
+* No KLayout DRC, LVS or power analysis was run on the routed units.
 
 Weaknesses
 ----------
 
 * The test runner reports any failure of a test listed in
-  ``dv/known_issues.txt`` as expected, a build error included. The netlist
-  instance test once failed to compile unnoticed in this way.
+  ``dv/known_issues.txt`` as expected, a build error included.
 * ``o_pready``, ``o_pslverr``, ``o_irq``, ``o_res_tvalid`` and ``o_sb_tready``
   are gated by ``i_rst_n`` so that they are low in the first cycle of a reset,
-  which is a combinational path from the reset input to these outputs.
+  which is a combinational path from the reset input to these outputs. It is
+  timed under the port budgets in its own path group.
 * The synthesis lint warns that two constant-table reads in
   ``cmr_code_crc_table`` can pass the end of their tables. Both reads are
   guarded by a range check one line above, which the tool does not follow.
 * The RAM wrappers carry no run-time address assertions, because the models
   start from random state without a reset. The callers check their own
   address ranges.
-* The SCL core's wait for a pending CRC-tracker event before a node's first
-  round has never been exercised. The real tracker has not pushed back in any
-  test, and the unit testbench has no stand-in that could force it.
-* An abort that first appears in the cycle in which the SCL core latches its
-  result is not reported as aborted by the core. The record is then checked
-  against the abort flag again when it enters the result FIFO, as specified.
+* The CRC tracker's chunk counter takes events of at most 32 bits. Only the
+  code constructor's node sizes keep events within that limit, which the
+  tracker proofs assume and the simulation checkers assert.
+* The SCL core's own aborted flag misses an abort first seen in the cycle it
+  finishes a job. The record is still ABORTED, because the result unit makes
+  the abort check as the record enters the FIFO, as specified.
+* The scheduler's summary counters now move the spilled beat count one cycle
+  after a summary is taken. The case of a summary shown in the cycle right
+  after a take has not been seen in simulation.
+* The top-level CRC check compares each DCI record with the DCIs sent in its
+  slot, so a true false alarm of the decoder would fail the test. The check
+  that no DEADLINE record leaves before its deadline is loose (the closest
+  record of the tests leaves 386 cycles after its deadline), and the split of
+  discarded beats around a context release is checked as a sum, not to the
+  cycle.
+* The model's slot layer accepts a shadow write whose access phase is one cycle
+  after an applying strobe, which the register file now refuses because it
+  decides refusals in the setup phase. No top-level scenario makes such a
+  write.
+* The cover-point checkers and some proof harnesses read internal signal names
+  of the units, so a rename breaks their build.
 * Two survivors of the mutant table (rows 1 and 3) are proved equivalent only
   under stated conditions: row 1 for node lists that tile the code as the
   constructor writes them, and row 3 at the level of the core's controller,
-  with a written argument for the rest of the core. One row (27) is waived with
-  its reason in ``dv/mutants/waivers.tsv``.
-* Verilator runs the instance at a few thousand cycles a second, so the whole
-  CI run (``.ci/run``, which calls ``make ci``) took 24.5 minutes on an
-  8-core machine instead of the ten that CI aims at.
-* The error-rate run measures at -7.5 dB (AL 8) and -10.4 dB (AL 16), where the
-  block error rates are 1.9e-2 and 1.2e-2, somewhat above the 1e-2 named by the
-  target.
+  with a written argument for the rest of the core. Row 27 is waived with its
+  reason in ``dv/mutants/waivers.tsv``. Row 13's old and new text follow the
+  rename of its signal to ``refused_nxt`` when PSLVERR became a register. The
+  line, the operator and the fault are the same.
+* The (512, 164) decode takes 790 of its 800-cycle budget.
+* The ASAP7 macros have one typical timing view, which stands in at both
+  corners.
