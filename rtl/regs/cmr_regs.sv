@@ -1,9 +1,9 @@
 // Register file: APB4 slave with a shadow bank for firmware and an active bank
 // for the hardware. A COMMIT write arms a copy of the shadow bank into the
-// active bank, which an accepted slot strobe carries out at the end of its cycle
-// together with a generation step. Accesses have no wait states. Read data and
-// the refusal of an access are registered in the setup phase, so the APB outputs
-// come from flops. Status, counters and interrupts take pulses.
+// active bank, which an accepted slot strobe carries out together with a
+// generation step. Accesses have no wait states. Read data, the refusal and the
+// target of a shadow write are registered in the setup phase, so the APB outputs
+// come from flops and a shadow write takes only PWDATA from the bus.
 module cmr_regs
   import cmr_pkg::*;
 (
@@ -137,13 +137,15 @@ module cmr_regs
   logic abort_dec_r;
   logic access_r;
   logic refused_r;
+  logic shadow_write_r;
+  logic [INDEX_W-1:0] write_index_r;
   logic [NUM_CNT-1:0][CNT_W-1:0] count_r;
   logic [NUM_CNT-1:0] count_inc_r;
 
   // Access decode
   logic access;
   logic [WORD_W-1:0] word;
-  logic [INDEX_W-1:0] index;
+  logic [INDEX_W-1:0] addr_index;
   logic in_bank_range;
   logic active_half;
   logic is_global;
@@ -160,7 +162,7 @@ module cmr_regs
   logic refused_nxt;
   logic refused;
   logic write_ok;
-  logic shadow_write;
+  logic shadow_write_nxt;
   logic ctrl_write;
   logic commit_write;
   logic cancel_write;
@@ -222,6 +224,40 @@ module cmr_regs
     return result;
   endfunction
 
+  // One shadow word written, the same layout as in read_bank
+  function automatic bank_t write_bank(bank_t bank, logic [INDEX_W-1:0] index, logic [31:0] data);
+    bank_t result;
+    result = bank;
+    if (index == I_CFG) begin
+      result.glob.list_code = list_code_e'(data[1:0]);
+      result.glob.mu = data[5:4];
+      result.glob.et_en = data[8];
+    end
+    if (index == I_GUARD) result.glob.deadline_guard = data[GUARD_W-1:0];
+    if (index == I_CPMS) result.glob.cycles_per_ms = data[CPMS_W-1:0];
+    for (int s = 0; s < NUM_SEED; s++) begin
+      if (index == I_CINIT + INDEX_W'(s)) result.cinit[s] = data[CINIT_W-1:0];
+    end
+    for (int s = 0; s < NUM_SIZE; s++) begin
+      if (index == I_SIZE + INDEX_W'(s)) result.size[s] = data[7:0];
+    end
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      if (index == I_RNTI + INDEX_W'(r)) result.rnti[r] = data[RNTI_W-1:0];
+    end
+    for (int d = 0; d < NUM_DESC; d++) begin
+      if (index == I_DESC + INDEX_W'(d)) begin
+        result.desc[d].valid = data[0];
+        result.desc[d].css = data[1];
+        result.desc[d].seed_sel = data[2];
+        result.desc[d].cce = data[10:4];
+        result.desc[d].al = data[14:12];
+        result.desc[d].size_mask = data[19:16];
+        result.desc[d].rnti_mask = data[31:24];
+      end
+    end
+    return result;
+  endfunction
+
   // Registered read data
   logic capture;
   logic [31:0] prdata_nxt;
@@ -229,13 +265,13 @@ module cmr_regs
 
   // Address decode
   assign word = i_paddr[11:2];
-  assign index = i_paddr[9:2];
+  assign addr_index = i_paddr[9:2];
   assign active_half = i_paddr[10];
-  assign in_bank_range = !i_paddr[11] && (index >= I_CFG);
-  assign is_global = (i_paddr[11:10] == 2'b00) && (index < I_CFG);
+  assign in_bank_range = !i_paddr[11] && (addr_index >= I_CFG);
+  assign is_global = (i_paddr[11:10] == 2'b00) && (addr_index < I_CFG);
 
-  assign shadow_word = read_bank(shadow_r, index);
-  assign active_word = read_bank(active_r, index);
+  assign shadow_word = read_bank(shadow_r, addr_index);
+  assign active_word = read_bank(active_r, addr_index);
   assign bank_hit = in_bank_range && shadow_word.hit;
 
   // Global registers
@@ -282,16 +318,16 @@ module cmr_regs
   // Field values that a shadow write may carry
   always_comb begin
     value_ok = 1'b1;
-    if (index == I_CFG) begin
+    if (addr_index == I_CFG) begin
       value_ok = (i_pwdata[1:0] != LIST_RSVD);
     end
     for (int s = 0; s < NUM_SIZE; s++) begin
-      if (index == I_SIZE + INDEX_W'(s)) begin
+      if (addr_index == I_SIZE + INDEX_W'(s)) begin
         value_ok = (i_pwdata[7:0] == 8'd0) ||
                    ((i_pwdata[7:0] >= 8'(A_MIN)) && (i_pwdata[7:0] <= 8'(A_MAX)));
       end
     end
-    if ((index >= I_DESC) && (index < I_DESC + INDEX_W'(NUM_DESC))) begin
+    if ((addr_index >= I_DESC) && (addr_index < I_DESC + INDEX_W'(NUM_DESC))) begin
       value_ok = (i_pwdata[10:4] <= 7'(DESC_CCE_MAX)) && (i_pwdata[14:12] <= 3'(DESC_AL_MAX));
     end
   end
@@ -319,7 +355,9 @@ module cmr_regs
   assign refused = refused_r;
 
   assign write_ok = access && i_pwrite && !refused;
-  assign shadow_write = write_ok && bank_hit && !active_half;
+
+  // Shadow write target, decided with the refusal in the setup phase
+  assign shadow_write_nxt = capture && i_pwrite && !refused_nxt && bank_hit && !active_half;
   assign ctrl_write = write_ok && is_global && (word == W_CTRL);
   assign commit_write = ctrl_write && i_pwdata[CTRL_COMMIT];
   assign cancel_write = ctrl_write && i_pwdata[CTRL_CANCEL];
@@ -348,38 +386,7 @@ module cmr_regs
   assign o_abort_req = access && abort_dec_r;
 
   // Shadow bank writes
-  always_comb begin
-    shadow_nxt = shadow_r;
-    if (shadow_write) begin
-      if (index == I_CFG) begin
-        shadow_nxt.glob.list_code = list_code_e'(i_pwdata[1:0]);
-        shadow_nxt.glob.mu = i_pwdata[5:4];
-        shadow_nxt.glob.et_en = i_pwdata[8];
-      end
-      if (index == I_GUARD) shadow_nxt.glob.deadline_guard = i_pwdata[GUARD_W-1:0];
-      if (index == I_CPMS) shadow_nxt.glob.cycles_per_ms = i_pwdata[CPMS_W-1:0];
-      for (int s = 0; s < NUM_SEED; s++) begin
-        if (index == I_CINIT + INDEX_W'(s)) shadow_nxt.cinit[s] = i_pwdata[CINIT_W-1:0];
-      end
-      for (int s = 0; s < NUM_SIZE; s++) begin
-        if (index == I_SIZE + INDEX_W'(s)) shadow_nxt.size[s] = i_pwdata[7:0];
-      end
-      for (int r = 0; r < NUM_RNTI; r++) begin
-        if (index == I_RNTI + INDEX_W'(r)) shadow_nxt.rnti[r] = i_pwdata[RNTI_W-1:0];
-      end
-      for (int d = 0; d < NUM_DESC; d++) begin
-        if (index == I_DESC + INDEX_W'(d)) begin
-          shadow_nxt.desc[d].valid = i_pwdata[0];
-          shadow_nxt.desc[d].css = i_pwdata[1];
-          shadow_nxt.desc[d].seed_sel = i_pwdata[2];
-          shadow_nxt.desc[d].cce = i_pwdata[10:4];
-          shadow_nxt.desc[d].al = i_pwdata[14:12];
-          shadow_nxt.desc[d].size_mask = i_pwdata[19:16];
-          shadow_nxt.desc[d].rnti_mask = i_pwdata[31:24];
-        end
-      end
-    end
-  end
+  assign shadow_nxt = shadow_write_r ? write_bank(shadow_r, write_index_r, i_pwdata) : shadow_r;
 
   // Event sources
   assign err_set[ERR_BEATS] = i_events.err_beats;
@@ -426,6 +433,8 @@ module cmr_regs
       prdata_r <= '0;
       access_r <= 1'b0;
       refused_r <= 1'b0;
+      shadow_write_r <= 1'b0;
+      write_index_r <= '0;
       shadow_r <= BANK_RESET;
       active_r <= BANK_RESET;
       generation_r <= '0;
@@ -438,11 +447,13 @@ module cmr_regs
       count_r <= '0;
       count_inc_r <= '0;
     end else begin
-      pready_r  <= 1'b1;
-      prdata_r  <= prdata_nxt;
-      access_r  <= capture;
+      pready_r <= 1'b1;
+      prdata_r <= prdata_nxt;
+      access_r <= capture;
       refused_r <= refused_nxt;
-      shadow_r  <= shadow_nxt;
+      shadow_write_r <= shadow_write_nxt;
+      if (capture) write_index_r <= addr_index;
+      shadow_r <= shadow_nxt;
       if (apply) begin
         active_r <= shadow_r;
         generation_r <= generation_r + 1'b1;
@@ -516,6 +527,14 @@ module cmr_regs
                    capture && !i_pwrite && !refused_nxt |=> (o_prdata == $past(
       read_data
   )));
+
+  a_shadow_write_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_write_r |-> access && i_pwrite);
+  a_shadow_write_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   shadow_write_r |-> (write_index_r == addr_index) && bank_hit && !active_half);
+  a_shadow_write_not_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_write_r |-> !o_pslverr);
 
   // Commit
   a_shadow_frozen_while_pending :
