@@ -115,82 +115,53 @@ Results
 -------
 
 All figures were measured with ``make synth`` (the units with ``TOP`` and
-``SYNTH_F`` set) on 8 threads of a shared machine. Slacks and spare times are
-in ps, and areas in um\ :sup:`2`, macros included. The failing ends are the
-endpoints with negative netlist slack, and the run time is the wall time of
-the whole run.
+``SYNTH_F`` set) with ``SYNTH_THREADS`` of 2 to 4 on a shared machine. Slacks
+and spare times are in ps, areas in um\ :sup:`2` with macros included. The
+failing ends are the endpoints with negative netlist slack.
 
-======================== ======== ===== ======= ======= ====== ===== ========= ====== ========
-Top                      Estimate Speed Netlist Failing Area   Macro Registers Macros Run
-                         slack    spare WNS     ends           area                   time (s)
-======================== ======== ===== ======= ======= ====== ===== ========= ====== ========
-``cmr_top``              4        521   -391    1244    63,984 8,032 64,622    46     288
-``cmr_scl_core``         50       902   -172    131     32,035 1,978 25,321    24     106
-``cmr_code_constructor`` 87       1348  505     0       9,358  0     15,579    0      33
-``cmr_rate_recovery``    11       590   166     0       6,434  0     8,413     0      17
-``cmr_sched``            19       786   -34     2       5,101  0     7,521     0      10
-``cmr_result``           13       514   165     0       3,318  0     4,831     0      17
-``cmr_regs``             7        552   142     0       1,713  0     3,183     0      4
-``cmr_softbit_buf``      665      786   713     0       6,367  6,054 396       22     2
-======================== ======== ===== ======= ======= ====== ===== ========= ====== ========
+The release RTL gives:
 
-These figures are from the first runs. The paths below were then pipelined
-in the register file (registered counter increments, ABORT decoded in the
-setup phase), the scheduler (job count carried into expansion stage 2,
-registered close-queue head) and the SCL core (registered ordering matrix in
-the sorter, registered last-round flag, half-beat penalty sums). After that,
-``make synth`` of ``cmr_top`` gave:
+======================== ======== ===== ======= ======= ====== ======= =========
+Top                      Estimate Speed Netlist Failing Area   Cells   Registers
+                         slack    spare WNS     ends
+======================== ======== ===== ======= ======= ====== ======= =========
+``cmr_top``              21       798   14.9    0       64,247 409,751 65,159
+``cmr_scl_core``         96       924   54.5    0       32,234 226,690 25,617
+``cmr_sched``            101      808   72.5    0       5,199  36,578  7,719
+``cmr_regs``             248      802   474.1   0       1,732  11,829  3,234
+``cmr_softbit_buf``      785      858   733     0       6,395  2,442   450
+======================== ======== ===== ======= ======= ====== ======= =========
 
-======================== ======== ===== ======= ======= ====== ===== ========= ====== ========
-Top                      Estimate Speed Netlist Failing Area   Macro Registers Macros Run
-                         slack    spare WNS     ends           area                   time (s)
-======================== ======== ===== ======= ======= ====== ===== ========= ====== ========
-``cmr_top``              14       557   36      0       64,248 8,032 65,014    46     168
-======================== ======== ===== ======= ======= ====== ===== ========= ====== ========
+The SCL core, scheduler and soft-bit rows were measured on the RTL of their
+last change, which the release keeps, and the register file and the instance
+on the release RTL. The
+worst paths of the instance are now the close handshake of the scheduler into
+its beat counters (+14.9 ps) and the SCL core's step register into the LLR
+memory stages (+80 ps). The worst paths of the estimate are the reset gating
+of ``o_irq`` and ``o_pslverr`` (+21 and +47 ps), which layout buffers anyway.
 
-Its worst netlist paths are now the port-to-port APB read, from ``i_paddr`` to
-``o_prdata``. The SCL core alone (``make synth TOP=cmr_scl_core``) still showed
-6 failing endpoints at -54 ps after the change, on the survivor index into the
-partial sums, which the run of the whole instance placed differently. Netlist
-slack moves by tens of ps from run to run, so these paths stay on the list.
+Before the release changes the SCL core alone missed 2.5 ns on 6 endpoints
+(-53.6 ps) from the sorter's survivor index into the partial sums. The sorter
+now carries each slot's origin with its survivors, so a new slot's origin comes
+from a register. The scheduler's beat counters took the late summary take in
+the same cycle, and now take it one cycle later. The register file decodes the
+shadow write in the APB setup phase, and ``o_prdata``, ``o_pslverr`` and
+``o_sb_tready`` come from registers, which also removes the paths from input
+ports to output ports other than the reset gating.
 
-In the first runs the failing
-endpoints fall into a few groups, listed here by the start of each endpoint's
-worst path and by the end, with bit indexes dropped. These are the paths to
-pipeline.
-
-================ ==================================== ===================================== ========== ====
-Run              Start                                End                                   Slack (ps) Ends
-================ ==================================== ===================================== ========== ====
-``cmr_top``      ``i_paddr``                          ``u_regs.count_r``                    -391       12
-``cmr_top``      ``u_sched.u_expand.s2_ctx_r``        ``u_sched.u_expand.jobs_r``           -188       1059
-``cmr_top``      ``u_scl_core.u_sorter.s1_compete_r`` ``u_scl_core.u_sorter.surv_metric_r`` -144       96
-``cmr_top``      ``u_sched.u_expand.s2_ctx_r``        ``u_sched.u_expand.skip_pend_r``      -142       12
-``cmr_top``      ``u_scl_core.u_node.pos_valid_r``    ``u_scl_core.u_node.beat_sum0_r``     -99        16
-``cmr_top``      ``u_scl_core.u_node.pos_valid_r``    ``u_scl_core.u_node.beat_sum1_r``     -99        16
-``cmr_top``      ``i_slot_strobe``                    ``u_regs.count_r``                    -57        2
-``cmr_top``      ``u_sched.u_close_queue.rd_ptr_r``   ``u_sched.u_slots.spill_r``           -52        14
-``cmr_top``      ``u_sched.u_close_queue.rd_ptr_r``   ``u_sched.u_slots.beats_r``           -44        14
-``cmr_top``      ``u_scl_core.u_node.round_r``        ``u_scl_core.u_sorter.s1_le_r``       -41        3
-``cmr_scl_core`` ``u_node.round_r``                   ``u_sorter.s1_le_r``                  -172       31
-``cmr_scl_core`` ``u_sorter.s1_compete_r``            ``u_sorter.surv_metric_r``            -151       96
-``cmr_scl_core`` ``u_sorter.surv_cand_r``             ``u_sorter.s1_le_r``                  -38        4
-``cmr_sched``    ``i_active``                         ``u_slots.dl_cnt_r``                  -34        2
-================ ==================================== ===================================== ========== ====
-
-The ``cmr_sched`` group fails only in the unit run. In the instance,
-``i_active`` comes straight from a register of ``cmr_regs`` and has the whole
-cycle, where the unit run gives it 750 ps of input delay.
+Note that the instance has only tens of ps to spare and that the worst paths
+move between runs. On RTL states during these changes the instance gave
++12.5, +25.9, -20.6 (28 scheduler endpoints), -201.1 (380 endpoints from
+``i_paddr`` into the shadow bank, before its decode was registered) and, in a
+single-thread run inside ``make pnr-gate``, -40.9 ps (30 endpoints in the path
+sorter, from ``s1_ahead_r`` to ``surv_metric_r``). The known-issues page keeps
+this as a miss until layout of the whole instance signs it off.
 
 What was not run
 ----------------
 
-This step stops at the netlist. No placement, clock tree synthesis or routing
-was run, so there are no extracted wires and no propagated clock, and the
-slacks above are estimates. Hold is not analysed, because synthesis does not
-time it and before clock tree synthesis a hold figure would mean nothing. Only
-the slow corner was run, and the fast corner is left to layout (``make pnr``).
-The netlist was neither proved equivalent to the RTL nor simulated, and no
-power estimate was made. The constraints were read by OpenSTA against the
-``cmr_scl_core`` netlist, which found no unconstrained port or endpoint, but
-its timing is not used here.
+This step stops at the netlist, so there are no extracted wires and no
+propagated clock, and the slacks above are estimates. Hold is not analysed,
+because synthesis does not time it, and only the slow corner is run. Layout,
+both corners, the equivalence proof and the netlist simulation belong to
+``make pnr`` and are described on the layout page. No power estimate was made.
