@@ -18,7 +18,16 @@ Missed targets
   path at the parity node that holds CRC rows 2 to 7, near the end of the
   decode. No exact rule can stop a list before its CRC checks, so the target
   cannot be met while outputs stay bit-identical.
-TIMING_PLACEHOLDER
+* Timing of the whole instance at 400 MHz is not signed off. ``make synth`` of
+  the release RTL meets 2.5 ns with +14.9 ps of netlist slack and +21 ps on its
+  estimate, but the instance has only tens of ps to spare and its worst paths
+  move between runs. Runs on RTL states of this release ranged from +25.9 to
+  -201.1 ps, and the single-thread synthesis inside ``make pnr-gate`` of the
+  state before the last register-file change missed by -40.9 ps at 30 endpoints
+  in the path sorter (``s1_ahead_r`` to ``surv_metric_r``). After the SCL core
+  alone and the scheduler were fixed, this is listed rather than chased
+  further. The synthesis page has the figures, and the whole instance has no
+  routed timing (below).
 * Layout (``make pnr``). Five units are routed, DRC-clean, timed without
   negative slack at both corners and proved equal to their RTL, but the release
   check fails, after two attempts:

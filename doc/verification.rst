@@ -34,7 +34,41 @@ dv/unit/scl         the SCL core against the fixed-point decoder
 dv/unit/result      record packing, payload placement, FIFO and backpressure
 dv/top              the instance through its ports: APB, slot timing,
                     soft-bit source with gaps, result sink with backpressure
+dv/perf             the stated targets, the early-termination comparisons,
+                    reconfiguration under traffic and an error-rate subset
 =================== =========================================================
+
+The unit testbenches share their failed-check task through
+``dv/tb/cmr_tb_pkg.sv``. The sched row covers the exact deadline cycle: rate
+recovery is held not ready until one cycle before, or exactly at, the expiry
+cycle X = s + 2 + max(V, 0), so a job free in X - 1 must start there and none
+may start from X on, for V = 40, 1, 0, -1 and -2000 at every numerology, and
+with ABORT in the expiry cycle.
+
+Invariants
+----------
+
+The requirements rest correctness on three invariants. Every simulation of
+``dv/top`` and ``dv/perf`` checks each of them in ``dv/tb/cmr_tb_invariants.sv``,
+written in the testbench and sharing no code with the model or the design:
+
+* Every DCI record carries a payload that was sent in its slot, and the CRC24C
+  of that payload (24 leading ones, the RNTI on the last 16 CRC bits), computed
+  in SystemVerilog, equals the CRC sent under the reported RNTI. The checker
+  first checks its own CRC against py3gpp's for every DCI sent. The RNTI value
+  must also equal RNTI[RIDX] of the slot's generation.
+* Early termination never changes a record. ``et_noise`` and ``et_dci`` run the
+  same jobs with ET_EN off and on (``et_dci`` on random slots with real DCIs at
+  list sizes 8 and 2) and compare every record field except CYCLES.
+* Every record's GEN and SLOT equal those of the configuration that the
+  testbench itself committed for its slot, replayed from the strobes and the
+  COMMIT, CANCEL and shadow writes seen at the ports. The checker also fails a
+  DEADLINE record that leaves before its slot's deadline.
+
+At the ports the expiry of a deadline is pinned exactly through ERR_STATUS:
+DEADLINE reads 0 in an access phase at s + 2 + V (s + 2 when V is below 1),
+ABORT in that cycle leaves no DEADLINE event, and ABORT one cycle later always
+shows one. The start of a job is not visible at the ports.
 
 Coverage
 --------

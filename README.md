@@ -8,6 +8,11 @@ decoding (list size 2, 4 or 8, mother codes up to 512 bits) on every job. DCIs
 found under the configured RNTIs are posted as records on a 64-bit result
 stream with backpressure, together with one summary per slot.
 
+This is release 1.0 (the VERSION register reads 0x00010000). It has every
+feature of its requirements. Its known issues, among them the missed
+early-termination target and a layout that is signed off for five of the
+units but not for the whole instance, are listed in `doc/known_issues.rst`.
+
 ```
              APB4                                  slot strobe
               |                                        |
@@ -39,39 +44,52 @@ stream with backpressure, together with one summary per slot.
 - APB4 register file with shadow and active banks (48 candidate descriptors,
   eight RNTIs, four DCI sizes, two scrambling seeds, list size, numerology,
   early-termination enable, deadline guard), commit at the slot strobe with a
-  generation counter, cancel, abort, counters and interrupts.
+  generation counter, cancel, abort, counters and interrupts. Read data and
+  PSLVERR come from registers, with no wait states.
 - Soft-bit input with slot tags: late, early, duplicate and broken packets are
-  discarded or held without shifting later slots.
+  discarded or held without shifting later slots. An early first beat waits in
+  a one-beat hold, so ready depends on registers only.
 - Expansion of the descriptors into up to 40 jobs per slot in 96 cycles, common
   search spaces first, with merging of identical candidates across search
-  spaces.
+  spaces, and deadline retirement of jobs that have not started.
 - Per-job descrambling, repetition combining, puncturing and shortening, and
   the NR code construction with pre-freezing, a node list of rate-0, rate-1,
   repetition and parity nodes, and the distributed-CRC tables.
-- Path sorter (2L to L, two stages, deterministic ties, metric normalization)
-  and CRC tracker (per-path syndrome, RNTI hypotheses, early termination).
+- SCL core with list size 2, 4 or 8, 64 PEs, lazy copy of the LLR memory in
+  SRAM macros, path sorter (2L to L, two stages, deterministic ties, metric
+  normalization) and CRC tracker (per-path syndrome, RNTI hypotheses, early
+  termination with bit-identical records).
 - Job records and slot summaries, including separate overrun summaries for runs
-  of dropped slots.
+  of dropped slots, and abort with a status on every job.
 
 The specification is in `doc/`: the interface (`doc/interface.rst`), the
 microarchitecture, the decoding algorithm, code construction, rate recovery,
-the scheduler, verification, the review table and the known issues. Software
-uses the register header `sw/cmr_regs.h`.
+the scheduler, verification, synthesis, layout, the review table and the known
+issues. Software uses the register header `sw/cmr_regs.h`.
 
 ## Running
 
 The tests need Python 3 with the packages of `dv/requirements.txt`, Verilator,
-slang and the simulator and synthesis tool named in `tools/README.rst`.
+slang, SymbiYosys with Yosys, and the simulator and synthesis tool named in
+`tools/README.rst`, which also says which tool runs each step.
 
     make ci
 
 runs what continuous integration runs: `make lint` (Verilator -Wall and slang
 on `rtl/top/top.f`), `make test` (the reference model's own tests and every
-suite in both simulators), `make elab` (the synthesis lint of the whole design),
-`make coverage` (line, branch and cover-point coverage of the Verilator runs of
-`make test`), `make formal` (the formal proofs) and `make mutants` (the enabled
-units' rows of the mutant table). `.ci/run` installs the packages and calls
-`make ci`.
+suite in both simulators, with the Verilator runs built for coverage),
+`make elab` (the synthesis lint of the whole design), `make coverage` (line,
+branch and cover-point coverage of those Verilator runs), `make formal` (the
+SymbiYosys proofs of `formal/`) and `make mutants` (the 30 rows of the mutant
+table). `.ci/run` installs the packages and calls `make ci`.
+
+Outside CI, `make bler` runs the error-rate comparison, `make perf-full` the
+full reconfiguration stress, `make synth` the synthesis of the instance or of
+a unit, and `make pnr` the release sign-off: synthesis, layout with
+OpenROAD-flow-scripts on ASAP7, the equivalence proof of each routed netlist,
+and the synthesized instance in the simulator. The instance is past 40,000
+cells, so `make pnr` lays out the units alone from the same `syn/config.mk`
+and `syn/cmr_top.sdc` when `PNR_TOPS` names them (`doc/layout.rst`).
 
 py3gpp 0.6.0 supplies the polar tables and the encoding chain where it covers
 the case (rate matching with E at least N). It has no DCI encoder, no rate
@@ -93,15 +111,25 @@ targets of their own, while `make test` runs a fixed subset of both.
 | The same at A = 140, AL 8 and 16, first / last | 866 / 815 cycles | at most 1,000 | `make test` (dv/perf, latency) |
 | Slot of 40 jobs, N = 512, L = 8, early termination off, last soft bit to summary | 29,919 cycles | at most 45,000 | `make test` (dv/perf, slot) |
 | Early termination, mean decode cycles on / off, noise-only jobs, A = 40, AL 8 and 16 | 0.940 | at most 0.60, **missed** | `make test` (dv/perf, et_noise) |
-| Block error rate against the floating-point CA-SCL L = 8, A = 40, 5,000 realizations, AL 8 at -7.5 dB / AL 16 at -10.4 dB | 1.02 / 1.05 times | at most 1.3 times | `make bler` |
+| Early termination on and off, every record field but CYCLES, random slots with real DCIs | identical (cycle ratio 0.936) | identical | `make test` (dv/perf, et_dci) |
+| Block error rate against the floating-point CA-SCL L = 8, A = 40, 5,000 realizations, AL 8 at -7.3 dB / AL 16 at -10.4 dB (baseline 1.10e-2 / 1.16e-2) | 1.07 / 1.05 times (1.18e-2 / 1.22e-2) | at most 1.3 times | `make bler` |
 | Reconfiguration: 200 commits and 20 aborts under traffic, no record lost, duplicated or under the wrong generation | passed | as stated | `make perf-full` |
 | SCL core cycles, (N, K) = (512, 64) / (512, 164), L = 8, early termination off | 498 / 790 | at most 650 / 800 | `make test` (dv/unit/scl, budget) |
 | Rate recovery, last soft bit written to its LLR buffer done, N = 512 | 6 to 7 cycles | at most 16 | `make test` (dv/unit/rate, cycles) |
 | Code constructor cycles per job, N = 512 | 108 to 109 | at most 120 | `make test` (dv/unit/code, cycles) |
 | Core result to the record's last beat, A = 140 | 19 cycles | at most 40 | `make test` (dv/unit/result, latency) |
+| Line / branch coverage over `rtl/`, lowest file | COVERAGE_FIGURES | at least 90% / 90% | `make coverage` |
+| Cover points of the test plan hit | COVER_FIGURES | all | `make coverage` |
+| Formal proofs | FORMAL_FIGURES | every proof passes | `make formal` |
+| Mutants killed, proved equivalent, waived | 27 / 2 / 1 of 30 | at most 2 waived | `make mutants` |
+| Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack | +14.9 ps (0 failing endpoints), 409,751 cells, 64,247 um² | no negative slack | `make synth` |
+| Layout at 2.5 ns, WC and BC corners, units laid out alone (`cmr_sched`, `cmr_result`, `cmr_rate_recovery`, `cmr_code_constructor`, `cmr_regs`) | worst setup +109.1 ps (WC), worst hold +19.0 ps (BC), 0 router DRC violations, every net routed, each proved equal to its RTL | no negative slack, no DRC violation, every net routed, proved | `make pnr` (PNR_TOPS as listed, with `cmr_softbit_buf`) |
+| Layout of `cmr_softbit_buf` / of the whole instance | 1,317 / 2,868 router DRC violations, **missed**; the SCL core not laid out | no DRC violation | `make pnr` |
+| Synthesized instance: one top-level test, and reset from unknown state with every control output known | passed | as stated | `make pnr` (pnr-gate) |
+| CI run (`.ci/run` on a clean clone) | CI_FIGURES | about half an hour | `.ci/run` |
 
-Synthesis at 400 MHz on the slow ASAP7 corner is described in
-`doc/synthesis.rst` with its figures (`make synth`). The netlist timing of the
-whole instance does not yet meet 2.5 ns everywhere, and no layout has been run.
-The known-issues page (`doc/known_issues.rst`) lists this, the missed
-early-termination target and everything else that is not built or not met.
+The synthesis figures and their variation between runs are in
+`doc/synthesis.rst`, the layout figures in `doc/layout.rst`, and the coverage,
+formal and mutant results in `doc/verification.rst`. The known-issues page
+(`doc/known_issues.rst`) lists the missed targets, the steps that are not
+built or not proved, and every known weakness.
