@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 JOBS ?= $(shell nproc)
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= $(JOBS)
 TEST_ROOT ?= build/tests
 COVERAGE_ROOT ?= build/coverage
 

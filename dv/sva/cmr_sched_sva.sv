@@ -178,10 +178,17 @@ module cmr_sched_sva
     i_prep_start |-> !llr_owner_r[i_prep_job.buf_sel] && !cc_owner_r[i_prep_job.buf_sel])
   else $error("buffer given to a second token");
 
-  s_release_held :
+  // One property per buffer kind: Verilator does not apply disable iff to an
+  // and of two implications, and fired this in reset.
+  s_release_llr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_llr_release |-> llr_owner_r[llr_next_r]) and (i_cc_release |-> cc_owner_r[cc_next_r]))
-  else $error("release of a buffer that no token holds");
+    i_llr_release |-> llr_owner_r[llr_next_r])
+  else $error("release of an LLR buffer that no token holds");
+
+  s_release_cc_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cc_release |-> cc_owner_r[cc_next_r])
+  else $error("release of a code-table buffer that no token holds");
 
   // Core starts in preparation order, after expansion, never for an aborted slot
   logic [2:0] prep_fill_r;

@@ -319,10 +319,11 @@ module tb_top;
           record_count++;
         end
       end else if (kind == "G") begin
-        // A third number asks that every record of the group reports part of the total
-        split = 0;
-        if ($sscanf(line, "G %d %d %d", group, total, split) < 2)
-          fail({"expect.txt: bad group ", line});
+        // A third number asks that every record of the group reports part of the total.
+        // The two forms are read apart, because Verilator's $sscanf gives no count
+        // of the items read when the line ends before the format.
+        if ($sscanf(line, "G %d %d", group, total) != 2) fail({"expect.txt: bad group ", line});
+        if ($sscanf(line, "G %d %d %d", group, total, split) != 3) split = 0;
         group_expect[group] = total;
         group_used[group]   = 1;
         group_split[group]  = split != 0;
