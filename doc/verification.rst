@@ -117,28 +117,34 @@ instance, because ``get_coverage()`` returns 0 in Verilator.
 The reports are left in ``build/coverage``: the merged data (``merged.dat``)
 and lcov files of the lines and branches, which ``genhtml`` can show.
 
-======================= ================== ==================
-Figure (make coverage)  Measured            Target
-======================= ================== ==================
-Lines over ``rtl/``     1,326 of 1,399,    at least 90%
-                        94.8%
-Branches over ``rtl/``  4,934 of 5,105,    at least 90%
+The figures of the last ``make coverage``, within the ``.ci/run`` of this
+release:
+
+======================= ==================== ==================
+Figure (make coverage)  Measured             Target
+======================= ==================== ==================
+Lines over ``rtl/``     1,333 of 1,404,      at least 90%
+                        94.9%
+Branches over ``rtl/``  5,036 of 5,208,      at least 90%
                         96.7%
 Lowest file, lines      ``cmr_ram_1p``,
-                        23.1%
+                        25.0%
 Lowest file, branches   ``cmr_ram_1r1w``,
                         35.0%
-Cover points hit        0 of 58            all
-======================= ================== ==================
+Cover points hit        78 of 78             all
+======================= ==================== ==================
 
-None of the cover points exists in the testbenches or under ``dv/cover/`` yet,
-so ``make coverage`` fails on all 58 of them.
+The RAM wrappers are the lowest files because most of their lines are the
+macro choice, a constant function that runs at elaboration. The unreached
+lines and branches that remain have not each been reached by a test or proved
+unreachable, and the known-issues page says which kinds they are.
 
 Formal proofs
 -------------
 
 ``make formal`` runs every task of every SymbiYosys file in ``formal/``
-(``formal/run_formal.py``, two at a time, at most 900 s each). A task passes only when
+(``formal/run_formal.py``, ``FORMAL_JOBS`` at a time, by default one per core,
+at most 900 s each). A task passes only when
 it ends in PASS. A failed or undecided proof, a time-out, a missing engine or a
 missing status line fails the target. Each proof reads the RTL with
 ``SYNTHESIS`` defined, so the RTL's own concurrent assertions are left out, and
@@ -492,7 +498,15 @@ source, half on control lines and half on datapath lines, and appends them to
 it). Rows are never redrawn. ``make mutants`` applies each row of the enabled
 units to a copy of the tree and runs its suite. These are deliberate test bugs
 and never part of the product. A copy that does not build is reported as such
-and is not counted as killed.
+and is not counted as killed, and so is a wall-clock time-out.
+
+The table holds 30 rows. ``make mutants`` kills 27 of them. Rows 1 and 3
+survive their suites and are proved equivalent by eqy under stated conditions
+(``dv/mutants/eqy``), and row 27 is waived with its reason in
+``dv/mutants/waivers.tsv``. Row 13's old and new text follow the rename of its
+signal to ``refused_nxt`` when PSLVERR became a register: the line, the
+operator and the fault are the same. Lines that later changes moved are found
+again by their text.
 
 Continuous integration
 ----------------------
@@ -525,27 +539,18 @@ fails. Tests that executed the drawn line in the last coverage run go first,
 the shortest first, and the rows share one queue of parallel jobs. A row whose
 tests all pass runs all of them, and then its equivalence proof if it has one.
 
-================================ ============ ============ ======================
-Run                              Before       Now          Conditions
-================================ ============ ============ ======================
-``make test``, ``JOBS=8``        61.4 min     20.8 min     8 cores shared, load
-                                                           25 to 40
-``make test``, ``JOBS=2``        not measured stopped at   two cores by
-                                              37.5 min     ``taskset -c 0,1``,
-                                              with 169 of  load 17 to 25
-                                              256 passed
-``make mutants``, ``JOBS=8``     not measured 5.8 min      8 cores shared
-``make mutants``, ``JOBS=2``     not measured 9.4 min      two cores by
-                                                           ``taskset -c 2,3``
-================================ ============ ============ ======================
-
-The machine was shared with other work during every measurement, so the times
-vary by a factor of two or more between runs.
+The last ``.ci/run`` of this release, on a clean clone with an empty HOME on an
+8-core machine with nothing else running, passed in 31.4 minutes of wall time
+and 129 minutes of CPU time (316 tests, 18 proofs with one known failure, 30
+mutants). Its ``make test`` took 13.5 minutes. No 2-core machine was at hand,
+so the 2-core time was not measured. The CPU time gives about 65 minutes there,
+inside the 120-minute limit of CI but above the half hour that CI aims at.
 
 Known issues
 ------------
 
-A test that fails stays in its suite and is listed in ``dv/known_issues.txt``
-with its reason. The runner reports it as XFAIL and CI does not fail on it. The
-same list is kept in readable form in the known-issues page.
+A test or proof that fails stays in its suite and is listed in
+``dv/known_issues.txt`` with its reason. The runners report it as XFAIL and CI
+does not fail on it. A listed proof runs for 120 s only. The same list is kept
+in readable form in the known-issues page.
 

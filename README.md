@@ -118,15 +118,15 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Rate recovery, last soft bit written to its LLR buffer done, N = 512 | 6 to 7 cycles | at most 16 | `make test` (dv/unit/rate, cycles) |
 | Code constructor cycles per job, N = 512 | 108 to 109 | at most 120 | `make test` (dv/unit/code, cycles) |
 | Core result to the record's last beat, A = 140 | 19 cycles | at most 40 | `make test` (dv/unit/result, latency) |
-| Line / branch coverage over `rtl/`, lowest file | COVERAGE_FIGURES | at least 90% / 90% | `make coverage` |
-| Cover points of the test plan hit | COVER_FIGURES | all | `make coverage` |
-| Formal proofs | FORMAL_FIGURES | every proof passes | `make formal` |
+| Line / branch coverage over `rtl/`, lowest file | 94.9% (1,333 of 1,404) / 96.7% (5,036 of 5,208); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
+| Cover points of the test plan hit | 78 of 78 | all | `make coverage` |
+| Formal proofs | 17 of 18 tasks pass (scheduler, expansion, close queue, result unit, FIFO, generations, sorter at L = 2, 4 and 8, tracker); the SCL progress bound is undecided, **known issue** | every proof passes | `make formal` |
 | Mutants killed, proved equivalent, waived | 27 / 2 / 1 of 30 | at most 2 waived | `make mutants` |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack | +14.9 ps (0 failing endpoints), 409,751 cells, 64,247 um² | no negative slack | `make synth` |
 | Layout at 2.5 ns, WC and BC corners, units laid out alone (`cmr_sched`, `cmr_result`, `cmr_rate_recovery`, `cmr_code_constructor`, `cmr_regs`) | worst setup +109.1 ps (WC), worst hold +19.0 ps (BC), 0 router DRC violations, every net routed, each proved equal to its RTL | no negative slack, no DRC violation, every net routed, proved | `make pnr` (PNR_TOPS as listed, with `cmr_softbit_buf`) |
 | Layout of `cmr_softbit_buf` / of the whole instance | 1,317 / 2,868 router DRC violations, **missed**; the SCL core not laid out | no DRC violation | `make pnr` |
 | Synthesized instance: one top-level test, and reset from unknown state with every control output known | passed | as stated | `make pnr` (pnr-gate) |
-| CI run (`.ci/run` on a clean clone) | CI_FIGURES | about half an hour | `.ci/run` |
+| CI run (`.ci/run` on a clean clone) | 31.4 min on 8 cores (129 min of CPU time, so about 65 min on 2 cores, not measured), **above the aim** | about half an hour | `.ci/run` |
 
 The synthesis figures and their variation between runs are in
 `doc/synthesis.rst`, the layout figures in `doc/layout.rst`, and the coverage,
