@@ -46,6 +46,11 @@ Missed targets
   * The SCL core (about 226,000 cells) has not been laid out alone, because
     it did not fit the time available.
 
+* CI time. The last ``.ci/run`` took 31.4 minutes on 8 cores and 129 minutes
+  of CPU time, so about 65 minutes on a 2-core machine (not measured), against
+  the half hour that CI aims at. Most of it is the Verilator builds and runs of
+  the instance.
+
 Not built or not proved
 -----------------------
 
