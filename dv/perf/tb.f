@@ -1,7 +1,5 @@
 -f rtl/top/top.f
-dv/cover/cmr_regs_ports_cover.sv
-dv/cover/cmr_softbit_ports_cover.sv
-dv/cover/cmr_scl_cover.sv
+-f dv/tb/checkers.f
 dv/tb/cmr_tb_apb.sv
 dv/tb/cmr_tb_sb_source.sv
 dv/tb/cmr_tb_res_sink.sv
@@ -10,17 +8,3 @@ dv/tb/cmr_tb_invariants.sv
 dv/tb/cmr_tb_cover.sv
 dv/tb/tb_top.sv
 dv/perf/tb_perf.sv
-dv/cover/cmr_regs_cover.sv
-dv/cover/cmr_sched_cover.sv
-dv/cover/cmr_softbit_cover.sv
-dv/cover/cmr_rate_cover.sv
-dv/cover/cmr_result_cover.sv
-dv/cover/cmr_top_cover.sv
-dv/sva/cmr_path_sorter_sva.sv
-dv/sva/cmr_scl_progress_pkg.sv
-dv/sva/cmr_scl_progress_sva.sv
-dv/sva/cmr_regs_sva.sv
-dv/sva/cmr_sched_sva.sv
-dv/sva/cmr_result_sva.sv
-dv/sva/cmr_top_sva.sv
-dv/sva/cmr_scl_tracker_sva.sv
