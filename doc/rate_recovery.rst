@@ -15,8 +15,8 @@ Soft-bit banks
 Each bank holds 1,296 words of one beat each (eight 6-bit soft bits, 48 bits),
 so word w holds soft bits 8w to 8w+7 of the slot. Bits 7 and 6 of every lane
 are dropped on the way in. A bank is a ``cmr_ram_1r1w`` of 1,296 x 48 bits,
-which the wrapper tiles from eleven ``fakeregfile_128x64`` macros, so a bank
-has its own read port and write port and a stream write never competes with a
+which the wrapper tiles from 21 ``fakeregfile_64x64`` macros (the last one
+holds 16 words), so a bank has its own read port and write port and a stream write never competes with a
 job's read.
 
 A read of eight soft bits at a 4-aligned offset that is not 8-aligned needs

@@ -25,8 +25,7 @@ MACROS = \
 	fakeram7_256x256 \
 	fakeram7_2048x39 \
 	fakeregfile_32x46 \
-	fakeregfile_64x64 \
-	fakeregfile_128x64
+	fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

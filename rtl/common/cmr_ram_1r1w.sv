@@ -19,12 +19,13 @@ module cmr_ram_1r1w
 
   localparam int unsigned FLOP_BITS_MAX = 4096;
 
-  // Macros in the order of the instances below
-  localparam int unsigned NUM_MACROS = 3;
+  // Macros in the order of the instances below. fakeregfile_128x64 is left
+  // out because its M4 power stripes run 0.048 um from its M4 pins, which the
+  // router cannot reach without spacing faults.
+  localparam int unsigned NUM_MACROS = 2;
   localparam ram_macro_t MACROS[NUM_MACROS] = '{
       '{depth: 32, width: 46, area: 10214},
-      '{depth: 64, width: 64, area: 23408},
-      '{depth: 128, width: 64, area: 28090}
+      '{depth: 64, width: 64, area: 23408}
   };
 
   function automatic int unsigned pick_macro();
@@ -117,20 +118,8 @@ module cmr_ram_1r1w
               .wdata_in (tile_wdata),
               .wmask_in ({TILE_WIDTH{1'b1}})
           );
-        end else if (MACRO == 1) begin : g_64x64
+        end else begin : g_64x64
           fakeregfile_64x64 u_tile (
-              .rclk     (i_clk),
-              .ren_in   (row_re),
-              .raddr_in (read_offset),
-              .rdata_out(tile_rdata),
-              .wclk     (i_clk),
-              .wen_in   (row_we),
-              .waddr_in (write_offset),
-              .wdata_in (tile_wdata),
-              .wmask_in ({TILE_WIDTH{1'b1}})
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_tile (
               .rclk     (i_clk),
               .ren_in   (row_re),
               .raddr_in (read_offset),
