@@ -121,6 +121,15 @@ run_equivalence() {
     "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
     "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
   )
+  # The SRAM macros stay boxes compared at their pins, so the checker needs the
+  # Liberty view of every macro that the reference instantiates
+  local macro_lib macro
+  for macro_lib in "$lib_dir"/fake*.lib; do
+    macro=$(basename "$macro_lib" .lib)
+    if grep -q "^[[:space:]]*$macro[[:space:]]" "$eq/in/ref.v"; then
+      libs+=("$macro_lib")
+    fi
+  done
   local lib_list
   lib_list=$(printf "'%s', " "${libs[@]}")
   cat >"$eq/job.yaml" <<EOF
