@@ -47,15 +47,6 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO ?= 2 2
 
 # Unit settings
-# The soft-bit banks are 22 register-file macros with 212 pins each, all on
-# M4 along one short edge. Packed 2 um apart they left the router's M4 spacing
-# faults of the whole instance, so this unit gets 6 um channels beside the pin
-# edges and a lower utilization for the halos.
-ifeq ($(DESIGN_NAME),cmr_softbit_buf)
-export MACRO_PLACE_HALO = 6 3
-export CORE_UTILIZATION = 30
-endif
-
 # A unit alone can have more ports than its die has places for pins, because
 # its buses to the neighbours are wide. The result unit (about 5,000 ports)
 # puts pins on every track, and the code constructor (about 14,600) on every
