@@ -28,21 +28,17 @@ Missed targets
   alone and the scheduler were fixed, this is listed rather than chased
   further. The synthesis page has the figures, and the whole instance has no
   routed timing (below).
-* Layout (``make pnr``). Five units are routed, DRC-clean, timed without
+* Layout (``make pnr``). Six units are routed, DRC-clean, timed without
   negative slack at both corners and proved equal to their RTL, but the release
-  check fails, after two attempts:
+  check fails:
 
-  * ``cmr_softbit_buf`` ended detailed routing with 1,317 violations, 1,295 of
-    them at the pin edges of the ``fakeregfile_128x64`` macros, whose M4 power
-    stripes lie 0.048 um from their M4 pins (the other register-file macros
-    keep 0.096 um). Wider channels (6 um halo, 30% utilization) did not help,
-    and the flow stopped when extraction refused 81 nets that touch another.
-    The soft-bit banks need other macro tiles (``fakeregfile_64x64``), a change
-    of the RAM wrapper's macro choice that has not been made.
   * The whole instance (410,000 cells) ended detailed routing with 2,868
     violations (896 at best), all in the corner of the soft-bit macros, so it
     has no routed timing, proof or check. Up to global routing its setup and
-    hold were met at both corners (worst setup +61 ps).
+    hold were met at both corners (worst setup +61 ps). That run used the old
+    ``fakeregfile_128x64`` soft-bit tiles, whose M4 power stripes lie too
+    close to their pins. The banks now use ``fakeregfile_64x64`` and the unit
+    routes clean alone, but the instance has not been laid out again.
   * The SCL core (about 226,000 cells) has not been laid out alone, because
     it did not fit the time available.
 

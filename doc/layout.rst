@@ -71,14 +71,12 @@ Variable                  Value                  Reason
 ``POST_FINAL_REPORT_TCL`` ``syn/signoff.tcl``    the figures that the check reads
 ========================= ====================== =============================================
 
-Three units laid out alone get settings of their own, set in the same file by
+Two units laid out alone get settings of their own, set in the same file by
 ``DESIGN_NAME``:
 
 ======================== ====================================== ==========================================
 Unit                     Settings                               Reason
 ======================== ====================================== ==========================================
-``cmr_softbit_buf``      ``MACRO_PLACE_HALO`` 6 3 um,           wider channels beside the pin edges of
-                         ``CORE_UTILIZATION`` 30 %              the 22 soft-bit macros
 ``cmr_result``           ``PLACE_PINS_ARGS`` with pins on       5,012 ports, more than every second
                          every track                            track of its die can take
 ``cmr_code_constructor`` pins on every track of M4 and M6       14,633 ports
@@ -161,7 +159,11 @@ each block started as ``make pnr-block-<top>`` with ``PNR_CORES=1`` and
 ``make pnr-check`` printed. The machine was shared and under heavy load (load
 average 18 to 41 on 8 cores), so the wall times are long. Slacks are in ps at
 the worst endpoint, areas in um\ :sup:`2` without fill and tap cells, and the
-wall times in seconds.
+wall times in seconds. The soft-bit row is from a later run of the steps of
+``make pnr`` with ``PNR_TOPS=cmr_softbit_buf``, after its banks moved to other
+macros (below). Its block was started as ``make pnr-block-cmr_softbit_buf``
+with ``PNR_CORES=2`` and ``PNR_SYNTH_THREADS=2``, and the row is the one that
+``make pnr-check`` printed for it.
 
 ======================== ======== ======= ======== ======= ====== ====== ====== ===== ======== =========== ================
 Top                      WC setup WC hold BC setup BC hold Area   Util % Cells  DRC   Unrouted Equivalence Wall synth /
@@ -172,14 +174,13 @@ Top                      WC setup WC hold BC setup BC hold Area   Util % Cells  
 ``cmr_rate_recovery``    311.7    70.7    650.4    32.4    6,810  47.7   47,950 0     0        proved      110 / 1,751 / 63
 ``cmr_code_constructor`` 910.6    50.7    1,387.0  22.7    10,852 52.3   88,176 0     0        proved      164 / 1,834 / 65
 ``cmr_regs``             650.2    81.3    837.3    27.4    1,963  51.5   14,597 0     0        proved      23 / 257 / 22
-``cmr_softbit_buf``      none     none    none     none    none   none   none   1,317 none     not run     12 / 633 / none
+``cmr_softbit_buf``      417.7    85.8    731.1    16.9    10,654 46.9   9,139  0     0        proved      10 / 403 / 19
 ======================== ======== ======= ======== ======= ====== ====== ====== ===== ======== =========== ================
 
 The DRC column is the router's count after its last iteration. The check of
-the final layout with fill cells found no violation in the five routed units.
-The soft-bit unit stopped before its final report (below), so it has no
-timing, no area figures and no proof. Both netlist tests passed in the same
-check. The check still fails, on the soft-bit unit alone.
+the final layout with fill cells found no violation in any of the six units.
+Both netlist tests passed in the check of the first five. The soft-bit unit's
+own check was run without them, and it failed on their missing logs alone.
 
 The sign-off report of ``cmr_sched`` was written once more from its routed
 design (224 s) after the hook learned to list tie-driven outputs apart. Its
@@ -190,18 +191,30 @@ and counts did not change.
 Soft-bit unit
 ~~~~~~~~~~~~~
 
-With 6 um channels and 30 % utilization the soft-bit unit routed no better
-than inside the instance. Detailed routing ended with 1,317 violations, 1,295
-of them within 1 um of the pin edge of a ``fakeregfile_128x64`` and 1,000 on
-M4. The final report then refused to extract the wires, because 81 nets touch
-metal of another net, so the flow stopped there. The cause is the macro's own
-abstract. Its signal pins sit on M4 at the left edge, and its M4 power stripes
-start 0.048 um from that edge, level with some of the pins.
-``fakeregfile_32x46`` and ``fakeregfile_64x64`` keep 0.096 um there, and the
-24 ``fakeregfile_32x46`` of the SCL core routed clean inside the instance.
-Wider channels therefore do not help. The soft-bit bank should instead be
-built from ``fakeregfile_64x64`` tiles, which is a change of the RAM wrapper's
-macro choice.
+Each soft-bit bank of 1,296 x 48 bits is tiled from 21 ``fakeregfile_64x64``
+macros, the last of which holds 16 words, so the unit has 42 macros. The
+banks used to be 11 ``fakeregfile_128x64`` each, which take less area, but
+that macro's abstract puts its M4 power stripes 0.048 um from its M4 signal
+pins, level with some of them. ``fakeregfile_32x46`` and
+``fakeregfile_64x64`` keep 0.096 um there. With the old tiles, detailed
+routing of the unit ended with 1,317 violations, 1,295 of them within 1 um of
+a macro's pin edge, and 6 um channels at 30 % utilization did not help.
+The RAM wrapper now leaves ``fakeregfile_128x64`` out of its choice, which
+changes no other RAM of the design (the SCL core keeps ``fakeregfile_32x46``).
+The macro area of the unit went from 6,180 to 9,831 um\ :sup:`2`, and a bank
+still writes one beat and reads one beat in every cycle.
+
+The unit now routes with the stock settings (2 um halos, 45 % utilization),
+and the figures above are from that run. Before the special settings were
+dropped, the same RTL had also routed clean with 6 um channels at 30 %
+(WC setup +523.4 ps, BC hold +14.0 ps, 31.3 % of a core of
+34,067 um\ :sup:`2` against 22,723 um\ :sup:`2` with the stock settings).
+
+The proof keeps every macro as a box and compares it at its pins, so the
+contents of the banks are checked by the RAM and soft-bit testbenches in
+simulation and not by the proof. The unit's first proof was refused because
+no source defines the macros, so their Liberty views now go to the equivalence
+checker with the cell libraries.
 
 Whole instance
 ~~~~~~~~~~~~~~
@@ -218,7 +231,8 @@ capacitance or fan-out violation, with a worst setup slack of +3 ps and
 about 110 by 100 um where the macro placer packed the 22
 ``fakeregfile_128x64`` macros 2 um apart (1,296 of them metal spacing faults),
 the fault explained above. The final report wrote no sign-off figures, so the
-instance has no routed timing, no proof and no check.
+instance has no routed timing, no proof and no check. That run predates the
+change of the soft-bit tiles, and the instance has not been laid out since.
 
 Synthesis of the merged RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,10 +278,10 @@ although the soft-bit source drives TUSER unknown between beats.
 What was not run
 ----------------
 
-The SCL core (about 226,000 cells) was not laid out alone, and the soft-bit
-unit and the whole instance have no routed figures (above). No unit has been
-timed together with its neighbours, so the paths between units are checked
-only against the port budgets. The macros' typical timing views stand in at
+The SCL core (about 226,000 cells) was not laid out alone, and the whole
+instance has no routed figures (above). No unit has been timed together with
+its neighbours, so the paths between units are checked only against the port
+budgets. The macros' typical timing views stand in at
 both corners, so the macro pins are not timed at the slow and fast
 conditions. No power or IR-drop figure is read. The flow's KLayout DRC deck
 and LVS were not run, and the only design rule check is the router's own.

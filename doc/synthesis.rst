@@ -115,7 +115,7 @@ Results
 -------
 
 All figures were measured with ``make synth`` (the units with ``TOP`` and
-``SYNTH_F`` set) with ``SYNTH_THREADS`` of 2 to 4 on a shared machine. Slacks
+``SYNTH_F`` set) with ``SYNTH_THREADS`` of 1 to 4 on a shared machine. Slacks
 and spare times are in ps, areas in um\ :sup:`2` with macros included. The
 failing ends are the endpoints with negative netlist slack.
 
@@ -129,15 +129,17 @@ Top                      Estimate Speed Netlist Failing Area   Cells   Registers
 ``cmr_scl_core``         96       924   54.5    0       32,234 226,690 25,617
 ``cmr_sched``            101      808   72.5    0       5,199  36,578  7,719
 ``cmr_regs``             248      802   474.1   0       1,732  11,829  3,234
-``cmr_softbit_buf``      785      858   733     0       6,395  2,442   450
+``cmr_softbit_buf``      793      856   738.4   0       10,049 3,022   452
 ======================== ======== ===== ======= ======= ====== ======= =========
 
-The SCL core, scheduler and soft-bit rows were measured on the RTL of their
-last change, which the release keeps, and the register file and the instance
-on the release RTL. The
-worst paths of the instance are now the close handshake of the scheduler into
-its beat counters (+14.9 ps) and the SCL core's step register into the LLR
-memory stages (+80 ps). The worst paths of the estimate are the reset gating
+The SCL core and scheduler rows were measured on the RTL of their last
+change, which the release keeps, and the register file and the instance on the
+release RTL. The soft-bit row was measured after its banks moved from 22
+``fakeregfile_128x64`` to 42 ``fakeregfile_64x64`` macros (see the layout
+page), which added 3,654 um\ :sup:`2`. The instance row predates that
+change. The worst paths of the instance are now the close handshake of the
+scheduler into its beat counters (+14.9 ps) and the SCL core's step register
+into the LLR memory stages (+80 ps). The worst paths of the estimate are the reset gating
 of ``o_irq`` and ``o_pslverr`` (+21 and +47 ps), which layout buffers anyway.
 
 Before the release changes the SCL core alone missed 2.5 ns on 6 endpoints

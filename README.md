@@ -10,7 +10,7 @@ stream with backpressure, together with one summary per slot.
 
 This is release 1.0 (the VERSION register reads 0x00010000). It has every
 feature of its requirements. Its known issues, among them the missed
-early-termination target and a layout that is signed off for five of the
+early-termination target and a layout that is signed off for six of the
 units but not for the whole instance, are listed in `doc/known_issues.rst`.
 
 ```
@@ -123,8 +123,8 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Formal proofs | 17 of 18 tasks pass (scheduler, expansion, close queue, result unit, FIFO, generations, sorter at L = 2, 4 and 8, tracker); the SCL progress bound is undecided, **known issue** | every proof passes | `make formal` |
 | Mutants killed, proved equivalent, waived | 27 / 2 / 1 of 30 | at most 2 waived | `make mutants` |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack | +14.9 ps (0 failing endpoints), 409,751 cells, 64,247 um² | no negative slack | `make synth` |
-| Layout at 2.5 ns, WC and BC corners, units laid out alone (`cmr_sched`, `cmr_result`, `cmr_rate_recovery`, `cmr_code_constructor`, `cmr_regs`) | worst setup +109.1 ps (WC), worst hold +19.0 ps (BC), 0 router DRC violations, every net routed, each proved equal to its RTL | no negative slack, no DRC violation, every net routed, proved | `make pnr` (PNR_TOPS as listed, with `cmr_softbit_buf`) |
-| Layout of `cmr_softbit_buf` / of the whole instance | 1,317 / 2,868 router DRC violations, **missed**; the SCL core not laid out | no DRC violation | `make pnr` |
+| Layout at 2.5 ns, WC and BC corners, units laid out alone (`cmr_sched`, `cmr_result`, `cmr_rate_recovery`, `cmr_code_constructor`, `cmr_regs`, `cmr_softbit_buf`) | worst setup +109.1 ps (WC), worst hold +16.9 ps (BC), 0 router DRC violations, every net routed, each proved equal to its RTL | no negative slack, no DRC violation, every net routed, proved | `make pnr` (PNR_TOPS as listed) |
+| Layout of the whole instance | 2,868 router DRC violations with the old soft-bit macros, **missed**, not run again since; the SCL core not laid out | no DRC violation | `make pnr` |
 | Synthesized instance: one top-level test, and reset from unknown state with every control output known | passed | as stated | `make pnr` (pnr-gate) |
 | CI run (`.ci/run` on a clean clone) | 31.4 min on 8 cores (129 min of CPU time, so about 65 min on 2 cores, not measured), **above the aim** | about half an hour | `.ci/run` |
 
