@@ -26,6 +26,7 @@ module cmr_path_sorter
 
   localparam int unsigned NUM_CAND = 2 * LMAX;
   localparam int unsigned RANK_W = CAND_W;
+  localparam int unsigned HI_W = CMET_W - PM_W;
   localparam logic [PM_W-1:0] PM_SAT = '1;
 
   typedef logic [CMET_W-1:0] cmet_t;
@@ -79,6 +80,10 @@ module cmr_path_sorter
   logic [NUM_CAND-1:0][RANK_W-1:0] rank;
   logic [NUM_CAND-1:0] is_best;
   cmet_t best;
+  logic [HI_W:0] best_hi;
+  logic [HI_W:0] best_hi_next;
+  logic [NUM_CAND-1:0][PM_W:0] low_diff;
+  logic [NUM_CAND-1:0] in_range;
   logic [NUM_CAND-1:0][PM_W-1:0] norm;
   logic [LMAX-1:0][NUM_CAND-1:0] take;
 
@@ -179,12 +184,19 @@ module cmr_path_sorter
     end
   end
 
-  // Normalized metrics, saturated to 12 bits
+  // Normalized metrics, saturated to 12 bits. We subtract the low 12 bits
+  // only and find the saturation from the upper bits and the low carry: the
+  // difference is below 4096 exactly when the upper bits are equal with a carry
+  // out of the low part, or differ by one without it. This keeps the 17-bit
+  // carry chain out of the path behind the best metric.
   always_comb begin
+    best_hi = {1'b0, best[CMET_W-1:PM_W]};
+    best_hi_next = best_hi + 1'b1;
     for (int c = 0; c < NUM_CAND; c++) begin
-      cmet_t diff;
-      diff = fast_add(s1_cmet_r[c], ~best, 1'b1);
-      norm[c] = (diff > cmet_t'(PM_SAT)) ? PM_SAT : diff[PM_W-1:0];
+      low_diff[c] = {1'b0, s1_cmet_r[c][PM_W-1:0]} + {1'b0, ~best[PM_W-1:0]} + 1'b1;
+      in_range[c] = ({1'b0, s1_cmet_r[c][CMET_W-1:PM_W]} == best_hi) ? low_diff[c][PM_W] :
+          ({1'b0, s1_cmet_r[c][CMET_W-1:PM_W]} == best_hi_next) && !low_diff[c][PM_W];
+      norm[c] = in_range[c] ? low_diff[c][PM_W-1:0] : PM_SAT;
     end
   end
 
