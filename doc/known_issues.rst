@@ -100,9 +100,6 @@ Weaknesses
 * The CRC tracker's chunk counter takes events of at most 32 bits. Only the
   code constructor's node sizes keep events within that limit, which the
   tracker proofs assume and the simulation checkers assert.
-* The SCL core's own aborted flag misses an abort first seen in the cycle it
-  finishes a job. The record is still ABORTED, because the result unit makes
-  the abort check as the record enters the FIFO, as specified.
 * The scheduler's summary counters now move the spilled beat count one cycle
   after a summary is taken. The case of a summary shown in the cycle right
   after a take has not been seen in simulation.

@@ -144,7 +144,7 @@ bind cmr_scl_core cmr_scl_cover u_scl_cover (
     .i_ev_valid      (ev_valid_r),
     .i_ev_ready      (ev_ready),
     .i_aborted       (i_ctx_aborted[job.ctx]),
-    .i_abort_seen    (abort_seen),
+    .i_abort_seen    (u_ctrl.abort_r),
     .i_sort_stage2   (u_sorter.s1_valid_r),
     .i_res_valid     (o_res_valid),
     .i_res_aborted   (o_res.aborted),

@@ -392,6 +392,26 @@ module cmr_scl_core
   a_occupied_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((occupied_r + LMAX'(1)) & occupied_r) == '0);
+
+  // Aborted flag of the result: set exactly when the job's context was aborted
+  // in some cycle from the job's first busy cycle up to the finish cycle
+  logic chk_abort_r;
+  logic chk_abort_seen;
+
+  assign chk_abort_seen = chk_abort_r || (!o_ready && !o_res_valid && i_ctx_aborted[job.ctx]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || job_begin) chk_abort_r <= 1'b0;
+    else chk_abort_r <= chk_abort_seen;
+  end
+
+  a_abort_in_finish :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (finish && i_ctx_aborted[job.ctx]) |=> o_res.aborted);
+  a_abort_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |=> (o_res.aborted == $past(
+      chk_abort_seen
+  )));
 `endif
 
 endmodule

@@ -91,6 +91,7 @@ module cmr_scl_ctrl
   logic stop;
   logic [2:0] drain_r;
   logic released_r;
+  logic abort_now;
   logic abort_r;
 
   assign n_log = STAGE_W'(job_r.n_log);
@@ -236,12 +237,15 @@ module cmr_scl_ctrl
     else if (drain_r != 3'(DRAIN_MIN)) drain_r <= drain_r + 1'b1;
   end
 
-  // Abort is kept once seen. The early-termination verdict is read in the
-  // finish cycle, when the tracker has settled.
+  // Abort is kept once seen. The result is latched in the finish cycle, so an
+  // abort of that cycle also reaches it through abort_now. The early-termination
+  // verdict is read in the finish cycle, when the tracker has settled.
+  assign abort_now = (state_r inside {S_FIRST, S_STEP, S_NODE, S_DRAIN}) && i_aborted;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || (i_start && o_ready)) begin
       abort_r <= 1'b0;
-    end else if ((state_r inside {S_FIRST, S_STEP, S_NODE, S_DRAIN}) && i_aborted) begin
+    end else if (abort_now) begin
       abort_r <= 1'b1;
     end
   end
@@ -249,7 +253,7 @@ module cmr_scl_ctrl
   assign o_job_begin = (state_r == S_IDLE) && i_start;
   assign o_finish = (state_r == S_DRAIN) && (state_nxt == S_DONE);
   assign o_early_term = job_r.et_en && !i_any_alive;
-  assign o_abort_seen = abort_r;
+  assign o_abort_seen = abort_r || abort_now;
 
   // Channel buffer release after the last root read, or at the job end
   always_ff @(posedge i_clk) begin
