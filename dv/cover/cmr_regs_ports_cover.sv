@@ -84,6 +84,18 @@ module cmr_regs_ports_cover #(
   cover property (@(posedge i_clk) setup_shadow_write && $past(i_commit_write));
   cp_shadow_setup_after_cancel :
   cover property (@(posedge i_clk) setup_shadow_write && $past(i_cancel_write));
+  cp_shadow_setup_after_apply :
+  cover property (@(posedge i_clk) setup_shadow_write && $past(i_apply));
+  cp_commit_before_apply :
+  cover property (@(posedge i_clk) i_apply && $past(i_commit_write && i_pending));
+  cp_commit_setup_at_apply :
+  cover property (@(posedge i_clk) i_commit_write && $past(i_apply));
+  cp_cancel_before_strobe :
+  cover property (@(posedge i_clk) i_slot_strobe && !i_pending && $past(
+      i_cancel_write && i_pending
+  ));
+  cp_cancel_setup_at_apply :
+  cover property (@(posedge i_clk) i_cancel_write && $past(i_apply));
   cp_setup_after_error :
   cover property (@(posedge i_clk) i_capture && !i_penable && $past(i_error));
   cp_write_setup_after_reset :

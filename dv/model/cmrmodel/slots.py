@@ -279,6 +279,9 @@ class Slot:
     aborted: bool = False
     abort_all: bool = False
     deadline_all: bool = False
+    deadline_jobs: set = None
+    starts: list = None
+    start_anchor: int = -1
     flexible: str = ""
     deadline_strobe: int = -1
     deadline_offset: int = 0
@@ -318,6 +321,7 @@ class Instance:
         self.active = Bank()
         self.generation = 0
         self.pending = False
+        self.applied = False
         self.seq = -1
         self.slots = {}
         self.contexts = [None, None]
@@ -332,14 +336,18 @@ class Instance:
 
     # Configuration
 
-    def apb_write(self, cycle, address, value, strb=0xF, applied_now=False):
-        """One write whose access phase is cycle cycles after the latest strobe.
+    def apb_write(self, cycle, address, value, strb=0xF):
+        """One write whose access phase is cycle cycles after the latest control event.
 
-        applied_now marks the cycle of a strobe that applied a commit. Returns
-        the PSLVERR bit.
+        The refusal is decided in the setup phase, one cycle before the access
+        phase, from COMMIT_PENDING as it stands there. A strobe that applies a
+        commit clears COMMIT_PENDING only at the end of its own cycle, so a shadow
+        write set up in that cycle or earlier (access phase up to one cycle
+        after it) is still refused. Returns the PSLVERR bit.
         """
         if address & 3 or strb != 0xF:
             return 1
+        at_apply = self.applied and cycle == 0
         if address == CTRL:
             commit, cancel, abort = (value & CTRL_COMMIT, value & CTRL_CANCEL, value & CTRL_ABORT)
             if commit and cancel:
@@ -348,17 +356,22 @@ class Instance:
                 self.abort(cycle)
             if commit:
                 self.pending = True
-            if cancel and not applied_now:
+            if cancel and not at_apply:
                 self.pending = False
             return 0
         if address in (IRQ_STATUS, ERR_STATUS, IRQ_ENABLE):
             return 0
         if is_bank(address):
-            if self.pending or applied_now or not legal_value(address, value):
+            if self.pending_at_setup(cycle) or not legal_value(address, value):
                 return 1
             self.shadow.write(address, value)
             return 0
         return 1
+
+    def pending_at_setup(self, cycle):
+        """COMMIT_PENDING in the setup cycle of an access phase cycle cycles after
+        the latest control event."""
+        return self.pending or (self.applied and cycle - 1 <= 0)
 
     # Slots
 
@@ -368,8 +381,13 @@ class Instance:
             if self.contexts[ctx] is not None and any(self.contexts[ctx] is s for s in done):
                 self.contexts[ctx] = None
 
-    def strobe(self, cycle, busy=None):
+    def strobe(self, cycle, busy=None, starts=None):
         """One slot strobe in absolute cycle. busy: caller's statement on the needed context.
+
+        starts: the cycles, counted from this strobe, in which the jobs of the slot
+        it opens begin to read their soft bits. The specification leaves them to
+        the design, so they come from the caller. With them the slot's deadline
+        gives an exact set of DEADLINE records.
 
         Returns (opened, applied), applied when a pending commit took effect.
         """
@@ -388,6 +406,7 @@ class Instance:
             self.generation = (self.generation + 1) & 0xFFFF
             self.pending = False
             applied = True
+        self.applied = applied
         if closing is not None:
             self.load_deadline(closing, since_open)
         if opened:
@@ -395,6 +414,11 @@ class Instance:
             slot = Slot(self.seq, needed, self.generation, self.active.copy(), jobs, skipped,
                         soft=[], epoch=self.epoch, beats=self.carry_beats,
                         group=self.carry_group)
+            if starts is not None:
+                if len(starts) != len(jobs):
+                    raise ValueError(f"slot {self.seq}: {len(starts)} start cycles for "
+                                     f"{len(jobs)} jobs")
+                slot.starts = list(starts)
             self.carry_beats = 0
             self.carry_group = -1
             self.slots[self.seq] = slot
@@ -423,6 +447,12 @@ class Instance:
         value = self.active.deadline()
         slot.deadline_strobe = self.seq
         slot.deadline_offset = 2 + max(value, 0)
+        if slot.starts is not None:
+            # past the deadline from expiry on, so a job starting there is retired
+            expiry = since_open + slot.deadline_offset
+            slot.deadline_jobs = {job.index for job, start in zip(slot.jobs, slot.starts)
+                                  if start >= expiry}
+            return
         if value < 1:
             if slot.jobs and min(job.read_cycle for job in slot.jobs) > since_open + 4:
                 slot.deadline_all = True
@@ -569,7 +599,7 @@ class Instance:
                 status = records.ABORTED
                 primary = records.job_record(slot.seq, slot.gen, job, status)
                 alt = None
-            elif slot.deadline_all:
+            elif slot.deadline_all or (slot.deadline_jobs and job.index in slot.deadline_jobs):
                 status = records.DEADLINE
                 primary = records.job_record(slot.seq, slot.gen, job, status)
                 alt = None

@@ -205,11 +205,10 @@ class Writer:
         self.held = []
         self.on_hold = False
         self.continuations = []
-        self.strobe_applied = False
-        self.after_strobe = False
         self.packets = 0
         self.untimed_accesses = 0
         self.sent = []
+        self.expiries = []
 
     # control events
 
@@ -255,13 +254,21 @@ class Writer:
             self.model.release(self.model.queues[:-1])
             if latest is not None and latest.frozen:
                 self.model.release([latest])
+        # A slot with start cycles needs the strobe that loads its deadline timed from
+        # its own strobe, or the expiry would not be known to the cycle.
+        closing = latest if latest is not None and latest.seq == self.model.seq else None
+        opened_at = self.model.open_cycle
         cycle = self.control("S", spec)
-        opened, applied = self.model.strobe(cycle, spec.get("busy"))
+        if closing is not None and closing.starts is not None and cycle - opened_at >= WAIT_CYCLES:
+            raise ValueError(f"slot {closing.seq}: the next strobe waits, so its expiry is unknown")
+        opened, _ = self.model.strobe(cycle, spec.get("busy"), spec.get("starts"))
+        if opened and "starts" in spec:
+            self.model.last_open.start_anchor = self.control_index
+        if closing is not None and closing.starts is not None:
+            self.expiries.append((self.control_index, closing.deadline_offset))
         if "expect" in spec and spec["expect"] != ("open" if opened else "drop"):
             raise ValueError(f"strobe {self.model.seq} would be "
                              f"{'opened' if opened else 'dropped'}")
-        self.strobe_applied = applied
-        self.after_strobe = True
         self.release_held()
         self.flush_continuations()
 
@@ -271,8 +278,6 @@ class Writer:
         if self.on_hold:
             self.held.pop(0)
             self.on_hold = False
-        self.strobe_applied = False
-        self.after_strobe = False
         self.flush_continuations()
 
     # APB
@@ -286,9 +291,7 @@ class Writer:
 
     def apb_write(self, event, address, value, strb=0xF, expect=None):
         at = self.at(event)
-        applied_now = self.after_strobe and self.strobe_applied and at == 0
-        error = self.model.apb_write(at if at >= 0 else WAIT_CYCLES, address, value, strb,
-                                     applied_now)
+        error = self.model.apb_write(at if at >= 0 else WAIT_CYCLES, address, value, strb)
         if expect is not None and expect != error:
             raise ValueError(f"write {address:#x}: scenario expects PSLVERR {expect}, "
                              f"model gives {error}")
@@ -327,6 +330,8 @@ class Writer:
                           event.get("mask", 0xFFFFFFFF), event.get("error", 0))
         elif op == "read_bank":
             self.read_bank(event)
+        elif op == "check":
+            self.check_registers(event)
         elif op == "register_sweep":
             self.register_sweep()
         elif op == "sync":
@@ -355,6 +360,18 @@ class Writer:
         for address in sorted(slots.BANK_FIELDS):
             self.apb_read({}, address, self.model.shadow.image[address])
             self.apb_read({}, address + slots.ACTIVE_OFFSET, self.model.active.image[address])
+
+    def check_registers(self, event):
+        """STATUS, then the shadow and active copy of each listed register, in
+        back-to-back reads from "at" on, all expected from the model."""
+        at = self.at(event)
+        expect = (self.model.generation << 16) | int(self.model.pending)
+        self.apb_read(event, slots.STATUS, expect, 0xFFFF0001)
+        for index, address in enumerate(event["addrs"]):
+            for half, value in enumerate((self.model.shadow.image[address],
+                                          self.model.active.image[address])):
+                timed = {"at": at + 4 * index + 2 * half + 2} if at >= 0 else {}
+                self.apb_read(timed, address + half * slots.ACTIVE_OFFSET, value)
 
     def register_sweep(self):
         """Reset values, field widths, reserved bits and every refused access."""
@@ -588,6 +605,26 @@ class Writer:
             lines.append(f"G {group} {total}" + (" 1" if group in split else ""))
         return lines
 
+    def start_lines(self):
+        """starts.txt: every soft-bit read start of the run, in order ("S"), for
+        slots whose start cycles the scenario gives. "D" lines give the start
+        cycle of every job of those slots, retired or not, and "X" lines the
+        cycles in which their deadlines expire, for the cover points."""
+        lines = []
+        for slot in self.model.queues:
+            if slot.starts is None:
+                continue
+            if slot.flexible or slot.aborted or slot.lost or slot.deadline_all:
+                raise ValueError(f"slot {slot.seq}: start cycles are given, but its records "
+                                 "are not exact")
+            retired = slot.deadline_jobs or set()
+            for job, start in zip(slot.jobs, slot.starts):
+                if job.index not in retired:
+                    lines.append(f"S {slot.start_anchor} {start}")
+            lines += [f"D {slot.start_anchor} {start}" for start in slot.starts]
+        lines += [f"X {anchor} {offset}" for anchor, offset in self.expiries]
+        return lines
+
     def write(self, folder):
         os.makedirs(folder, exist_ok=True)
         scenario = self.scenario
@@ -602,7 +639,7 @@ class Writer:
             params.append(f"covers {scenario['covers']}")
         files = {"params.txt": params, "ctrl.txt": self.ctrl, "apb.txt": self.apb,
                  "sb.txt": self.stream, "sink.txt": self.sink, "expect.txt": self.expected(),
-                 "dci.txt": dci_lines(self.sent)}
+                 "dci.txt": dci_lines(self.sent), "starts.txt": self.start_lines()}
         header = f"# written by cmrmodel.topvec from {self.name}.json, do not edit"
         for filename, lines in files.items():
             with open(os.path.join(folder, filename), "w") as handle:

@@ -19,6 +19,7 @@ MODULES = [
     "test_decoder",
     "test_float_scl",
     "test_vectors",
+    "test_slots",
 ]
 
 
