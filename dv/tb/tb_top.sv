@@ -130,18 +130,26 @@ module tb_top;
   );
 
   logic decode_owed = 1'b0;
+  logic read_start;
+  logic deadline_expiry = 1'b0;
+  logic start_due = 1'b0;
+
+  assign read_start = cmr_tb_probe_pkg::read_start === 1'b1;
 
   cmr_tb_cover cover_points (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_psel       (psel),
-      .i_penable    (penable),
-      .i_pready     (pready),
-      .i_sb_tvalid  (sb_tvalid),
-      .i_sb_tready  (sb_tready),
-      .i_sb_first   (sb_tuser[0]),
-      .i_sb_tlast   (sb_tlast),
-      .i_decode_owed(decode_owed)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_psel           (psel),
+      .i_penable        (penable),
+      .i_pready         (pready),
+      .i_sb_tvalid      (sb_tvalid),
+      .i_sb_tready      (sb_tready),
+      .i_sb_first       (sb_tuser[0]),
+      .i_sb_tlast       (sb_tlast),
+      .i_decode_owed    (decode_owed),
+      .i_read_start     (read_start),
+      .i_deadline_expiry(deadline_expiry),
+      .i_start_due      (start_due)
   );
 
   // Test parameters
@@ -157,6 +165,7 @@ module tb_top;
 
   // Control events (strobes and resets) as they happened
   longint unsigned control_time[MAX_CONTROL];
+  int control_epoch[MAX_CONTROL];
   int control_count = 0;
   int control_known = 0;
   int apb_lines_done = 0;
@@ -232,6 +241,111 @@ module tb_top;
     file = $fopen(path(name), "r");
     if (file == 0) fail($sformatf("cannot open %s", path(name)));
   endtask
+
+  // Soft-bit read starts that the scenario gives, each as a control event and
+  // a cycle offset from it. A run that lists any checks every read start
+  // against them in order. The start cycles were observed from the design, and
+  // the model only decides from them which jobs the deadline retires.
+  localparam int unsigned MAX_STARTS = 256;
+  int start_anchor[MAX_STARTS];
+  longint unsigned start_offset[MAX_STARTS];
+  int start_count = 0;
+  int start_next = 0;
+  int read_starts_seen = 0;
+  int due_anchor[MAX_STARTS];
+  longint unsigned due_offset[MAX_STARTS];
+  int due_count = 0;
+  int expiry_anchor[MAX_STARTS];
+  longint unsigned expiry_offset[MAX_STARTS];
+  int expiry_count = 0;
+
+  task automatic load_starts();
+    int file;
+    string line;
+    string kind;
+    int anchor;
+    longint unsigned offset;
+    open_file("starts.txt", file);
+    forever begin
+      next_line(file, line);
+      if (line == "") break;
+      if ($sscanf(line, "%s %d %d", kind, anchor, offset) != 3)
+        fail({"starts.txt: cannot parse ", line});
+      if (start_count == MAX_STARTS || due_count == MAX_STARTS || expiry_count == MAX_STARTS)
+        fail("starts.txt: more lines than the player holds");
+      if (kind == "S") begin
+        start_anchor[start_count] = anchor;
+        start_offset[start_count] = offset;
+        start_count++;
+      end else if (kind == "D") begin
+        due_anchor[due_count] = anchor;
+        due_offset[due_count] = offset;
+        due_count++;
+      end else if (kind == "X") begin
+        expiry_anchor[expiry_count] = anchor;
+        expiry_offset[expiry_count] = offset;
+        expiry_count++;
+      end else begin
+        fail({"starts.txt: cannot parse ", line});
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // A listed cycle counts only in the epoch of its control event
+  function automatic bit listed_at(input int anchor, input longint unsigned offset,
+                                   input longint unsigned now);
+    return control_count > anchor && control_epoch[anchor] == epoch &&
+        control_time[anchor] + offset == now;
+  endfunction
+
+  function automatic bit expiry_now(input longint unsigned now);
+    for (int i = 0; i < expiry_count; i++)
+    if (listed_at(expiry_anchor[i], expiry_offset[i], now)) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit due_now(input longint unsigned now);
+    for (int i = 0; i < due_count; i++) if (listed_at(due_anchor[i], due_offset[i], now)) return 1;
+    return 0;
+  endfunction
+
+  // Cover inputs for the cycle that starts at this negedge
+  always @(negedge clk) begin
+    deadline_expiry <= expiry_now(cycle + 1);
+    start_due <= due_now(cycle + 1);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && read_start && (start_count > 0 || verbose)) begin
+      longint unsigned now;
+      now = cycle + 1;
+      $display("%0d: soft-bit read start %0d, %0d cycles after the latest strobe", now,
+               read_starts_seen, now - latest_strobe);
+      read_starts_seen++;
+    end
+    if (rst_n && start_count > 0) begin
+      longint unsigned now;
+      bit due;
+      now = cycle + 1;
+      due = start_next < start_count &&
+          listed_at(start_anchor[start_next], start_offset[start_next], now);
+      if (read_start && !due)
+        fail($sformatf(
+             "soft-bit read start in cycle %0d, %0d cycles after the latest strobe, where the model expects none",
+             now,
+             now - latest_strobe
+             ));
+      if (!read_start && due)
+        fail($sformatf(
+             "no soft-bit read start in cycle %0d, %0d cycles after control event %0d, where the model expects one",
+             now,
+             start_offset[start_next],
+             start_anchor[start_next]
+             ));
+      if (due) start_next++;
+    end
+  end
 
   // Parameters and expected records
 
@@ -702,6 +816,7 @@ module tb_top;
         fail({"ctrl.txt: unknown event ", line});
       end
       previous = control_time[control_count];
+      control_epoch[control_count] = epoch;
       control_count++;
       control_known = control_count;
     end
@@ -866,6 +981,7 @@ module tb_top;
     void'($urandom(seed));
     load_expected();
     invariants.load(path("dci.txt"));
+    load_starts();
     sink.busy_percent   = backpressure;
     source.idle_percent = idle_percent;
     $display("Case %s: %0d slot queues, %0d records expected, seed %0d", test_case, queue_count,
@@ -898,6 +1014,14 @@ module tb_top;
              records_seen, records_retired);
     $display("%0d source beats, %0d APB wait states", source.beats_sent, apb.wait_states);
     if (apb.wait_states != 0) fail("the APB slave inserted wait states");
+    if (start_next != start_count)
+      fail($sformatf("%0d of %0d listed soft-bit read starts seen", start_next, start_count));
+    if ((covers_required & 8) && cover_points.hits_expiry_before_start == 0)
+      fail("no deadline expiry one cycle before a listed read start");
+    if ((covers_required & 16) && cover_points.hits_expiry_at_start == 0)
+      fail("no deadline expiry in the cycle of a listed read start");
+    if ((covers_required & 32) && cover_points.hits_expiry_after_start == 0)
+      fail("no deadline expiry one cycle after a read start");
     if ((covers_required & 1) && cover_points.hits_mid_packet == 0)
       fail("no reset in mid-packet with an access in the first cycle after it");
     if ((covers_required & 2) && cover_points.hits_mid_decode == 0)

@@ -1,4 +1,5 @@
 -f build/pnr/gate/netlist.f
+dv/tb/cmr_tb_probe_pkg.sv
 dv/tb/cmr_tb_apb.sv
 dv/tb/cmr_tb_sb_source.sv
 dv/tb/cmr_tb_res_sink.sv
