@@ -158,7 +158,7 @@ Second review
      - medium
      - Shadow writes are refused with PSLVERR while COMMIT_PENDING is set, and
        CANCEL withdraws a pending commit.
-     - regs: commit; top: commit_timing, commit_at_boundary
+     - regs: commit; top: commit_timing, commit_at_boundary, commit_race
    * - 6
      - One overrun entry cannot hold two separate runs of dropped slots that
        straddle an opened slot.

@@ -51,6 +51,22 @@ Missed targets
   the half hour that CI aims at. Most of it is the Verilator builds and runs of
   the instance.
 
+Failing tests
+-------------
+
+* ``dv/top`` test ``deadline_at_start`` fails in both simulators. When a slot's
+  deadline expires in exactly the cycle in which the next job's soft-bit read
+  starts (job 3 at strobe 0 + 644 with V = 552, and job 1 at strobe 0 + 143
+  with V = 51), the design decodes that job, but the interface specification
+  (Deadline) retires it with DEADLINE, because its soft bits have not begun to
+  be read before the expiry cycle. The design counts a job as started when its
+  preparation starts, one cycle before the soft-bit read. One cycle earlier or
+  later the design and the specification agree (``deadline_boundary``). The
+  cover point of an expiry in the cycle of a read start is therefore hit only by
+  the failing test, so it stays out of the cover-point list
+  (``cp_deadline_at_read_start`` in ``dv/tb/cmr_tb_cover.sv``) until the
+  disagreement is settled.
+
 Not built or not proved
 -----------------------
 
@@ -112,10 +128,12 @@ Weaknesses
   record of the tests leaves 386 cycles after its deadline), and the split of
   discarded beats around a context release is checked as a sum, not to the
   cycle.
-* The model's slot layer accepts a shadow write whose access phase is one cycle
-  after an applying strobe, which the register file now refuses because it
-  decides refusals in the setup phase. No top-level scenario makes such a
-  write.
+* The deadline tests place the expiry against job start cycles that were
+  observed from the design in a run with the deadline far away, because the
+  specification does not give them. They check that every job starts in its
+  listed cycle and that the model's DEADLINE set follows from those cycles,
+  but not the start cycles themselves. A design change that moves a job's
+  start makes them fail until the case files get the new cycles.
 * The cover-point checkers and some proof harnesses read internal signal names
   of the units, so a rename breaks their build.
 * Two survivors of the mutant table (rows 1 and 3) are proved equivalent only

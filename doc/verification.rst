@@ -33,7 +33,8 @@ dv/unit/tracker     syndromes, RNTI hypotheses, path deaths
 dv/unit/scl         the SCL core against the fixed-point decoder
 dv/unit/result      record packing, payload placement, FIFO and backpressure
 dv/top              the instance through its ports: APB, slot timing,
-                    soft-bit source with gaps, result sink with backpressure
+                    soft-bit source with gaps, result sink with backpressure,
+                    same-cycle commit and deadline cases
 dv/perf             the stated targets, the early-termination comparisons,
                     reconfiguration under traffic and an error-rate subset
 =================== =========================================================
@@ -69,6 +70,40 @@ At the ports the expiry of a deadline is pinned exactly through ERR_STATUS:
 DEADLINE reads 0 in an access phase at s + 2 + V (s + 2 when V is below 1),
 ABORT in that cycle leaves no DEADLINE event, and ABORT one cycle later always
 shows one. The start of a job is not visible at the ports.
+
+Same-cycle tests of the instance
+--------------------------------
+
+The player in ``dv/tb/tb_top.sv`` places every timed access to the cycle. An
+access "at" n cycles after a strobe in cycle s has its access phase in s + n
+and its setup phase in s + n - 1, and the test fails if the APB thread cannot
+start it in time. An access timed from the strobe before, at gap - 1, has its
+access phase one cycle before the strobe.
+
+``commit_race`` places shadow writes, COMMIT and CANCEL against a strobe that
+applies a commit, with the access phase one cycle before the strobe and the
+setup phase one cycle before, in, and one and two cycles after it. It also
+writes COMMIT and then a shadow write back to back into a strobe with nothing
+pending, and a shadow write set up in a strobe cycle with nothing pending.
+After every strobe it reads STATUS and both banks' DCI_SIZE0 and RNTI1, and
+every slot carries a DCI under RNTI1 at DCI_SIZE0, so each record's GEN, A,
+RNTI and payload show the bank it was decoded with. PSLVERR, the read data and
+the records all come from the model.
+
+``deadline_boundary`` and ``deadline_at_start`` place a slot's deadline expiry
+one cycle before, in and one cycle after the cycle in which its next job
+starts to read its soft bits, for an early and a late job of the slot. The
+specification does not give that cycle, so we observe it from the design. A
+probe bound to the soft-bit buffer (``dv/tb/cmr_tb_read_probe.sv``) reports
+every pulse of ``i_rd_start``, the read request of the soft-bit read stream.
+The first run of each test, with the deadline far away, gave the start cycles
+that the case files list, and every run checks that each job that starts does
+so in exactly its listed cycle and that no other job starts. The model then
+takes the expiry cycle and those start cycles and retires exactly the jobs that
+would start in or after the expiry. Only this boundary rule is checked against
+the model, not the start cycles. When a design change moves them, the tests fail
+at the first start that moved, and ``+verbose`` prints every read start for a
+new calibration. ``deadline_at_start`` fails and is listed in the known issues.
 
 Coverage
 --------
