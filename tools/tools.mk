@@ -7,6 +7,11 @@ GATESYN ?= gatesyn
 CMR_SIM_RUN = $(POPPY) sim -f {filelist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} {plusargs}
 export CMR_SIM_RUN
 
+# Its messages: a failed check ($error, $fatal or an assertion), and any other error
+CMR_SIM_CHECK = ^(ERROR|FATAL): \S+:[0-9]+:
+CMR_SIM_ERROR = ^(\S+:[0-9]+: error:|$(notdir $(POPPY)): (error|internal fault))
+export CMR_SIM_CHECK CMR_SIM_ERROR
+
 # Synthesis lint of the whole design: no latch, loop, undriven or multiply driven net
 ELAB_CMD = $(GATESYN) lint --top cmr_top --rules chip --no-latches
 
