@@ -4,7 +4,8 @@ Known issues
 This page lists every missed target, unbuilt step and known weakness of
 release 1.0, each with its reason. A test or proof that fails and stays in is
 also listed in ``dv/known_issues.txt``, which the test and proof runners read,
-so that CI reports it as XFAIL and does not fail on it.
+so that CI reports it as XFAIL and does not fail on it while it fails in the
+way listed.
 
 Missed targets
 --------------
@@ -58,8 +59,8 @@ Not built or not proved
   against the port budgets and not together.
 * The progress proof of the SCL core (``formal/progress_core``) is undecided:
   its base case finds no counterexample in 16 cycles from reset, and its
-  induction step at depth 32 does not finish. ``make formal`` runs it for
-  120 s and reports it as XFAIL. The bound itself is asserted in every
+  induction step at depth 32 does not finish. ``make formal`` gives its
+  engines 120 s and reports it as XFAIL if they end without a result. The bound itself is asserted in every
   simulation that builds the core.
 * No proof bounds the time from ABORT to ABORT_DONE. The summary of an aborted
   slot waits until its packet has ended (TLAST or the next strobe), as
@@ -85,8 +86,6 @@ Not built or not proved
 Weaknesses
 ----------
 
-* The test runner reports any failure of a test listed in
-  ``dv/known_issues.txt`` as expected, a build error included.
 * ``o_pready``, ``o_pslverr``, ``o_irq``, ``o_res_tvalid`` and ``o_sb_tready``
   are gated by ``i_rst_n`` so that they are low in the first cycle of a reset,
   which is a combinational path from the reset input to these outputs. It is

@@ -97,8 +97,8 @@ test of the suite has no data file, when a line of the tool's output cannot be
 parsed, and when a cover point is never hit or is not in the data. Run alone,
 ``make coverage`` first runs the suites whose data is missing or stale. Within
 ``make ci`` it fails instead (``COVERAGE_RUN=never``), because the data must be
-that of the run just made. A test listed in ``dv/known_issues.txt`` for
-Verilator is left out of the merge and named in the report.
+that of the run just made. A test that fails in Verilator as listed in
+``dv/known_issues.txt`` is left out of the merge and named in the report.
 
 ``dv/coverage/exclusions.txt`` holds every exclusion with its reason, one a
 line. A rule names a path pattern and either ``*`` (the whole file), ``none``
@@ -146,7 +146,8 @@ Formal proofs
 (``formal/run_formal.py``, ``FORMAL_JOBS`` at a time, by default one per core,
 at most 900 s each). A task passes only when
 it ends in PASS. A failed or undecided proof, a time-out, a missing engine or a
-missing status line fails the target. Each proof reads the RTL with
+missing status line fails the target, unless the proof is listed as a known
+issue of that kind (see Known issues below). Each proof reads the RTL with
 ``SYNTHESIS`` defined, so the RTL's own concurrent assertions are left out, and
 puts its properties in a harness module as clocked assertions of one
 expression each. Free harness inputs play the neighbouring units, and every
@@ -550,7 +551,45 @@ Known issues
 ------------
 
 A test or proof that fails stays in its suite and is listed in
-``dv/known_issues.txt`` with its reason. The runners report it as XFAIL and CI
-does not fail on it. A listed proof runs for 120 s only. The same list is kept
-in readable form in the known-issues page.
+``dv/known_issues.txt``, one a line, with the one kind of failure that is
+expected of it and its reason::
 
+    <name> <simulator> <kind> <reason>
+
+========= ==============================================================
+Field     Values
+========= ==============================================================
+name      ``<suite>/<test>`` for a test, ``formal/<file>`` or
+          ``formal/<file>/<task>`` for a proof
+simulator ``event``, ``verilator`` or ``*`` (both) for a test, ``*`` for
+          a proof
+kind      ``check`` for a test, ``undecided`` or ``counterexample`` for a
+          proof
+reason    the rest of the line
+========= ==============================================================
+
+For example, ``formal/progress_core * undecided the induction step ...``
+expects the progress proof to stay undecided. A line written before the kind
+field was added (name, simulator and reason) still reads, and expects
+``check`` of a test and ``undecided`` of a proof.
+
+Only the named failure is reported as XFAIL, and CI does not fail on it. A
+test fails its check when the simulator stops normally after reporting a
+failed check: the testbench's ``TEST FAILED``, an ``$error`` or ``$fatal``, or
+a failed assertion. A proof is undecided when SymbiYosys ends it as UNKNOWN or
+at its own time limit, or when its engines have run for 120 s (``--known-timeout``)
+without a result, in which case the runner stops it. A counterexample is a
+proof that ends in FAIL.
+
+Every other failure of a listed test or proof fails the run, as it would for
+any other test or proof. These are a generator error, a build error, an error
+of the simulator itself, a crash (a signal, or an end with neither
+``TEST PASSED`` nor a reported check), a wall-clock time-out, a proof whose
+front end fails or does not finish, and a missing tool. A listed test or proof
+that passes is reported as XPASS and fails the run too, so that it gets taken
+off the list. A line that cannot be read fails both runners, and so does a
+line that names no test of a suite that ran or no task of ``formal/``.
+
+The simulator's messages for a failed check and for its own errors are set
+beside its command in ``tools/``. The same list is kept in readable form in the
+known-issues page.

@@ -6,11 +6,20 @@ import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "scripts"))
+from run_tests import KnownError, read_known  # noqa: E402
+
+# Final status of a task -> kind of failure; anything else is an error
+KIND_OF_STATUS = {"FAIL": "counterexample", "UNKNOWN": "undecided", "TIMEOUT": "undecided"}
+
+# Log line of an engine, so not of the front end, starting to solve
+ENGINE_START = re.compile(r"\] engine_\d+(\.\w+)?: starting process")
 
 
 def tasks_of(path):
@@ -29,20 +38,10 @@ def tasks_of(path):
     return names or [None]
 
 
-def read_known(path):
-    """Proofs listed as known issues: formal/<label> with its reason."""
-    known = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.strip()
-                if line.startswith("formal/"):
-                    name, _, reason = line.split(None, 2)
-                    known[name[len("formal/"):]] = reason
-    return known
-
-
-def run(sby, path, task, build, timeout):
+def run(sby, path, task, build, timeout, budget):
+    """Runs one task. With a budget, a task whose engines have solved that long
+    without a result is stopped and counts as undecided. The wall-clock limit
+    covers the whole task, front end included."""
     name = os.path.splitext(os.path.basename(path))[0]
     label = f"{name}/{task}" if task else name
     work = os.path.join(build, label.replace("/", "_"))
@@ -50,21 +49,45 @@ def run(sby, path, task, build, timeout):
     cmd = [sby, "-f", "-d", work, path] + ([task] if task else [])
     env = dict(os.environ, TMPDIR="/tmp")
     start = time.time()
+    solving = stopped = None
+    text = ""
     with open(log, "w") as out:
-        try:
-            code = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                  env=env, timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            out.write(f"\nFORMAL TIME-OUT after {timeout} s\n")
-            code = -1
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, env=env,
+                                start_new_session=True)
+        with open(log, errors="replace") as reader:
+            while True:
+                try:
+                    code = proc.wait(timeout=1)
+                    break
+                except subprocess.TimeoutExpired:
+                    pass
+                now = time.time()
+                if solving is None:
+                    text += reader.read()
+                    solving = now if ENGINE_START.search(text) else None
+                if budget and solving is not None and now - solving > budget:
+                    stopped = f"UNDECIDED: no result after {budget} s of solving"
+                elif now - start > timeout:
+                    stopped = f"FORMAL TIME-OUT after {timeout} s"
+                if stopped:
+                    os.killpg(proc.pid, signal.SIGKILL)
+                    proc.wait()
+                    out.write(f"\n{stopped}, stopped by the runner\n")
+                    code = None
+                    break
     seconds = time.time() - start
-    text = open(log, errors="replace").read()
-    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
+    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", open(log, errors="replace").read())
     status = done[-1][0] if done else "NO-STATUS"
-    if code == -1:
-        status = "TIME-OUT"
-    verdict = "PASS" if (code == 0 and status == "PASS") else "FAIL"
-    return label, verdict, status, seconds, log
+    if stopped:
+        undecided = stopped.startswith("UNDECIDED")
+        status, kind = ("UNDECIDED", "undecided") if undecided else ("TIME-OUT", "timeout")
+    elif code == 0 and status == "PASS":
+        kind = None
+    elif code > 0 and status in KIND_OF_STATUS and int(done[-1][1]) == code:
+        kind = KIND_OF_STATUS[status]
+    else:
+        kind = "error"
+    return label, "FAIL" if kind else "PASS", kind, status, seconds, log
 
 
 def main():
@@ -75,9 +98,14 @@ def main():
     parser.add_argument("--only", default=None, help="run only this .sby file (stem)")
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.txt"))
     parser.add_argument("--known-timeout", type=int, default=120,
-                        help="seconds per task for a proof listed as a known issue")
+                        help="seconds of solving for a proof listed as undecided")
     args = parser.parse_args()
-    known = read_known(args.known)
+    try:
+        known = {name[len("formal/"):]: entry for (name, _), entry in read_known(args.known).items()
+                 if name.startswith("formal/")}
+    except KnownError as error:
+        print(f"FAIL  {error}")
+        return 1
 
     sby = os.environ.get("SBY", "sby")
     if not shutil.which(sby):
@@ -92,22 +120,33 @@ def main():
     os.makedirs(args.build, exist_ok=True)
 
     jobs = [(os.path.relpath(f, ROOT), task) for f in files for task in tasks_of(f)]
+    labels = {os.path.splitext(os.path.basename(p))[0] + (f"/{t}" if t else "") for p, t in jobs}
     failures = 0
+    if not args.only:
+        for label in sorted(set(known) - labels):
+            print(f"FAIL  formal/{label} is listed in {os.path.relpath(args.known, ROOT)} "
+                  f"but is no proof task")
+            failures += 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = []
         for path, task in jobs:
             label = os.path.splitext(os.path.basename(path))[0] + (f"/{task}" if task else "")
-            limit = args.known_timeout if label in known else args.timeout
-            futures.append(pool.submit(run, sby, path, task, args.build, limit))
+            # A proof listed as undecided gets a short solving budget
+            budget = args.known_timeout if known.get(label, ("",))[0] == "undecided" else None
+            futures.append(pool.submit(run, sby, path, task, args.build, args.timeout, budget))
         for future in concurrent.futures.as_completed(futures):
-            label, verdict, status, seconds, log = future.result()
-            reason = known.get(label)
-            note = ""
-            if reason:
-                # A known failure still runs and is reported, and never counts as a pass
-                verdict = "XFAIL" if verdict == "FAIL" else "XPASS"
-                note = f"  known issue: {reason}"
-            elif verdict != "PASS":
+            label, verdict, kind, status, seconds, log = future.result()
+            entry = known.get(label)
+            note = f"  ({kind})" if kind else ""
+            if entry and verdict == "PASS":
+                verdict = "XPASS"
+                note = "  listed as a known issue but passed: take it off the list"
+            elif entry and kind == entry[0]:
+                verdict = "XFAIL"
+                note = f"  known issue: {entry[1]}"
+            elif entry:
+                note = f"  ({kind}, but the known issue is {entry[0]})"
+            if verdict in ("FAIL", "XPASS"):
                 failures += 1
             print(f"{verdict:5} {label} ({status}, {seconds:.0f} s) {log}{note}", flush=True)
     print(f"{len(jobs)} formal tasks, {failures} failed")

@@ -9,7 +9,8 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import ROOT, Suite, SuiteError, expand_filelist, read_known  # noqa: E402
+from run_tests import (ROOT, KnownError, Suite, SuiteError, expand_filelist,  # noqa: E402
+                       known_entry, read_known)
 
 # The requirements' figure for lines and for branches, in percent
 TARGET = 90
@@ -42,8 +43,8 @@ def check_suite(suite, known):
         if entry is None:
             problems.append(f"{label}: did not run")
         elif entry["result"] == "XFAIL":
-            notes.append(f"{label}: not merged, known issue: "
-                         f"{known.get((label, 'verilator')) or known.get((label, '*'))}")
+            entry = known_entry(known, label, "verilator")
+            notes.append(f"{label}: not merged, known issue: {entry[1] if entry else '?'}")
         elif entry["result"] not in ("PASS", "XPASS"):
             problems.append(f"{label}: {entry['result']} in the coverage run")
         elif not os.path.exists(path):
@@ -188,7 +189,11 @@ def main():
     args = parser.parse_args()
     verilator = os.environ.get("VERILATOR", "verilator")
     coverage_tool = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
-    known = read_known(os.path.join(ROOT, "dv", "known_issues.txt"))
+    try:
+        known = read_known(os.path.join(ROOT, "dv", "known_issues.txt"))
+    except KnownError as error:
+        print(f"FAIL  {error}")
+        return 1
     out_dir = os.path.abspath(args.out)
     os.makedirs(out_dir, exist_ok=True)
     failures = []

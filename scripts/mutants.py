@@ -280,9 +280,9 @@ class Mutant:
 
 
 def build_error(log):
-    """A failing run that never started simulating is a build error, not a kill."""
-    text = open(log, errors="replace").read()
-    return "TEST " not in text and re.search(r"^\S+:\d+: error:", text, re.MULTILINE) is not None
+    """A failing run that reports a simulator error before the testbench printed
+    anything is a build error, not a kill."""
+    return "TEST " not in open(log, errors="replace").read()
 
 
 def run(args):
@@ -290,8 +290,8 @@ def run(args):
             any(r["suite"].endswith("/" + u) for u in args.unit)]
     waived = read_waivers()
     template = os.environ.get("CMR_SIM_RUN")
-    if not template:
-        print("CMR_SIM_RUN is not set: the event simulator cannot run")
+    if not template or not os.environ.get("CMR_SIM_ERROR"):
+        print("CMR_SIM_RUN or CMR_SIM_ERROR is not set: the event simulator cannot run")
         return 1
     build_root = os.path.abspath(args.build_root)
     times = run_tests.load_times(build_root)
@@ -334,9 +334,9 @@ def run(args):
         code, _ = run_tests.run(cmd, log, args.timeout, mutant.procs, cwd=mutant.work)
         if mutant.result is not None:
             return
-        result = run_tests.verdict(code, log)
+        result, kind = run_tests.verdict(code, log, "event")
         if result == "FAIL":
-            if build_error(log):
+            if kind == "error" and build_error(log):
                 decide(mutant, "NO-BUILD", f"see {os.path.relpath(log, ROOT)}")
             else:
                 decide(mutant, "KILLED", f"by {test}")

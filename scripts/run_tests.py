@@ -5,6 +5,7 @@ import hashlib
 import heapq
 import json
 import os
+import re
 import shlex
 import shutil
 import signal
@@ -59,16 +60,52 @@ def read_suite(path):
     return suite
 
 
+# Kinds of failure that dv/known_issues.txt may name, and what each applies to
+KINDS = {"check": "test", "undecided": "proof", "counterexample": "proof"}
+DEFAULT_KIND = {"test": "check", "proof": "undecided"}
+
+
+class KnownError(Exception):
+    pass
+
+
 def read_known(path):
+    """Listed tests and proofs as {(name, simulator or *): (kind, reason)}.
+    A line without a kind takes the default kind of its target."""
     known = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    name, sim, reason = line.split(None, 2)
-                    known[(name, sim)] = reason
+    if not os.path.exists(path):
+        return known
+    where = os.path.relpath(path, ROOT)
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 3)
+            if len(fields) < 3:
+                raise KnownError(f"{where}:{number}: expected a name, a simulator or *, "
+                                 f"a kind and a reason")
+            name, sim = fields[0], fields[1]
+            target = "proof" if name.startswith("formal/") else "test"
+            if fields[2] in KINDS:
+                if len(fields) < 4:
+                    raise KnownError(f"{where}:{number}: no reason given")
+                kind, reason = fields[2], fields[3]
+            else:
+                kind, reason = DEFAULT_KIND[target], line.split(None, 2)[2]
+            if KINDS[kind] != target:
+                raise KnownError(f"{where}:{number}: kind '{kind}' is for a {KINDS[kind]}, "
+                                 f"not a {target}")
+            if sim not in (("event", "verilator", "*") if target == "test" else ("*",)):
+                raise KnownError(f"{where}:{number}: no simulator '{sim}' for a {target}")
+            if (name, sim) in known:
+                raise KnownError(f"{where}:{number}: {name} {sim} is listed twice")
+            known[(name, sim)] = (kind, reason)
     return known
+
+
+def known_entry(known, label, sim):
+    return known.get((label, sim)) or known.get((label, "*"))
 
 
 def expand_filelist(path, found=None):
@@ -169,13 +206,39 @@ def run(cmd, log, timeout, procs=None, cwd=ROOT):
     return code, time.time() - start
 
 
-def verdict(code, log):
+# Messages of a failed check in Verilator, and of any other error it reports
+VERILATOR_CHECK = r"%(Error|Fatal): .*Assertion failed"
+VERILATOR_ERROR = r"^(\[\d+\] )?%(Error|Fatal)(?!: .*(Assertion failed|Verilog \$stop))"
+
+
+def patterns(sim):
+    """Failed-check and error messages of a simulator. Those of the event
+    simulator come from the tool settings; without them only the testbench's
+    own TEST FAILED counts as a failed check."""
+    if sim == "verilator":
+        return VERILATOR_CHECK, VERILATOR_ERROR
+    return os.environ.get("CMR_SIM_CHECK") or None, os.environ.get("CMR_SIM_ERROR") or None
+
+
+def verdict(code, log, sim="event"):
+    """(PASS, None), (TIMEOUT, "timeout") or (FAIL, kind). A failure is of kind
+    check only when the simulator stopped normally and reported a failed check."""
     if code is None:
-        return "TIMEOUT"
-    text = open(log, errors="replace").read()
-    if code != 0 or "TEST FAILED" in text or "TEST PASSED" not in text:
-        return "FAIL"
-    return "PASS"
+        return "TIMEOUT", "timeout"
+    try:
+        text = open(log, errors="replace").read()
+    except OSError:
+        return "FAIL", "crash"
+    if code == 0 and "TEST FAILED" not in text and "TEST PASSED" in text:
+        return "PASS", None
+    if code < 0 or code >= 128:
+        return "FAIL", "crash"
+    check, error = patterns(sim)
+    if error and re.search(error, text, re.MULTILINE):
+        return "FAIL", "error"
+    if "TEST FAILED" in text or (check and re.search(check, text, re.MULTILINE)):
+        return "FAIL", "check"
+    return "FAIL", "crash"
 
 
 def test_command(suite, sim, test, plusargs, run_template):
@@ -284,7 +347,11 @@ def main():
         print("FAIL  CMR_SIM_RUN is not set: the event simulator cannot run")
         return 1
     verilator = os.environ.get("VERILATOR", "verilator")
-    known = read_known(args.known)
+    try:
+        known = read_known(args.known)
+    except KnownError as error:
+        print(f"FAIL  {error}")
+        return 1
     build_root = os.path.abspath(args.build_root)
     times = load_times(build_root)
     build_jobs = 2 if args.jobs > 1 else 1
@@ -309,13 +376,19 @@ def main():
     procs = set()
     scheduler = Scheduler(args.jobs)
 
-    def report(label, sim, result, seconds, log):
-        reason = known.get((label, sim)) or known.get((label, "*"))
-        if result in ("FAIL", "TIMEOUT") and reason:
-            result = "XFAIL"
-        elif result == "PASS" and reason:
-            result = "XPASS"
-        note = f"  known issue: {reason}" if reason else ""
+    def report(label, sim, result, kind, seconds, log):
+        # Only the kind of failure that the list names is expected
+        entry = known_entry(known, label, sim)
+        note = f"  ({kind})" if kind else ""
+        if entry:
+            if result == "PASS":
+                result = "XPASS"
+                note = "  listed as a known issue but passed: take it off the list"
+            elif result == "FAIL" and kind == entry[0]:
+                result = "XFAIL"
+                note = f"  known issue: {entry[1]}"
+            else:
+                note = f"  ({kind}, but the known issue is a failed {entry[0]})"
         with lock:
             results.append((label, sim, result))
             new_times[f"{label}/{sim}"] = round(seconds, 1)
@@ -348,7 +421,7 @@ def main():
             os.remove(coverage)
         cmd = test_command(suite, sim, test, plusargs, run_template)
         code, seconds = run(cmd, log, args.timeout, procs)
-        result = report(label, sim, verdict(code, log), seconds, log)
+        result = report(label, sim, *verdict(code, log, sim), seconds, log)
         if manifest is not None:
             with lock:
                 manifest["tests"][test] = {"result": result,
@@ -371,7 +444,7 @@ def main():
             new_times[f"{suite.name}/build"] = round(seconds, 1)
         if code != 0:
             for test, _ in selected(suite):
-                report(f"{suite.name}/{test}", "verilator", "FAIL", 0.0, log)
+                report(f"{suite.name}/{test}", "verilator", "FAIL", "build", 0.0, log)
             with lock:
                 print(f"FAIL  {suite.name}/build ({seconds:.0f} s), see {log}", flush=True)
                 results.append((f"{suite.name}/build", "verilator", "FAIL"))
@@ -396,7 +469,7 @@ def main():
                 results.append((f"{suite.name}/gen", "*", "FAIL"))
             for sim in sims:
                 for test, _ in selected(suite):
-                    report(f"{suite.name}/{test}", sim, "FAIL", 0.0,
+                    report(f"{suite.name}/{test}", sim, "FAIL", "gen", 0.0,
                            os.path.join(suite.gen_dir, "gen.log"))
             return
         if "event" in sims:
@@ -422,25 +495,37 @@ def main():
     with open(os.path.join(build_root, "times.json"), "w") as handle:
         json.dump(new_times, handle, indent=1, sort_keys=True)
 
-    failed = passed = expected = 0
+    failed = passed = expected = unexpected = 0
     for sim in sims:
         ran = [r for r in results if r[1] == sim and not r[0].endswith(("/build", "/gen"))]
-        bad = [r for r in ran if r[2] in ("FAIL", "TIMEOUT")]
+        bad = [r for r in ran if r[2] in ("FAIL", "TIMEOUT", "XPASS")]
         print(f"{len(ran)} tests in {sim}, {len(bad)} failed")
     for label, sim, result in results:
-        if result in ("PASS", "XPASS"):
+        if result == "PASS":
             passed += 1
         elif result == "XFAIL":
             expected += 1
         elif not label.endswith(("/build", "/gen")):
             failed += 1
+            unexpected += result == "XPASS"
     steps = [r for r in results if r[0].endswith(("/build", "/gen"))]
     missing = sum(len(selected(s)) for s in suites) * len(sims) - (passed + failed + expected)
     if missing or scheduler.errors:
         print(f"FAIL  {missing} tests have no result, {scheduler.errors} runner errors")
         failed += missing
+    # A listed test that no suite of this run holds is a stale line
+    if not args.only:
+        names = {s.name: {t for t, _ in s.spec["tests"]} for s in suites}
+        for name, sim in known:
+            suite, _, test = name.partition("/")
+            if suite in names and test not in names[suite]:
+                print(f"FAIL  {name} is listed in {os.path.relpath(args.known, ROOT)} "
+                      f"but is not a test of {suite}")
+                failed += 1
     if expected:
         print(f"{expected} known issues failed as listed in {os.path.relpath(args.known, ROOT)}")
+    if unexpected:
+        print(f"{unexpected} listed tests passed, which fails the run until they leave the list")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or steps or scheduler.errors or passed + expected == 0 else 0
 
