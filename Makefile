@@ -33,16 +33,25 @@ SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 # Units whose mutants run in make mutants
 MUTANT_UNITS := regs sched softbit rate code result sorter tracker scl
 
-.PHONY: bler perf-full formal all ci lint lint-verilator lint-slang test test-model test-event test-verilator coverage elab mutants mutants-draw clean
+.PHONY: bler perf-full formal all ci ci-static ci-sim lint lint-verilator lint-slang test test-model test-event test-verilator coverage elab mutants mutants-draw clean
 
 RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
 
 all: lint test elab
 
-# What continuous integration runs. Coverage reads the data of the Verilator
-# pass of make test and fails if it is missing or stale.
-ci: COVERAGE_RUN = never
-ci: lint test elab coverage formal mutants
+# What continuous integration runs, in two lanes at once: the proofs beside
+# the simulation steps. Coverage reads the data of the Verilator pass of make
+# test and fails if it is missing or stale, and mutants reuse its vectors and
+# coverage, so those three run in order.
+ci:
+	$(MAKE) --no-print-directory -j2 ci-static ci-sim
+
+ci-static: lint elab formal
+
+ci-sim:
+	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory coverage COVERAGE_RUN=never
+	$(MAKE) --no-print-directory mutants
 
 lint: lint-verilator lint-slang
 
