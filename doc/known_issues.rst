@@ -3,9 +3,9 @@ Known issues
 
 This page lists every missed target, unbuilt step and known weakness of
 release 1.0, each with its reason. A test or proof that fails and stays in is
-also listed in ``dv/known_issues.txt``, which the test and proof runners read,
-so that CI reports it as XFAIL and does not fail on it while it fails in the
-way listed.
+also listed in ``dv/known_issues.txt`` with the kind of failure expected,
+which the test and proof runners read, so that CI reports that failure as
+XFAIL and does not fail on it.
 
 Missed targets
 --------------
@@ -60,8 +60,8 @@ Not built or not proved
 * The progress proof of the SCL core (``formal/progress_core``) is undecided:
   its base case finds no counterexample in 16 cycles from reset, and its
   induction step at depth 32 does not finish. ``make formal`` gives its
-  engines 120 s and reports it as XFAIL if they end without a result. The bound itself is asserted in every
-  simulation that builds the core.
+  engines 120 s and reports it as XFAIL if they end without a result. The
+  bound itself is asserted in every simulation that builds the core.
 * No proof bounds the time from ABORT to ABORT_DONE. The summary of an aborted
   slot waits until its packet has ended (TLAST or the next strobe), as
   specified, so ABORT_DONE has no bound of its own while the soft-bit stream

@@ -513,9 +513,15 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the packages it needs, makes a Python environment with
-``dv/requirements.txt`` and calls ``make ci``, which runs ``lint``, ``test``,
-``elab``, ``coverage``, ``formal`` and ``mutants`` in that order. ``JOBS``
-sets the number of parallel jobs and defaults to the number of cores.
+``dv/requirements.txt`` and calls ``make ci``, which runs two lanes at once.
+One runs ``lint``, ``elab`` and ``formal``, which read only the RTL and the
+proof harnesses. The other runs ``test``, ``coverage`` and ``mutants`` in that
+order, because coverage merges the data of the Verilator pass of ``make test``
+and the mutants reuse its vectors and coverage. ``JOBS`` sets the number of
+parallel jobs of each lane and defaults to the number of cores, so the lanes
+share the cores while both run, and the proofs can use the cores that the
+last long tests of ``make test`` leave idle. A failing step stops its own lane, and
+``make ci`` fails when either lane fails.
 
 ``make test`` runs the model's own tests beside one call of the test runner,
 which runs every suite in both simulators. The runner keeps a queue of jobs
@@ -540,12 +546,50 @@ fails. Tests that executed the drawn line in the last coverage run go first,
 the shortest first, and the rows share one queue of parallel jobs. A row whose
 tests all pass runs all of them, and then its equivalence proof if it has one.
 
-The last ``.ci/run`` of this release, on a clean clone with an empty HOME on an
-8-core machine with nothing else running, passed in 31.4 minutes of wall time
-and 129 minutes of CPU time (316 tests, 18 proofs with one known failure, 30
-mutants). Its ``make test`` took 13.5 minutes. No 2-core machine was at hand,
-so the 2-core time was not measured. The CPU time gives about 65 minutes there,
-inside the 120-minute limit of CI but above the half hour that CI aims at.
+Verilator compiles the model code of every build at ``-O1`` (``OPT_FAST``)
+instead of its default ``-Os``. The builds of ``dv/top`` and ``dv/perf`` hold
+about 30 MB of such code each (``dv/unit/scl`` 15 MB and ``dv/unit/ram``
+8 MB), and GCC compiles it about three times faster at ``-O1``. The coverage data does not depend on it: the 34 tests of
+``dv/unit/sched`` wrote byte-identical data files at ``-Os`` and ``-O1``.
+``-O0`` compiles faster still, but the same tests ran about five times longer.
+
+The figures below were measured with the runner of ``make test``
+(``scripts/run_tests.py --sim verilator --jobs 2`` on one suite) or with its
+build command alone, and the first row with g++ on one generated file, pinned
+to two CPUs with ``taskset`` and with the compiler cache off, while other jobs
+loaded the machine. CPU time (user and system) is
+therefore the figure to compare, and wall time is only indicative.
+
+============================================== ======= ======= =======
+Measured                                       ``-Os`` ``-O1`` ``-O0``
+============================================== ======= ======= =======
+One 2.8 MB file of the ``dv/top`` build, CPU   128 s   38 s    7 s
+``dv/top`` build alone, CPU                    1,058 s 363 s   not run
+``dv/top`` build alone, wall                   811 s   252 s   not run
+``dv/unit/ram``, build and its test, CPU       324 s   136 s   not run
+``dv/unit/sched``, build and its 34 tests, CPU 119 s   119 s   140 s
+``dv/unit/sched``, its 34 tests, summed wall   23 s    24 s    115 s
+``dv/top``, its 32 tests, summed wall          not run 556 s   not run
+============================================== ======= ======= =======
+
+A ``make test`` with ``JOBS=2`` and the old flags, on the same two CPUs and
+beside some of the runs above, built ``dv/top`` and ``dv/perf`` side by side,
+and both builds hit the runner's limit of 1,200 s. It was stopped there, so it
+gives no total.
+
+The proof listed as undecided (``progress_core``) now gets 120 s of solving
+after its front end, where it used to get 120 s in all. Its front end took
+about 9.5 minutes on the loaded CPUs of these measurements, so the old limit
+could stop it before its engines started. This adds the front end's time to
+``make formal``.
+
+The whole CI has not been run since these changes, so there is no new figure
+for it on 8 or on 2 cores. The last ``.ci/run`` of this release, before them,
+on a clean clone with an empty HOME on an 8-core machine with nothing else
+running, passed in 31.4 minutes of wall time and 129 minutes of CPU time (316
+tests, 18 proofs with one known failure, 30 mutants). Its ``make test`` took
+13.5 minutes. No 2-core machine was at hand, so the 2-core time was not
+measured.
 
 Known issues
 ------------

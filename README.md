@@ -81,7 +81,8 @@ suite in both simulators, with the Verilator runs built for coverage),
 `make elab` (the synthesis lint of the whole design), `make coverage` (line,
 branch and cover-point coverage of those Verilator runs), `make formal` (the
 SymbiYosys proofs of `formal/`) and `make mutants` (the 30 rows of the mutant
-table). `.ci/run` installs the packages and calls `make ci`.
+table). It runs `lint`, `elab` and `formal` beside `test`, `coverage` and
+`mutants`. `.ci/run` installs the packages and calls `make ci`.
 
 Outside CI, `make bler` runs the error-rate comparison, `make perf-full` the
 full reconfiguration stress, `make synth` the synthesis of the instance or of
