@@ -132,8 +132,8 @@ test of the suite has no data file, when a line of the tool's output cannot be
 parsed, and when a cover point is never hit or is not in the data. Run alone,
 ``make coverage`` first runs the suites whose data is missing or stale. Within
 ``make ci`` it fails instead (``COVERAGE_RUN=never``), because the data must be
-that of the run just made. A test listed in ``dv/known_issues.txt`` for
-Verilator is left out of the merge and named in the report.
+that of the run just made. A test that fails in Verilator as listed in
+``dv/known_issues.txt`` is left out of the merge and named in the report.
 
 ``dv/coverage/exclusions.txt`` holds every exclusion with its reason, one a
 line. A rule names a path pattern and either ``*`` (the whole file), ``none``
@@ -181,7 +181,8 @@ Formal proofs
 (``formal/run_formal.py``, ``FORMAL_JOBS`` at a time, by default one per core,
 at most 900 s each). A task passes only when
 it ends in PASS. A failed or undecided proof, a time-out, a missing engine or a
-missing status line fails the target. Each proof reads the RTL with
+missing status line fails the target, unless the proof is listed as a known
+issue of that kind (see Known issues below). Each proof reads the RTL with
 ``SYNTHESIS`` defined, so the RTL's own concurrent assertions are left out, and
 puts its properties in a harness module as clocked assertions of one
 expression each. Free harness inputs play the neighbouring units, and every
@@ -547,9 +548,15 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the packages it needs, makes a Python environment with
-``dv/requirements.txt`` and calls ``make ci``, which runs ``lint``, ``test``,
-``elab``, ``coverage``, ``formal`` and ``mutants`` in that order. ``JOBS``
-sets the number of parallel jobs and defaults to the number of cores.
+``dv/requirements.txt`` and calls ``make ci``, which runs two lanes at once.
+One runs ``lint``, ``elab`` and ``formal``, which read only the RTL and the
+proof harnesses. The other runs ``test``, ``coverage`` and ``mutants`` in that
+order, because coverage merges the data of the Verilator pass of ``make test``
+and the mutants reuse its vectors and coverage. ``JOBS`` sets the number of
+parallel jobs of each lane and defaults to the number of cores, so the lanes
+share the cores while both run, and the proofs can use the cores that the
+last long tests of ``make test`` leave idle. A failing step stops its own lane, and
+``make ci`` fails when either lane fails.
 
 ``make test`` runs the model's own tests beside one call of the test runner,
 which runs every suite in both simulators. The runner keeps a queue of jobs
@@ -574,18 +581,94 @@ fails. Tests that executed the drawn line in the last coverage run go first,
 the shortest first, and the rows share one queue of parallel jobs. A row whose
 tests all pass runs all of them, and then its equivalence proof if it has one.
 
-The last ``.ci/run`` of this release, on a clean clone with an empty HOME on an
-8-core machine with nothing else running, passed in 31.4 minutes of wall time
-and 129 minutes of CPU time (316 tests, 18 proofs with one known failure, 30
-mutants). Its ``make test`` took 13.5 minutes. No 2-core machine was at hand,
-so the 2-core time was not measured. The CPU time gives about 65 minutes there,
-inside the 120-minute limit of CI but above the half hour that CI aims at.
+Verilator compiles the model code of every build at ``-O1`` (``OPT_FAST``)
+instead of its default ``-Os``. The builds of ``dv/top`` and ``dv/perf`` hold
+about 30 MB of such code each (``dv/unit/scl`` 15 MB and ``dv/unit/ram``
+8 MB), and GCC compiles it about three times faster at ``-O1``. The coverage data does not depend on it: the 34 tests of
+``dv/unit/sched`` wrote byte-identical data files at ``-Os`` and ``-O1``.
+``-O0`` compiles faster still, but the same tests ran about five times longer.
+
+The figures below were measured with the runner of ``make test``
+(``scripts/run_tests.py --sim verilator --jobs 2`` on one suite) or with its
+build command alone, and the first row with g++ on one generated file, pinned
+to two CPUs with ``taskset`` and with the compiler cache off, while other jobs
+loaded the machine. CPU time (user and system) is
+therefore the figure to compare, and wall time is only indicative.
+
+============================================== ======= ======= =======
+Measured                                       ``-Os`` ``-O1`` ``-O0``
+============================================== ======= ======= =======
+One 2.8 MB file of the ``dv/top`` build, CPU   128 s   38 s    7 s
+``dv/top`` build alone, CPU                    1,058 s 363 s   not run
+``dv/top`` build alone, wall                   811 s   252 s   not run
+``dv/unit/ram``, build and its test, CPU       324 s   136 s   not run
+``dv/unit/sched``, build and its 34 tests, CPU 119 s   119 s   140 s
+``dv/unit/sched``, its 34 tests, summed wall   23 s    24 s    115 s
+``dv/top``, its 32 tests, summed wall          not run 556 s   not run
+============================================== ======= ======= =======
+
+A ``make test`` with ``JOBS=2`` and the old flags, on the same two CPUs and
+beside some of the runs above, built ``dv/top`` and ``dv/perf`` side by side,
+and both builds hit the runner's limit of 1,200 s. It was stopped there, so it
+gives no total.
+
+The proof listed as undecided (``progress_core``) now gets 120 s of solving
+after its front end, where it used to get 120 s in all. Its front end took
+about 9.5 minutes on the loaded CPUs of these measurements, so the old limit
+could stop it before its engines started. This adds the front end's time to
+``make formal``.
+
+The whole CI has not been run since these changes, so there is no new figure
+for it on 8 or on 2 cores. The last ``.ci/run`` of this release, before them,
+on a clean clone with an empty HOME on an 8-core machine with nothing else
+running, passed in 31.4 minutes of wall time and 129 minutes of CPU time (316
+tests, 18 proofs with one known failure, 30 mutants). Its ``make test`` took
+13.5 minutes. No 2-core machine was at hand, so the 2-core time was not
+measured.
 
 Known issues
 ------------
 
 A test or proof that fails stays in its suite and is listed in
-``dv/known_issues.txt`` with its reason. The runners report it as XFAIL and CI
-does not fail on it. A listed proof runs for 120 s only. The same list is kept
-in readable form in the known-issues page.
+``dv/known_issues.txt``, one a line, with the one kind of failure that is
+expected of it and its reason::
 
+    <name> <simulator> <kind> <reason>
+
+========= ==============================================================
+Field     Values
+========= ==============================================================
+name      ``<suite>/<test>`` for a test, ``formal/<file>`` or
+          ``formal/<file>/<task>`` for a proof
+simulator ``event``, ``verilator`` or ``*`` (both) for a test, ``*`` for
+          a proof
+kind      ``check`` for a test, ``undecided`` or ``counterexample`` for a
+          proof
+reason    the rest of the line
+========= ==============================================================
+
+For example, ``formal/progress_core * undecided the induction step ...``
+expects the progress proof to stay undecided. A line written before the kind
+field was added (name, simulator and reason) still reads, and expects
+``check`` of a test and ``undecided`` of a proof.
+
+Only the named failure is reported as XFAIL, and CI does not fail on it. A
+test fails its check when the simulator stops normally after reporting a
+failed check: the testbench's ``TEST FAILED``, an ``$error`` or ``$fatal``, or
+a failed assertion. A proof is undecided when SymbiYosys ends it as UNKNOWN or
+at its own time limit, or when its engines have run for 120 s (``--known-timeout``)
+without a result, in which case the runner stops it. A counterexample is a
+proof that ends in FAIL.
+
+Every other failure of a listed test or proof fails the run, as it would for
+any other test or proof. These are a generator error, a build error, an error
+of the simulator itself, a crash (a signal, or an end with neither
+``TEST PASSED`` nor a reported check), a wall-clock time-out, a proof whose
+front end fails or does not finish, and a missing tool. A listed test or proof
+that passes is reported as XPASS and fails the run too, so that it gets taken
+off the list. A line that cannot be read fails both runners, and so does a
+line that names no test of a suite that ran or no task of ``formal/``.
+
+The simulator's messages for a failed check and for its own errors are set
+beside its command in ``tools/``. The same list is kept in readable form in the
+known-issues page.
