@@ -1,5 +1,36 @@
-// Port-level invariants: the CRC of every DCI, the generation and slot of every
-// record, and the earliest time of every DEADLINE record
+// Port-level invariants: the CRC of every DCI, the DCIs found against those sent,
+// the generation and slot of every record, and the earliest time of every DEADLINE record
+
+// Records as they enter the result FIFO, each with the core result it was made
+// from. The tap bound into the result unit fills it. Plain widths, because the
+// synthesized netlist is simulated without the design's packages.
+package cmr_tb_decode_pkg;
+
+  localparam int PATHS = 8;
+  localparam int K_LIMIT = 164;
+
+  typedef struct packed {
+    logic decoded;
+    logic summary;
+    logic [5:0] job;
+    logic [5:0] desc;
+    logic [6:0] cce;
+    logic [2:0] al;
+    logic [1:0] size;
+    logic [7:0] a;
+    logic aborted;
+    logic [PATHS-1:0] occupied;
+    logic [PATHS-1:0] alive;
+    logic [PATHS-1:0][7:0] mask;
+    logic [PATHS-1:0][11:0] metric;
+    logic [PATHS-1:0][K_LIMIT-1:0] info;
+  } entry_t;
+
+  bit tap_present = 0;
+  entry_t entered[$];
+
+endpackage
+
 module cmr_tb_invariants (
     input logic        i_clk,
     input logic        i_rst_n,
@@ -16,6 +47,8 @@ module cmr_tb_invariants (
     input logic [63:0] i_res_tdata,
     input logic        i_res_tlast
 );
+
+  import cmr_tb_decode_pkg::*;
 
   localparam int MAX_DCIS = 4096;
   localparam int MAX_EVENTS = 16384;
@@ -42,7 +75,25 @@ module cmr_tb_invariants (
   localparam int STROBE_OPENED = 1;
   localparam int STROBE_DROPPED = 2;
 
+  localparam int STATUS_DCI = 0;
+  localparam int STATUS_NO_DCI = 1;
   localparam int STATUS_DEADLINE = 2;
+
+  // CRC interleaver pattern for K = 164, TS 38.212 Table 5.3.1.1-1 (as py3gpp
+  // gives it). Decoding index k of a job carries c of the entry's pattern value.
+  localparam int INTERLEAVER_MAX[K_LIMIT] = '{
+      0, 2, 4, 7, 9, 14, 19, 20, 24, 25, 26, 28, 31, 34, 42, 45,
+      49, 50, 51, 53, 54, 56, 58, 59, 61, 62, 65, 66, 67, 69, 70, 71,
+      72, 76, 77, 81, 82, 83, 87, 88, 89, 91, 93, 95, 98, 101, 104, 106,
+      108, 110, 111, 113, 115, 118, 119, 120, 122, 123, 126, 127, 129, 132, 134, 138,
+      139, 140, 1, 3, 5, 8, 10, 15, 21, 27, 29, 32, 35, 43, 46, 52,
+      55, 57, 60, 63, 68, 73, 78, 84, 90, 92, 94, 96, 99, 102, 105, 107,
+      109, 112, 114, 116, 121, 124, 128, 130, 133, 135, 141, 6, 11, 16, 22, 30,
+      33, 36, 44, 47, 64, 74, 79, 85, 97, 100, 103, 117, 125, 131, 136, 142,
+      12, 17, 23, 37, 48, 75, 80, 86, 137, 143, 13, 18, 38, 144, 39, 145,
+      40, 146, 41, 147, 148, 149, 150, 151, 152, 153, 154, 155, 156, 157, 158, 159,
+      160, 161, 162, 163
+  };
 
   // Active bank fields that a record can be checked against
   typedef struct packed {
@@ -69,6 +120,15 @@ module cmr_tb_invariants (
   logic [23:0] dci_crc[MAX_DCIS];
   logic [63:0] dci_payload[MAX_DCIS][3];
   bit loaded = 0;
+
+  // DCI records that the model expects, from expect.txt
+  int model_count = 0;
+  int model_epoch[MAX_DCIS];
+  logic [15:0] model_slot[MAX_DCIS];
+  int model_job[MAX_DCIS];
+  int model_size[MAX_DCIS];
+  logic [15:0] model_rnti[MAX_DCIS];
+  logic [63:0] model_payload[MAX_DCIS][3];
 
   // What happened at the ports since the latest reset, in order
   int event_count = 0;
@@ -110,6 +170,9 @@ module cmr_tb_invariants (
 
   // Figures for the log
   int crcs_checked = 0;
+  int codewords_checked = 0;
+  int dcis_found = 0;
+  int shared_false_alarms = 0;
   int records_checked = 0;
   int deadlines_timed = 0;
   longint unsigned deadline_margin = 0;
@@ -187,7 +250,63 @@ module cmr_tb_invariants (
       dci_count++;
     end
     $fclose(file);
+    load_model({name.substr(0, name.len() - 8), "expect.txt"});
     loaded = 1;
+  endtask
+
+  // expect.txt beside dci.txt: the DCI records of the model, primary beats only
+  task automatic load_model(input string name);
+    int file;
+    string line;
+    string kind;
+    int q;
+    int epoch_of_queue;
+    int count;
+    int flags;
+    int group;
+    int beats;
+    int alt;
+    int alt2;
+    logic [63:0] data;
+    logic [63:0] mask;
+    logic [63:0] record[8];
+    file = $fopen(name, "r");
+    if (file == 0) fail({"cannot open ", name});
+    epoch_of_queue = 0;
+    while (!$feof(
+        file
+    )) begin
+      if ($fgets(line, file) == 0) break;
+      if (line.len() > 0 && line[line.len()-1] == "\n") line = line.substr(0, line.len() - 2);
+      if (line.len() == 0 || line[0] == "#" || line == "end") continue;
+      void'($sscanf(line, "%s", kind));
+      if (kind == "Q") begin
+        if ($sscanf(line, "Q %d %d %d", q, epoch_of_queue, count) != 3)
+          fail({"expect.txt: cannot parse ", line});
+      end else if (kind == "R") begin
+        if ($sscanf(line, "R %d %d %d %d %d", flags, group, beats, alt, alt2) != 5)
+          fail({"expect.txt: cannot parse ", line});
+        for (int b = 0; b < beats + alt + alt2; b++) begin
+          if ($fgets(line, file) == 0 || $sscanf(line, "%h %h", data, mask) != 2)
+            fail({"expect.txt: cannot parse beat ", line});
+          if (b < 8) record[b] = data;
+        end
+        if (beats >= 2 && record[0][63:60] == 4'd1 && record[0][59:58] == STATUS_DCI) begin
+          if (model_count == MAX_DCIS) fail("expect.txt holds more DCIs than the checker");
+          model_epoch[model_count] = epoch_of_queue;
+          model_slot[model_count] = record[0][55:40];
+          model_job[model_count] = int'(record[0][23:18]);
+          model_size[model_count] = int'(record[1][63:56]);
+          model_rnti[model_count] = record[1][51:36];
+          for (int w = 0; w < 3; w++)
+          model_payload[model_count][w] = w + 2 < beats && w + 2 < 8 ? record[w+2] : '0;
+          model_count++;
+        end
+      end else if (kind != "G") begin
+        fail({"expect.txt: cannot parse ", line});
+      end
+    end
+    $fclose(file);
   endtask
 
   // History
@@ -376,20 +495,154 @@ module cmr_tb_invariants (
     settle(slot, gen);
   endfunction
 
-  function automatic void check_dci(input int slot, input logic [15:0] gen);
-    int size;
-    int index;
-    logic [15:0] rnti;
-    logic [63:0] payload[3];
+  function automatic bit same_payload(input logic [63:0] left[3], input logic [63:0] right[3],
+                                      input int size);
+    for (int w = 0; w < 3; w++)
+    if (((left[w] ^ right[w]) & payload_mask(w, size)) != 0) return 0;
+    return 1;
+  endfunction
+
+  // The codeword that the core decided for a DCI record: the reported path is
+  // the live path of best metric (lower slot on a tie), its bits are put back
+  // in CRC-interleaver order, and the 24 CRC bits it carries must equal the
+  // CRC of the record's payload under the record's RNTI.
+  function automatic void check_codeword(input int slot, input entry_t entry,
+                                         input logic [63:0] payload[3], input int size,
+                                         input int index, input logic [15:0] rnti);
+    int path;
+    int k;
+    int written;
+    int lowest;
+    logic [K_LIMIT-1:0] c;
+    logic [23:0] crc;
+    logic [23:0] decided;
+    if (!entry.decoded || entry.aborted)
+      fail($sformatf(
+           "DCI of slot %0d job %0d was not made from a finished core result", slot, entry.job));
+    if (entry.job != beats[0][23:18] || entry.desc != beats[0][17:12] ||
+        entry.cce != beats[0][11:5] || entry.al != beats[0][4:2] ||
+        entry.size != beats[0][1:0] || int'(entry.a) != size)
+      fail($sformatf("DCI of slot %0d job %0d differs from the job of its core result", slot,
+                     beats[0][23:18]));
+
+    path = -1;
+    for (int p = 0; p < PATHS; p++)
+    if (entry.occupied[p] && entry.alive[p] &&
+        (path < 0 || entry.metric[p] < entry.metric[path]))
+      path = p;
+    if (path < 0)
+      fail($sformatf("DCI of slot %0d job %0d from a core result with no live path", slot,
+                     entry.job));
+
+    // Interleaver of K bits: the entries of the K = 164 pattern that are at
+    // least 164 - K, lowered by 164 - K
+    k = size + CRC_LEN;
+    c = '0;
+    written = 0;
+    for (int m = 0; m < K_LIMIT; m++) begin
+      if (INTERLEAVER_MAX[m] < K_LIMIT - k) continue;
+      c[INTERLEAVER_MAX[m]-(K_LIMIT-k)] = entry.info[path][written];
+      written++;
+    end
+
+    for (int i = 0; i < size; i++)
+    if (c[i] != payload[i/64][63-i%64])
+      fail($sformatf(
+           "DCI of slot %0d job %0d: payload bit %0d differs from path %0d of the core result",
+           slot,
+           entry.job,
+           i,
+           path
+           ));
+    crc = dci_crc_of(payload, size, rnti);
+    for (int j = 0; j < CRC_LEN; j++) decided[23-j] = c[size+j];
+    if (decided != crc)
+      fail($sformatf(
+           "DCI of slot %0d job %0d: path %0d carries CRC %06h, its payload under RNTI %04h gives %06h",
+           slot,
+           entry.job,
+           path,
+           decided,
+           rnti,
+           crc
+           ));
+
+    lowest = -1;
+    for (int r = NUM_RNTI - 1; r >= 0; r--) if (entry.mask[path][r]) lowest = r;
+    if (lowest != index)
+      fail($sformatf(
+           "DCI of slot %0d job %0d reports RNTI index %0d, path %0d keeps mask %02h",
+           slot,
+           entry.job,
+           index,
+           path,
+           entry.mask[path]
+           ));
+    codewords_checked++;
+  endfunction
+
+  // Found against sent: a DCI that was not sent in its slot is a false alarm,
+  // which passes only when the model reports the same record
+  function automatic void check_against_sent(input int slot, input logic [63:0] payload[3],
+                                             input int size, input logic [15:0] rnti,
+                                             input int job);
     logic [23:0] crc;
     bit sent;
+    bit expected;
+    crc = dci_crc_of(payload, size, rnti);
+    sent = 0;
+    for (int d = 0; d < dci_count; d++)
+    if (dci_epoch[d] == epoch && dci_slot[d] == slot && dci_size[d] == size &&
+        same_payload(payload, dci_payload[d], size) && dci_crc[d] == crc)
+      sent = 1;
+    expected = 0;
+    for (int m = 0; m < model_count; m++)
+    if (model_epoch[m] == epoch && model_slot[m] == slot[15:0] && model_job[m] == job &&
+        model_size[m] == size && model_rnti[m] == rnti &&
+        same_payload(payload, model_payload[m], size))
+      expected = 1;
+    if (sent && expected) begin
+      crcs_checked++;
+      dcis_found++;
+    end else if (expected) begin
+      shared_false_alarms++;
+      $display("Invariants: slot %0d job %0d reports a DCI (A %0d, RNTI %04h) that was not sent, as the model does",
+               slot, job, size, rnti);
+    end else if (sent) begin
+      fail($sformatf(
+           "DCI of slot %0d job %0d (A %0d, RNTI %04h) was sent, but the model does not find it there",
+           slot,
+           job,
+           size,
+           rnti
+           ));
+    end else begin
+      fail($sformatf(
+           "DCI of slot %0d job %0d (A %0d, RNTI %04h) was never sent and the model does not report it",
+           slot,
+           job,
+           size,
+           rnti
+           ));
+    end
+  endfunction
+
+  function automatic void check_dci(input int slot, input logic [15:0] gen, input bit tapped,
+                                    input entry_t entry);
+    int size;
+    int index;
+    int job;
+    logic [15:0] rnti;
+    logic [63:0] payload[3];
     bit rnti_ok;
     size  = int'(beats[1][63:56]);
     index = int'(beats[1][55:52]);
     rnti  = beats[1][51:36];
+    job   = int'(beats[0][23:18]);
     for (int w = 0; w < 3; w++) payload[w] = w + 2 < beat_count ? beats[w+2] : '0;
 
-    // RNTI value against the table of the slot's generation
+    // What the record alone allows: RNTI[RIDX] of the slot's generation, and
+    // nothing past A in the payload
     rnti_ok = 0;
     if (index < NUM_RNTI)
       for (int i = 0; i < found_count; i++)
@@ -399,34 +652,14 @@ module cmr_tb_invariants (
           $sformatf(
           "DCI of slot %0d reports RNTI %04h at index %0d, not in its RNTI table", slot, rnti, index
           ));
+    if (size < 12 || size > 140 || beat_count != 2 + (size + 63) / 64)
+      fail($sformatf("DCI of slot %0d: A %0d in a record of %0d beats", slot, size, beat_count));
+    for (int w = 0; w < 3; w++)
+    if ((payload[w] & ~payload_mask(w, size)) != 0)
+      fail($sformatf("DCI of slot %0d: payload bits set past A = %0d", slot, size));
 
-    // CRC of the payload under that RNTI against the DCI that was sent
-    crc  = dci_crc_of(payload, size, rnti);
-    sent = 0;
-    for (int d = 0; d < dci_count; d++) begin
-      bit same;
-      if (dci_epoch[d] != epoch || dci_slot[d] != slot || dci_size[d] != size) continue;
-      same = 1;
-      for (int w = 0; w < 3; w++)
-      if (((payload[w] ^ dci_payload[d][w]) & payload_mask(w, size)) != 0) same = 0;
-      if (!same) continue;
-      sent = 1;
-      if (dci_crc[d] == crc) begin
-        crcs_checked++;
-        return;
-      end
-    end
-    if (sent)
-      fail($sformatf(
-           "DCI of slot %0d: CRC %06h of its payload under RNTI %04h matches no sent DCI",
-           slot,
-           crc,
-           rnti
-           ));
-    fail(
-        $sformatf(
-        "DCI of slot %0d (A %0d, RNTI %04h) carries a payload that was never sent", slot, size, rnti
-        ));
+    if (tapped) check_codeword(slot, entry, payload, size, index, rnti);
+    check_against_sent(slot, payload, size, rnti, job);
   endfunction
 
   // A job can only be retired by the deadline once its slot is past it
@@ -462,9 +695,22 @@ module cmr_tb_invariants (
     int first;
     int count;
     logic [15:0] gen;
+    bit tapped;
+    entry_t entry;
     kind = int'(beats[0][63:60]);
     gen  = beats[0][39:24];
     slot = slot_index(beats[0][55:40]);
+
+    // Every record but an overrun summary entered the FIFO with a close token
+    tapped = 0;
+    entry  = '0;
+    if (tap_present && !(kind == 2 && beats[0][57])) begin
+      if (entered.size() == 0) fail("record on the result stream that never entered the FIFO");
+      entry  = entered.pop_front();
+      tapped = 1;
+      if (entry.summary != (kind == 2) || (kind == 1 && entry.job != beats[0][23:18]))
+        fail($sformatf("record of slot %0d is not the one that entered the FIFO next", slot));
+    end
     if (kind == 2 && beats[0][57]) begin
       first = slot;
       count = int'(beats[1][31:16]);
@@ -476,7 +722,7 @@ module cmr_tb_invariants (
     end else if (kind == 1 || kind == 2) begin
       mark(slot, STROBE_OPENED, kind == 1 ? "job record" : "summary");
       check_generation(slot, gen, kind == 1 ? "job record" : "summary");
-      if (kind == 1 && beats[0][59:58] == 0) check_dci(slot, gen);
+      if (kind == 1 && beats[0][59:58] == STATUS_DCI) check_dci(slot, gen, tapped, entry);
       if (kind == 1 && beats[0][59:58] == STATUS_DEADLINE) check_deadline(slot);
     end
     records_checked++;
@@ -531,6 +777,15 @@ module cmr_tb_invariants (
   final begin
     $display("Invariants: %0d DCI CRCs recomputed, %0d records checked for GEN and SLOT",
              crcs_checked, records_checked);
+    if (tap_present)
+      $display("Invariants: %0d DCI records checked against the CRC of their decoded codeword",
+               codewords_checked);
+    else
+      $display(
+          "Invariants: no core results in this build (netlist), so no DCI was checked against its decoded codeword"
+      );
+    $display("Invariants: %0d of %0d DCIs sent were found, %0d DCIs found were not sent and the model reports them too",
+             dcis_found, dci_count, shared_false_alarms);
     if (deadlines_timed > 0)
       $display(
           "Invariants: %0d DEADLINE records timed, the closest %0d cycles after its deadline",
