@@ -286,6 +286,7 @@ class Slot:
     group: int = -1
     lost: bool = False
     epoch: int = 0
+    posted_before_abort: int = -1
 
 
 class Instance:
@@ -457,6 +458,19 @@ class Instance:
             else:
                 slot.flexible = "abort"
 
+    def settle_abort(self, posted):
+        """The caller states that exactly the first `posted` job records of the
+        slot aborted last entered the result FIFO before the ABORT write took
+        effect, so every later record of it is ABORTED."""
+        slots = [s for s in self.contexts if s is not None and s.flexible == "abort"]
+        if len(slots) != 1:
+            raise ValueError("settle_abort needs exactly one slot aborted in mid-decode")
+        slot = slots[0]
+        if not 0 <= posted <= len(slot.jobs):
+            raise ValueError(f"slot {slot.seq} has {len(slot.jobs)} jobs, not {posted} posted")
+        slot.flexible = ""
+        slot.posted_before_abort = posted
+
     # Soft-bit stream
 
     def count_discard(self, count=1):
@@ -571,6 +585,10 @@ class Instance:
                 alt = None
             elif slot.deadline_all:
                 status = records.DEADLINE
+                primary = records.job_record(slot.seq, slot.gen, job, status)
+                alt = None
+            elif 0 <= slot.posted_before_abort <= job.index:
+                status = records.ABORTED
                 primary = records.job_record(slot.seq, slot.gen, job, status)
                 alt = None
             else:

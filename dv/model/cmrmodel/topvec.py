@@ -319,6 +319,8 @@ class Writer:
             value = {"commit": slots.CTRL_COMMIT, "cancel": slots.CTRL_CANCEL,
                      "abort": slots.CTRL_ABORT}[op]
             self.apb_write(event, slots.CTRL, event.get("data", value), expect=event.get("error"))
+            if op == "abort" and "posted" in event:
+                self.model.settle_abort(event["posted"])
         elif op == "write":
             self.apb_write(event, event["addr"], event["data"], event.get("strb", 0xF),
                            event.get("error"))
