@@ -162,6 +162,45 @@ def small_bank(rng, jobs, css=2, **kwargs):
     return make_bank(descs, [40, 0, 0, 0], **kwargs)
 
 
+# Summaries back to back: slot A's summary waits and is taken in cycle T, and
+# slot B's summary is presented in T + 1. Beats are discarded while A's summary
+# waits, in T and in T + 1. A beat belongs to the first summary presented after
+# its cycle, so a beat of the presenting cycle goes to the next summary. Slot C,
+# opened later, takes whatever B's summary leaves. Each plan gives the beats of
+# phase 1 (cycles after A's strobe, all before A's summary can be presented),
+# the beats of phase 2 (cycles around T) and BEATS of the summaries of A, B and C.
+SPILL_PLANS = [
+    (10, 10, -5, 1),
+    (10, 0, 0, 1),
+    (10, 4, 1, 4),
+    (10, 3, -3, 0),
+]
+
+
+def spill_expectation(first_start, first_count, second_from, second_to):
+    """BEATS of the summaries of A, B and C by the rule, on one time axis: A's
+    strobe at 0, A's summary presented at the end of expansion (97, and the
+    testbench checks that it falls between the phases), the take at T, B's
+    summary presented at T + 1 and C's after every beat."""
+    take = 1000
+    shows = [97, take + 1, float("inf")]
+    cycles = list(range(first_start, first_start + first_count))
+    cycles += list(range(take + second_from, take + second_to + 1))
+    beats = [0, 0, 0]
+    for cycle in cycles:
+        owner = min(i for i, show in enumerate(shows) if show > cycle)
+        beats[owner] += 1
+    return beats
+
+
+def write_spill_plans(path):
+    with open(path, "w") as out:
+        out.write(f"{len(SPILL_PLANS)}\n")
+        for plan in SPILL_PLANS:
+            expected = spill_expectation(*plan)
+            out.write(" ".join(str(v) for v in list(plan) + expected) + "\n")
+
+
 def main():
     out = sys.argv[1]
     os.makedirs(out, exist_ok=True)
@@ -186,6 +225,8 @@ def main():
         small_bank(rng, 6, cpms=8000, mu=3, guard=1001),
         small_bank(rng, 6, cpms=8000, mu=3, guard=3000),
     ])
+    write_banks(os.path.join(out, "spill.txt"), [make_bank({}, [40, 0, 0, 0])])
+    write_spill_plans(os.path.join(out, "spill_plan.txt"))
     write_banks(os.path.join(out, "basic.txt"), [
         small_bank(rng, 12),
         small_bank(rng, 30, cpms=3000, mu=1, guard=1000),

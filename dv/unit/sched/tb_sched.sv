@@ -194,6 +194,13 @@ module tb_sched;
   logic commit_req;
   int commit_idx;
 
+  // Discards at planned cycles, and a take at a planned cycle
+  longint plan_first_from;
+  longint plan_first_to;
+  longint plan_second_from;
+  longint plan_second_to;
+  longint take_at;
+
   // Rate recovery held not ready before rr_open_at, which the next strobe can
   // set relative to the deadline it loads
   longint rr_open_at;
@@ -279,6 +286,8 @@ module tb_sched;
   int sum_summary_beats;
   int sum_overrun_beats;
   int sl_sum_beats[MAX_SLOTS];
+  longint sl_show_cyc[MAX_SLOTS];
+  longint sl_take_cyc[MAX_SLOTS];
 
   // Beats for the next summary: a summary carries the beats discarded before
   // the cycle in which it is first shown, and holds while it waits
@@ -478,6 +487,7 @@ module tb_sched;
           sh_beats = nx_beats;
           nx_beats = 0;
           sh_on = 1;
+          sl_show_cyc[close_token.slot_seq] = cyc;
         end
         if (close_ready) begin
           check(int'(close_token.beats) == sh_beats, $sformatf(
@@ -561,7 +571,9 @@ module tb_sched;
       // Discarded beats for the next cycle
       disc_open <= 1'b0;
       disc_drop <= 1'b0;
-      if (disc_en && have_open && rnd(1, 100) <= disc_pct) begin
+      if ((disc_en && have_open && rnd(1, 100) <= disc_pct) ||
+          (cyc + 1 >= plan_first_from && cyc + 1 <= plan_first_to) ||
+          (cyc + 1 >= plan_second_from && cyc + 1 <= plan_second_to)) begin
         if (prev_opened) disc_open <= 1'b1;
         else disc_drop <= 1'b1;
       end
@@ -730,6 +742,7 @@ module tb_sched;
         check(tok.short_slot == sb_short[tok.ctx], "summary short flag");
         sum_summary_beats += int'(tok.beats);
         sl_sum_beats[seq] = int'(tok.beats);
+        sl_take_cyc[seq] = cyc;
       end
     endcase
   endtask
@@ -759,7 +772,7 @@ module tb_sched;
               rs_state <= RS_POST_SUMMARY;
             end
           end else begin
-            close_ready <= !stall && (rnd(1, 100) <= ready_pct);
+            close_ready <= (!stall && (rnd(1, 100) <= ready_pct)) || (cyc + 1 == take_at);
           end
         end
         RS_WAIT_CORE: begin
@@ -797,6 +810,25 @@ module tb_sched;
     end
   end
 
+
+  // A summary presented in the cycle after a summary was taken, with a beat
+  // discarded in the take cycle
+  logic summary_taken_r;
+  logic disc_open_r;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      summary_taken_r <= 1'b0;
+      disc_open_r <= 1'b0;
+    end else begin
+      summary_taken_r <= close_valid && close_ready && (close_token.kind == CLOSE_SUMMARY);
+      disc_open_r <= disc_open;
+    end
+  end
+
+  cp_summary_after_take_discard :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    summary_taken_r && disc_open_r && close_valid && (close_token.kind == CLOSE_SUMMARY));
 
   // Stimulus
   task automatic tick(int n);
@@ -902,6 +934,8 @@ module tb_sched;
       sl_deadline_records[s] = 0;
       sl_decode_records[s] = 0;
       sl_sum_beats[s] = -1;
+      sl_show_cyc[s] = NEVER;
+      sl_take_cyc[s] = NEVER;
     end
     n_strobes = 0;
     n_opened = 0;
@@ -1248,6 +1282,89 @@ module tb_sched;
           "slot summary %0d beats, expected %0d", sl_sum_beats[seq], n_disc));
   endtask
 
+  // A summary presented in the cycle right after the take of the one before,
+  // with beats discarded while the first one waits, in the take cycle and
+  // after it. The expected BEATS come from the generator.
+  task automatic run_spill(int plan);
+    int fd;
+    int code;
+    int count;
+    int v[7];
+    int seq_a;
+    int seq_b;
+    int seq_c;
+    longint take;
+    fd = $fopen({build_dir, "/cases/spill_plan.txt"}, "r");
+    if (fd == 0) fail("cannot open spill_plan.txt");
+    code = $fscanf(fd, "%d", count);
+    if (code != 1 || plan >= count) fail("bad spill plan file or plan index");
+    for (int p = 0; p <= plan; p++) begin
+      code = $fscanf(fd, "%d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6]);
+      if (code != 7) fail("bad spill plan line");
+    end
+    $fclose(fd);
+    check(ex_count[0] == 0, "spill bank has jobs");
+
+    ready_pct = 100;
+    tlast_lo  = 3;
+    tlast_hi  = 3;
+    commit(0);
+    tick(3);
+    stall <= 1'b1;
+
+    // Slot A, with the phase-1 beats counted from its strobe
+    seq_a = n_strobes;
+    strobe();
+    tick(1);
+    plan_first_from = sl_strobe_cyc[seq_a] + v[0];
+    plan_first_to = sl_strobe_cyc[seq_a] + v[0] + v[1] - 1;
+    while (cyc < sl_strobe_cyc[seq_a] + 100) tick(1);
+
+    // Slot B, whose summary queues behind A's
+    seq_b = n_strobes;
+    strobe();
+    tick(1);
+    check(sl_open[seq_a] == 1 && sl_open[seq_b] == 1, "spill slots not both opened");
+    while (cyc < sl_strobe_cyc[seq_b] + 150) tick(1);
+    take = cyc + 20;
+    plan_second_from = take + v[2];
+    plan_second_to = take + v[3];
+    take_at = take;
+    while (cyc < take + 12) tick(1);
+
+    // The case must have happened as planned
+    check(sl_take_cyc[seq_a] == take, $sformatf(
+          "summary of slot %0d taken in cycle %0d, planned %0d", seq_a, sl_take_cyc[seq_a], take));
+    check(sl_show_cyc[seq_b] == take + 1, $sformatf(
+          "summary of slot %0d presented %0d cycles after the take",
+          seq_b,
+          sl_show_cyc[seq_b] - take
+          ));
+    check(v[1] == 0 || sl_show_cyc[seq_a] > plan_first_to, "phase 1 not before the first summary");
+    check(sl_show_cyc[seq_a] < take + v[2], "phase 2 not after the first summary is presented");
+    stall <= 1'b0;
+
+    // Slot C takes the rest
+    while (tb_busy[0] || tb_busy[1]) tick(1);
+    tick(5);
+    seq_c = n_strobes;
+    strobe();
+    wait_idle();
+    check(sl_sum_beats[seq_a] == v[4] && sl_sum_beats[seq_b] == v[5] && sl_sum_beats[seq_c] == v[6],
+          $sformatf(
+          "summary BEATS %0d %0d %0d, expected %0d %0d %0d",
+          sl_sum_beats[seq_a],
+          sl_sum_beats[seq_b],
+          sl_sum_beats[seq_c],
+          v[4],
+          v[5],
+          v[6]
+          ));
+    $display("spill plan %0d: summaries presented %0d and %0d cycles after their strobes, BEATS %0d %0d %0d",
+             plan, sl_show_cyc[seq_a] - sl_strobe_cyc[seq_a], sl_show_cyc[seq_b] - sl_strobe_cyc[seq_b],
+             sl_sum_beats[seq_a], sl_sum_beats[seq_b], sl_sum_beats[seq_c]);
+  endtask
+
   task automatic run_random();
     run_random_for(150);
     stall   <= 1'b0;
@@ -1318,6 +1435,11 @@ module tb_sched;
     rr_open_at = 0;
     rr_gate_armed = 0;
     watch_cyc = NEVER;
+    plan_first_from = NEVER;
+    plan_first_to = 0;
+    plan_second_from = NEVER;
+    plan_second_to = 0;
+    take_at = NEVER;
 
     model_reset();
     errors = 0;
@@ -1364,6 +1486,11 @@ module tb_sched;
       end
       "overrun": run_overrun();
       "late_beats": run_late_beats();
+      "spill": begin
+        int plan;
+        if (!$value$plusargs("plan=%d", plan)) plan = 0;
+        run_spill(plan);
+      end
       "random": run_random();
       "reset": run_reset();
       default: fail({"unknown mode ", mode});
