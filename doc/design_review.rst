@@ -47,7 +47,7 @@ First review
      - medium
      - Records enter the FIFO whole in one cycle, and the abort check is made in
        that cycle.
-     - result: abort; top: abort_fifo_full
+     - result: abort; top: abort_fifo_full, abort_finish
    * - 5
      - A strobe 100 cycles after the last one applies a commit while expansion
        still reads the descriptors, mixing generations in one slot.
@@ -151,7 +151,7 @@ Second review
      - CRC row j (8 to 23) is compared with RNTI bit 23-j. The model's CRC is
        cross-checked against py3gpp's CRC with the RNTI as its mask, an
        independent implementation, using RNTI 0x4601.
-     - model: test_dci_crc_against_py3gpp, test_rnti_scrambles_msb_first; tracker: directed; top: rnti_bit_order
+     - model: test_dci_crc_against_py3gpp, test_rnti_scrambles_msb_first; tracker: directed; top: rnti_bit_order and the CRC invariant of every top-level and perf test
    * - 5
      - Shadow writes made while a commit is pending are copied with it, so a
        never-committed mix of two configurations becomes active.

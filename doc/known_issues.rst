@@ -100,18 +100,28 @@ Weaknesses
 * The CRC tracker's chunk counter takes events of at most 32 bits. Only the
   code constructor's node sizes keep events within that limit, which the
   tracker proofs assume and the simulation checkers assert.
-* The SCL core's own aborted flag misses an abort first seen in the cycle it
-  finishes a job. The record is still ABORTED, because the result unit makes
-  the abort check as the record enters the FIFO, as specified.
-* The scheduler's summary counters now move the spilled beat count one cycle
-  after a summary is taken. The case of a summary shown in the cycle right
-  after a take has not been seen in simulation.
-* The top-level CRC check compares each DCI record with the DCIs sent in its
-  slot, so a true false alarm of the decoder would fail the test. The check
-  that no DEADLINE record leaves before its deadline is loose (the closest
-  record of the tests leaves 386 cycles after its deadline), and the split of
-  discarded beats around a context release is checked as a sum, not to the
-  cycle.
+* The SCL core's own aborted flag misses an abort whose context flag rises one
+  or two cycles before the core presents the job's result (ABORT access phase
+  at 662 or 663 cycles after the strobe for job 0 of ``abort_finish``, 999 or
+  1000 for job 1). The records are still ABORTED, because the result unit makes
+  the abort check as each record enters the FIFO, as specified, so
+  ``abort_finish`` passes. ``abort_finish_core_flag`` checks the core's flag
+  and fails, and it is listed in ``dv/known_issues.txt``.
+* The check that no DEADLINE record leaves before its deadline is loose (the
+  closest record of the tests leaves 386 cycles after its deadline), and the
+  split of discarded beats around a context release is checked as a sum, not
+  to the cycle.
+* The CRC invariant takes the decoded codeword from the core result that a
+  record was made from, through a tap bound into the result unit. It relies on
+  the core result and the close tokens as the microarchitecture describes them,
+  so a fault that hands the result unit the wrong core result is seen only as a
+  record that differs from the model. The tap cannot be bound into the
+  synthesized netlist, where the invariant is not checked against the codeword.
+* ``abort_finish`` finds its ABORT cycles from a probe run of this release.
+  A change of the decode timing moves the last sort and the finishing cycle,
+  and the case then no longer hits them and can fail on a record that entered
+  the FIFO before the ABORT. ``cp_abort_core_finish`` shows whether an ABORT
+  still lands in the cycle the core's result is taken.
 * The model's slot layer accepts a shadow write whose access phase is one cycle
   after an applying strobe, which the register file now refuses because it
   decides refusals in the setup phase. No top-level scenario makes such a

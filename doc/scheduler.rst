@@ -233,7 +233,11 @@ come from the reference model's ``expand``, written by ``gen_cases.py`` for
 directed and random banks. The testbench checks every token field, the job and
 close order, the final RNTI mask and time of every core start, acceptance and
 generation of every strobe, deadline and abort statuses, overrun entries, event
-counts and that every discarded beat is counted once.
+counts and that every discarded beat is counted once. A directed case
+(``summary_after_take``) presents a summary in the cycle right after the
+previous one was taken while beats are discarded, and checks the BEATS of
+both summaries and of the next one against counts that ``gen_cases.py``
+derives from the rule of the interface specification.
 
 The deadline check is one-sided: a job started at or after the predicted
 expiry fails the test, but a retirement one cycle late would pass.

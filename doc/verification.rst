@@ -39,7 +39,12 @@ dv/perf             the stated targets, the early-termination comparisons,
 =================== =========================================================
 
 The unit testbenches share their failed-check task through
-``dv/tb/cmr_tb_pkg.sv``. The sched row covers the exact deadline cycle: rate
+``dv/tb/cmr_tb_pkg.sv``. The sched row also covers a summary presented in the
+cycle right after the previous summary was taken, with beats discarded while
+the first one waits, in the take cycle and after it (``summary_after_take``
+and its three variants). A beat belongs to the first summary presented after
+its cycle, and ``gen_cases.py`` derives the BEATS of all three summaries of the
+case from that rule. The sched row covers the exact deadline cycle: rate
 recovery is held not ready until one cycle before, or exactly at, the expiry
 cycle X = s + 2 + max(V, 0), so a job free in X - 1 must start there and none
 may start from X on, for V = 40, 1, 0, -1 and -2000 at every numerology, and
@@ -52,11 +57,30 @@ The requirements rest correctness on three invariants. Every simulation of
 ``dv/top`` and ``dv/perf`` checks each of them in ``dv/tb/cmr_tb_invariants.sv``,
 written in the testbench and sharing no code with the model or the design:
 
-* Every DCI record carries a payload that was sent in its slot, and the CRC24C
-  of that payload (24 leading ones, the RNTI on the last 16 CRC bits), computed
-  in SystemVerilog, equals the CRC sent under the reported RNTI. The checker
-  first checks its own CRC against py3gpp's for every DCI sent. The RNTI value
-  must also equal RNTI[RIDX] of the slot's generation.
+* No DCI is reported without a full CRC match under the reported RNTI. A
+  record carries the payload but not the CRC bits, so the checker takes the
+  decoded codeword from the core result that the record was made from. A tap
+  bound into the result unit (``dv/tb/cmr_tb_decode_tap.sv``) pairs each record
+  that enters the FIFO with its close token and, for a decoded job, with the
+  oldest core result taken, and the checker pairs the records at the port with
+  these in order. For a DCI record it picks the live path of best metric (the
+  lower slot on a tie), puts the path's bits back in CRC-interleaver order with
+  its own copy of the interleaver pattern of TS 38.212 (Table 5.3.1.1-1), and
+  requires that the payload bits equal the record's and that the 24 CRC bits
+  equal the CRC24C of the payload under the reported RNTI (24 leading ones, the
+  RNTI on the last 16 CRC bits), computed in SystemVerilog. It also requires
+  that RIDX is the lowest index left in that path's RNTI mask. None of this looks
+  at what was sent, so a DCI that passes its CRC by chance passes here.
+* What the record alone allows is checked too: RNTI equals RNTI[RIDX] of the
+  slot's generation, A is from 12 to 140 with ceil(A/64) payload beats, and no
+  payload bit past A is set.
+* Apart from the invariant, the DCIs found are compared with the DCIs sent in
+  their slot and with the model. A DCI record that was sent must also be
+  expected by the model. One that was not sent is a false alarm, which passes
+  (and is logged) only when the model reports the same record for that job,
+  and fails otherwise. The checker first checks its own CRC against py3gpp's
+  for every DCI sent. Missed DCIs are left to the record scoreboard, which
+  compares every record with the model.
 * Early termination never changes a record. ``et_noise`` and ``et_dci`` run the
   same jobs with ET_EN off and on (``et_dci`` on random slots with real DCIs at
   list sizes 8 and 2) and compare every record field except CYCLES.
@@ -65,10 +89,30 @@ written in the testbench and sharing no code with the model or the design:
   COMMIT, CANCEL and shadow writes seen at the ports. The checker also fails a
   DEADLINE record that leaves before its slot's deadline.
 
+On the synthesized netlist (``dv/gate``) the result unit is not there to
+bind the tap into, so the DCI records of those runs are checked only against
+what the record allows, what was sent and the model, and the log says so.
+
 At the ports the expiry of a deadline is pinned exactly through ERR_STATUS:
 DEADLINE reads 0 in an access phase at s + 2 + V (s + 2 when V is below 1),
 ABORT in that cycle leaves no DEADLINE event, and ABORT one cycle later always
 shows one. The start of a job is not visible at the ports.
+
+An abort during the last sorting stage, a corner case of the requirements, is
+tested by ``abort_finish``. It writes ABORT once per slot, with its access
+phase in each cycle from the first cycle of a job's last sort to the cycle
+before the job's record enters the FIFO: 652 to 669 cycles after the strobe for
+job 0 (AL 8) and 989 to 1006 for job 1 (AL 2). These cycles were read once from
+a probe run on the sorter's valid flags, the core's ``o_res_valid`` and the
+close tokens. The last sort of job 0 takes its input at 652 and gives its
+survivors at 654, the core presents the result at 664 and the record enters the
+FIFO at 670. Each ABORT therefore lands before the record of the job it hits,
+and the case tells the model how many job records of the slot were posted
+before it. Every record of the slot and the summary are then compared exactly,
+with no alternative records and no masked counts. ``abort_finish_core_flag``
+runs the same case and also requires that a core result presented after its
+context's abort flag was set carries the core's own aborted flag, which the
+ports cannot show.
 
 Coverage
 --------
@@ -133,6 +177,11 @@ Lowest file, branches   ``cmr_ram_1r1w``,
                         35.0%
 Cover points hit        78 of 78             all
 ======================= ==================== ==================
+
+The cover points ``cp_abort_core_finish`` and ``cp_summary_after_take_discard``
+were added after that run and have not been through ``make coverage`` yet.
+Their tests hit them in the simulator's runs (``abort_finish`` and
+``summary_after_take``).
 
 The RAM wrappers are the lowest files because most of their lines are the
 macro choice, a constant function that runs at elaboration. The unreached
