@@ -3,15 +3,15 @@ module cmr_tb_decode_tap
   import cmr_pkg::*;
   import cmr_tb_decode_pkg::*;
 (
-    input logic      i_clk,
-    input logic      i_rst_n,
-    input logic      i_core_valid,
-    input logic      i_core_ready,
-    input core_res_t i_core_res,
-    input logic      i_close_valid,
-    input logic      i_close_ready,
-    input close_t    i_close,
-    input logic [1:0] i_ctx_aborted
+    input logic            i_clk,
+    input logic            i_rst_n,
+    input logic            i_core_valid,
+    input logic            i_core_ready,
+    input core_res_t       i_core_res,
+    input logic            i_close_valid,
+    input logic            i_close_ready,
+    input close_t          i_close,
+    input logic      [1:0] i_ctx_aborted
 );
 
   core_res_t taken[$];
@@ -50,9 +50,9 @@ module cmr_tb_decode_tap
           entry.occupied = result.occupied;
           entry.alive = result.alive;
           for (int p = 0; p < PATHS; p++) begin
-            entry.mask[p] = result.rnti_mask[p];
+            entry.mask[p]   = result.rnti_mask[p];
             entry.metric[p] = result.metric[p];
-            entry.info[p] = result.info[p];
+            entry.info[p]   = result.info[p];
           end
         end
         entered.push_back(entry);
@@ -97,8 +97,9 @@ module cmr_tb_decode_tap
       aborted_r <= i_ctx_aborted;
       if (check_core_flag && i_core_valid && !valid_r && aborted_r[i_core_res.job.ctx] &&
           !i_core_res.aborted) begin
-        $display("TEST FAILED: core result of job %0d presented without aborted, its context was aborted a cycle earlier",
-                 i_core_res.job.job);
+        $display(
+            "TEST FAILED: core result of job %0d presented without aborted, its context was aborted a cycle earlier",
+            i_core_res.job.job);
         $fatal(1, "TEST FAILED: core result not aborted");
       end
     end

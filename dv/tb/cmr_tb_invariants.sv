@@ -79,8 +79,9 @@ module cmr_tb_invariants (
   localparam int STATUS_NO_DCI = 1;
   localparam int STATUS_DEADLINE = 2;
 
-  // CRC interleaver pattern for K = 164, TS 38.212 Table 5.3.1.1-1 (as py3gpp
-  // gives it). Decoding index k of a job carries c of the entry's pattern value.
+  // CRC interleaver pattern for K = 164, TS 38.212 Table 5.3.1.1-1, as py3gpp
+  // gives it. Information bit k of a path, in decoding order, is c(Pi(k)).
+  // verilog_format: off
   localparam int INTERLEAVER_MAX[K_LIMIT] = '{
       0, 2, 4, 7, 9, 14, 19, 20, 24, 25, 26, 28, 31, 34, 42, 45,
       49, 50, 51, 53, 54, 56, 58, 59, 61, 62, 65, 66, 67, 69, 70, 71,
@@ -94,6 +95,7 @@ module cmr_tb_invariants (
       40, 146, 41, 147, 148, 149, 150, 151, 152, 153, 154, 155, 156, 157, 158, 159,
       160, 161, 162, 163
   };
+  // verilog_format: on
 
   // Active bank fields that a record can be checked against
   typedef struct packed {
@@ -294,10 +296,10 @@ module cmr_tb_invariants (
         if (beats >= 2 && record[0][63:60] == 4'd1 && record[0][59:58] == STATUS_DCI) begin
           if (model_count == MAX_DCIS) fail("expect.txt holds more DCIs than the checker");
           model_epoch[model_count] = epoch_of_queue;
-          model_slot[model_count] = record[0][55:40];
-          model_job[model_count] = int'(record[0][23:18]);
-          model_size[model_count] = int'(record[1][63:56]);
-          model_rnti[model_count] = record[1][51:36];
+          model_slot[model_count]  = record[0][55:40];
+          model_job[model_count]   = int'(record[0][23:18]);
+          model_size[model_count]  = int'(record[1][63:56]);
+          model_rnti[model_count]  = record[1][51:36];
           for (int w = 0; w < 3; w++)
           model_payload[model_count][w] = w + 2 < beats && w + 2 < 8 ? record[w+2] : '0;
           model_count++;
@@ -497,8 +499,7 @@ module cmr_tb_invariants (
 
   function automatic bit same_payload(input logic [63:0] left[3], input logic [63:0] right[3],
                                       input int size);
-    for (int w = 0; w < 3; w++)
-    if (((left[w] ^ right[w]) & payload_mask(w, size)) != 0) return 0;
+    for (int w = 0; w < 3; w++) if (((left[w] ^ right[w]) & payload_mask(w, size)) != 0) return 0;
     return 1;
   endfunction
 
@@ -522,17 +523,17 @@ module cmr_tb_invariants (
     if (entry.job != beats[0][23:18] || entry.desc != beats[0][17:12] ||
         entry.cce != beats[0][11:5] || entry.al != beats[0][4:2] ||
         entry.size != beats[0][1:0] || int'(entry.a) != size)
-      fail($sformatf("DCI of slot %0d job %0d differs from the job of its core result", slot,
-                     beats[0][23:18]));
+      fail($sformatf(
+           "DCI of slot %0d job %0d differs from the job of its core result", slot, beats[0][23:18]
+           ));
 
     path = -1;
     for (int p = 0; p < PATHS; p++)
-    if (entry.occupied[p] && entry.alive[p] &&
-        (path < 0 || entry.metric[p] < entry.metric[path]))
+    if (entry.occupied[p] && entry.alive[p] && (path < 0 || entry.metric[p] < entry.metric[path]))
       path = p;
     if (path < 0)
-      fail($sformatf("DCI of slot %0d job %0d from a core result with no live path", slot,
-                     entry.job));
+      fail($sformatf("DCI of slot %0d job %0d from a core result with no live path", slot, entry.job
+           ));
 
     // Interleaver of K bits: the entries of the K = 164 pattern that are at
     // least 164 - K, lowered by 164 - K
@@ -589,25 +590,29 @@ module cmr_tb_invariants (
     logic [23:0] crc;
     bit sent;
     bit expected;
-    crc = dci_crc_of(payload, size, rnti);
+    crc  = dci_crc_of(payload, size, rnti);
     sent = 0;
     for (int d = 0; d < dci_count; d++)
-    if (dci_epoch[d] == epoch && dci_slot[d] == slot && dci_size[d] == size &&
-        same_payload(payload, dci_payload[d], size) && dci_crc[d] == crc)
+    if (dci_epoch[d] == epoch && dci_slot[d] == slot && dci_size[d] == size && same_payload(
+            payload, dci_payload[d], size
+        ) && dci_crc[d] == crc)
       sent = 1;
     expected = 0;
     for (int m = 0; m < model_count; m++)
     if (model_epoch[m] == epoch && model_slot[m] == slot[15:0] && model_job[m] == job &&
         model_size[m] == size && model_rnti[m] == rnti &&
-        same_payload(payload, model_payload[m], size))
+        same_payload(
+            payload, model_payload[m], size
+        ))
       expected = 1;
     if (sent && expected) begin
       crcs_checked++;
       dcis_found++;
     end else if (expected) begin
       shared_false_alarms++;
-      $display("Invariants: slot %0d job %0d reports a DCI (A %0d, RNTI %04h) that was not sent, as the model does",
-               slot, job, size, rnti);
+      $display(
+          "Invariants: slot %0d job %0d reports a DCI (A %0d, RNTI %04h) that was not sent, as the model does",
+          slot, job, size, rnti);
     end else if (sent) begin
       fail($sformatf(
            "DCI of slot %0d job %0d (A %0d, RNTI %04h) was sent, but the model does not find it there",
@@ -698,12 +703,12 @@ module cmr_tb_invariants (
     bit tapped;
     entry_t entry;
     kind = int'(beats[0][63:60]);
-    gen  = beats[0][39:24];
+    gen = beats[0][39:24];
     slot = slot_index(beats[0][55:40]);
 
     // Every record but an overrun summary entered the FIFO with a close token
     tapped = 0;
-    entry  = '0;
+    entry = '0;
     if (tap_present && !(kind == 2 && beats[0][57])) begin
       if (entered.size() == 0) fail("record on the result stream that never entered the FIFO");
       entry  = entered.pop_front();
@@ -778,14 +783,17 @@ module cmr_tb_invariants (
     $display("Invariants: %0d DCI CRCs recomputed, %0d records checked for GEN and SLOT",
              crcs_checked, records_checked);
     if (tap_present)
-      $display("Invariants: %0d DCI records checked against the CRC of their decoded codeword",
-               codewords_checked);
+      $display(
+          "Invariants: %0d DCI records checked against the CRC of their decoded codeword",
+          codewords_checked
+      );
     else
       $display(
           "Invariants: no core results in this build (netlist), so no DCI was checked against its decoded codeword"
       );
-    $display("Invariants: %0d of %0d DCIs sent were found, %0d DCIs found were not sent and the model reports them too",
-             dcis_found, dci_count, shared_false_alarms);
+    $display(
+        "Invariants: %0d of %0d DCIs sent were found, %0d DCIs found were not sent and the model reports them too",
+        dcis_found, dci_count, shared_false_alarms);
     if (deadlines_timed > 0)
       $display(
           "Invariants: %0d DEADLINE records timed, the closest %0d cycles after its deadline",

@@ -571,9 +571,10 @@ module tb_sched;
       // Discarded beats for the next cycle
       disc_open <= 1'b0;
       disc_drop <= 1'b0;
-      if ((disc_en && have_open && rnd(1, 100) <= disc_pct) ||
-          (cyc + 1 >= plan_first_from && cyc + 1 <= plan_first_to) ||
-          (cyc + 1 >= plan_second_from && cyc + 1 <= plan_second_to)) begin
+      if ((disc_en && have_open && rnd(
+              1, 100
+          ) <= disc_pct) || (cyc + 1 >= plan_first_from && cyc + 1 <= plan_first_to) ||
+              (cyc + 1 >= plan_second_from && cyc + 1 <= plan_second_to)) begin
         if (prev_opened) disc_open <= 1'b1;
         else disc_drop <= 1'b1;
       end
@@ -742,7 +743,7 @@ module tb_sched;
         check(tok.short_slot == sb_short[tok.ctx], "summary short flag");
         sum_summary_beats += int'(tok.beats);
         sl_sum_beats[seq] = int'(tok.beats);
-        sl_take_cyc[seq] = cyc;
+        sl_take_cyc[seq]  = cyc;
       end
     endcase
   endtask
@@ -1317,7 +1318,7 @@ module tb_sched;
     strobe();
     tick(1);
     plan_first_from = sl_strobe_cyc[seq_a] + v[0];
-    plan_first_to = sl_strobe_cyc[seq_a] + v[0] + v[1] - 1;
+    plan_first_to   = sl_strobe_cyc[seq_a] + v[0] + v[1] - 1;
     while (cyc < sl_strobe_cyc[seq_a] + 100) tick(1);
 
     // Slot B, whose summary queues behind A's
@@ -1335,11 +1336,10 @@ module tb_sched;
     // The case must have happened as planned
     check(sl_take_cyc[seq_a] == take, $sformatf(
           "summary of slot %0d taken in cycle %0d, planned %0d", seq_a, sl_take_cyc[seq_a], take));
-    check(sl_show_cyc[seq_b] == take + 1, $sformatf(
-          "summary of slot %0d presented %0d cycles after the take",
-          seq_b,
-          sl_show_cyc[seq_b] - take
-          ));
+    check(
+        sl_show_cyc[seq_b] == take + 1, $sformatf(
+        "summary of slot %0d presented %0d cycles after the take", seq_b, sl_show_cyc[seq_b] - take
+        ));
     check(v[1] == 0 || sl_show_cyc[seq_a] > plan_first_to, "phase 1 not before the first summary");
     check(sl_show_cyc[seq_a] < take + v[2], "phase 2 not after the first summary is presented");
     stall <= 1'b0;
@@ -1360,9 +1360,10 @@ module tb_sched;
           v[5],
           v[6]
           ));
-    $display("spill plan %0d: summaries presented %0d and %0d cycles after their strobes, BEATS %0d %0d %0d",
-             plan, sl_show_cyc[seq_a] - sl_strobe_cyc[seq_a], sl_show_cyc[seq_b] - sl_strobe_cyc[seq_b],
-             sl_sum_beats[seq_a], sl_sum_beats[seq_b], sl_sum_beats[seq_c]);
+    $display(
+        "spill plan %0d: summaries presented %0d and %0d cycles after their strobes, BEATS %0d %0d %0d",
+        plan, sl_show_cyc[seq_a] - sl_strobe_cyc[seq_a], sl_show_cyc[seq_b] - sl_strobe_cyc[seq_b],
+        sl_sum_beats[seq_a], sl_sum_beats[seq_b], sl_sum_beats[seq_c]);
   endtask
 
   task automatic run_random();
