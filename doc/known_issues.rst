@@ -111,12 +111,12 @@ Weaknesses
   closest record of the tests leaves 386 cycles after its deadline), and the
   split of discarded beats around a context release is checked as a sum, not
   to the cycle.
-* The CRC invariant takes the decoded codeword from the core result that a
-  record was made from, through a tap bound into the result unit. It relies on
-  the core result and the close tokens as the microarchitecture describes them,
-  so a fault that hands the result unit the wrong core result is seen only as a
-  record that differs from the model. The tap cannot be bound into the
-  synthesized netlist, where the invariant is not checked against the codeword.
+* The CRC invariant reads the decoded codeword from the core result that a
+  record was made from, through a tap bound to the result unit's ports, and
+  pairs records with core results in the order that the microarchitecture
+  gives. The tap cannot be bound into the synthesized netlist, so there the DCI
+  records are checked only against what the record allows, what was sent and
+  the model.
 * ``abort_finish`` finds its ABORT cycles from a probe run of this release.
   A change of the decode timing moves the last sort and the finishing cycle,
   and the case then no longer hits them and can fail on a record that entered
