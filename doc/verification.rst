@@ -110,9 +110,10 @@ FIFO at 670. Each ABORT therefore lands before the record of the job it hits,
 and the case tells the model how many job records of the slot were posted
 before it. Every record of the slot and the summary are then compared exactly,
 with no alternative records and no masked counts. ``abort_finish_core_flag``
-runs the same case and also requires that a core result presented after its
-context's abort flag was set carries the core's own aborted flag, which the
-ports cannot show.
+runs the same case and also requires that a core result presented while its
+context's abort flag has been set for at least one cycle carries the core's own
+aborted flag, which the ports cannot show. It fails on this release and is
+listed as a known issue.
 
 Coverage
 --------
@@ -180,8 +181,8 @@ Cover points hit        78 of 78             all
 
 The cover points ``cp_abort_core_finish`` and ``cp_summary_after_take_discard``
 were added after that run and have not been through ``make coverage`` yet.
-Their tests hit them in the simulator's runs (``abort_finish`` and
-``summary_after_take``).
+Their data files of the Verilator runs of ``abort_finish`` (2 hits) and
+``summary_after_take`` (1 hit) count them.
 
 The RAM wrappers are the lowest files because most of their lines are the
 macro choice, a constant function that runs at elaboration. The unreached
