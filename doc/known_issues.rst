@@ -116,7 +116,9 @@ Weaknesses
   pairs records with core results in the order that the microarchitecture
   gives. The tap cannot be bound into the synthesized netlist, so there the DCI
   records are checked only against what the record allows, what was sent and
-  the model.
+  the model. No test makes a false alarm, so the branch that passes a DCI that
+  was not sent because the model reports it too has run only on a copy of the
+  checker that ignored the DCIs sent.
 * ``abort_finish`` finds its ABORT cycles from a probe run of this release.
   A change of the decode timing moves the last sort and the finishing cycle,
   and the case then no longer hits them and can fail on a record that entered
