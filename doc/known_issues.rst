@@ -111,15 +111,23 @@ Weaknesses
 * The CRC tracker's chunk counter takes events of at most 32 bits. Only the
   code constructor's node sizes keep events within that limit, which the
   tracker proofs assume and the simulation checkers assert.
-* The scheduler's summary counters now move the spilled beat count one cycle
-  after a summary is taken. The case of a summary shown in the cycle right
-  after a take has not been seen in simulation.
-* The top-level CRC check compares each DCI record with the DCIs sent in its
-  slot, so a true false alarm of the decoder would fail the test. The check
-  that no DEADLINE record leaves before its deadline is loose (the closest
-  record of the tests leaves 386 cycles after its deadline), and the split of
-  discarded beats around a context release is checked as a sum, not to the
-  cycle.
+* The check that no DEADLINE record leaves before its deadline is loose (the
+  closest record of the tests leaves 386 cycles after its deadline), and the
+  split of discarded beats around a context release is checked as a sum, not
+  to the cycle.
+* The CRC invariant reads the decoded codeword from the core result that a
+  record was made from, through a tap bound to the result unit's ports, and
+  pairs records with core results in the order that the microarchitecture
+  gives. The tap cannot be bound into the synthesized netlist, so there the DCI
+  records are checked only against what the record allows, what was sent and
+  the model. No test makes a false alarm, so the branch that passes a DCI that
+  was not sent because the model reports it too has run only on a copy of the
+  checker that ignored the DCIs sent.
+* ``abort_finish`` finds its ABORT cycles from a probe run of this release.
+  A change of the decode timing moves the last sort and the finishing cycle,
+  and the case then no longer hits them and can fail on a record that entered
+  the FIFO before the ABORT. ``cp_abort_core_finish`` shows whether an ABORT
+  still lands in the cycle the core's result is taken.
 * The deadline tests place the expiry against job start cycles that were
   observed from the design in a run with the deadline far away, because the
   specification does not give them. They check that every job starts in its
