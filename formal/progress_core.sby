@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 32
+depth 6
 
 [engines]
 smtbmc yices
@@ -11,9 +11,10 @@ hierarchy -top cmr_progress_formal
 proc
 flatten
 memory_collect
+# Queue entries become flops here, so that only their bit counts stay in the proof
+memory_map
 cutpoint -blackbox
 cutpoint w:u_core.u_tracker.alive_r
-delete c:* t:$check t:$assert t:$assume %u %u %ci* %d
 opt_clean
 prep -top cmr_progress_formal
 

@@ -3,6 +3,7 @@ package cmr_scl_progress_pkg;
   import cmr_pkg::*;
 
   localparam int unsigned AGE_W = 8;
+  localparam int unsigned SINCE_W = 4;
 
   // Start to the first node's first beat, the last node's done to the finish
   // (before the tracker's chunks), and a stop to the finish
@@ -35,6 +36,29 @@ package cmr_scl_progress_pkg;
       end
     end
     return total;
+  endfunction
+
+  // Walk cycles still to come in a step walk: the rest of the current step, a
+  // pending bubble, and the steps below it down to the node
+  function automatic logic [AGE_W-1:0] walk_left(logic [3:0] parent, logic [4:0] beat, logic gap,
+                                                 node_t node);
+    logic [AGE_W-1:0] total;
+    total = AGE_W'(gap) + step_cycles(parent) - AGE_W'(beat);
+    if ((step_cycles(parent) == AGE_W'(2)) && (parent - 1 > node.size_log)) total = total + 1'b1;
+    for (int stage = 1; stage <= NLOG_MAX; stage++) begin
+      if ((stage < parent) && (stage > node.size_log)) begin
+        total = total + step_cycles(stage);
+        if ((step_cycles(stage) == AGE_W'(2)) && (stage - 1 > node.size_log)) begin
+          total = total + 1'b1;
+        end
+      end
+    end
+    return total;
+  endfunction
+
+  // Tracker chunks of an event of this many information bits
+  function automatic logic [AGE_W-1:0] nbits_chunks(logic [5:0] nbits);
+    return (nbits <= 6'd8) ? AGE_W'(1) : AGE_W'((7'(nbits) + 7'd7) >> 3);
   endfunction
 
   // Sorter rounds of a node
