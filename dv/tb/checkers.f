@@ -10,6 +10,7 @@ dv/cover/cmr_top_cover.sv
 dv/sva/cmr_path_sorter_sva.sv
 dv/sva/cmr_scl_progress_pkg.sv
 dv/sva/cmr_scl_progress_sva.sv
+dv/sva/cmr_scl_progress_inv_sva.sv
 dv/sva/cmr_regs_sva.sv
 dv/sva/cmr_sched_sva.sv
 dv/sva/cmr_result_sva.sv

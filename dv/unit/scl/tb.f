@@ -5,4 +5,5 @@ dv/unit/scl/tb_scl.sv
 dv/sva/cmr_path_sorter_sva.sv
 dv/sva/cmr_scl_progress_pkg.sv
 dv/sva/cmr_scl_progress_sva.sv
+dv/sva/cmr_scl_progress_inv_sva.sv
 dv/sva/cmr_scl_tracker_sva.sv
