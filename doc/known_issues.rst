@@ -56,11 +56,6 @@ Not built or not proved
 
 * The units have been laid out alone only, so the paths between them are timed
   against the port budgets and not together.
-* The progress proof of the SCL core (``formal/progress_core``) is undecided:
-  its base case finds no counterexample in 16 cycles from reset, and its
-  induction step at depth 32 does not finish. ``make formal`` runs it for
-  120 s and reports it as XFAIL. The bound itself is asserted in every
-  simulation that builds the core.
 * No proof bounds the time from ABORT to ABORT_DONE. The summary of an aborted
   slot waits until its packet has ended (TLAST or the next strobe), as
   specified, so ABORT_DONE has no bound of its own while the soft-bit stream

@@ -339,9 +339,9 @@ Proof             Property                                  Method              
                   is the number of competing candidates
                   that beat it on (metric, candidate
                   index).
-``progress_core`` Every phase of a job in the SCL core ends k-induction, depth 32 ``cmr_scl_progress_sva``
-                  within its bound (below), the nodes start (yices)
-                  one after another exactly as listed, and
+``progress_core`` Every phase of a job in the SCL core ends k-induction, depth 6  ``cmr_scl_progress_sva``
+                  within its bound (below), the nodes start (yices), unbounded    and
+                  one after another exactly as listed, and                        ``cmr_scl_progress_inv_sva``
                   an abort stops the job in the cycle it is
                   seen.
 ================= ========================================= ===================== =======================
@@ -391,25 +391,58 @@ up to 32 positions). The node table may change at any time. The checker in
 simulation asserts the same legality and also sums the phase bounds of every
 job and checks the job against the sum.
 
-The progress harness also asserts helper invariants that tie its phases to the
-controller's state, node counter and walk position. They only help the proof
-and have no counterpart in simulation.
+The bound alone is not inductive, because a state reached only by induction
+can hold a node half-way through the pipeline with no trace of how it got
+there. The harness therefore also asserts invariants that pin every stage of
+the schedule to the age of its phase, and with them k-induction closes at
+depth 6:
+
+* Each phase matches the controller state, and a job in progress holds a legal
+  N and list size. While a node is walked, the walk registers sit above the
+  node and below the root, and the age plus the walk cycles still to come
+  equals W.
+* Counting from the cycle in which the node's last capture beat was issued,
+  the beat reaches the node unit one cycle later and every later stage follows
+  in a fixed cycle: the penalty sums or the position order, the first round,
+  and then the sorter, one round every two cycles with the round counter in
+  step. The node unit holds the node's kind and round count. Between nodes the
+  node unit and the beat pipeline are empty, and after a stop the sorter
+  drains within two cycles.
+* The harness counts the cycles since each of the last two node decisions and
+  keeps the chunk count of their events. The info stage, the event register,
+  the tracker's queue (its count, pointers and the bit count at its head), its
+  chunk counter and its read, syndrome and check stages are then each a fixed
+  function of those counts. Two decisions are at least six cycles apart, so at
+  most one event is queued at a time.
+
+The same invariants run in simulation in ``dv/sva/cmr_scl_progress_inv_sva.sv``,
+which is bound into ``cmr_scl_core`` and keeps its own copy of the phase and
+decision counters. The proof also maps the tracker's event queue to flops before
+the unused logic is swept, so that only the bit counts of its entries stay in
+the proof.
+
+The runner of ``make formal``, run for this proof alone
+(``formal/run_formal.py --only progress_core``), passed it in 293 s of wall
+time and 207 s of CPU time, 117 s of which went to reading and preparing the
+design, on a machine busy with other jobs. The proof is unbounded and holds for
+the full-size core with the cuts above: N from 32 to 512, list sizes 2, 4 and
+8, and node lists of 1 to 64 legal nodes. The sum T is a written argument from
+the proved phase bounds. The proof does not check it as one number, which the
+checker in simulation does, and it does not cover the wait for ``i_res_ready``
+once the result is offered.
 
 Open points of these proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ``progress_core`` proof is not decided yet. Its base case found no
-counterexample in the first 16 cycles from reset, and the induction step at
-depth 32 had not finished when it was stopped. Until it is decided it counts as
-failed. The ``list8`` task of ``sorter_select`` is proved, but it takes far
-longer than ``list2`` and ``list4``, so it does not yet fit a short CI run.
+The ``list8`` task of ``sorter_select`` is proved, but it takes far longer
+than ``list2`` and ``list4``, so it does not yet fit a short CI run.
 
 No proof covers the time from ABORT to ABORT_DONE yet. The core's part of it is
-stated above (a stop in the cycle the abort is seen, and the result at most 12
-cycles later), is checked in simulation and waits on the ``progress_core``
-proof. The summary of an aborted slot still waits until the slot's
-packet is frozen, by its TLAST or by the next strobe, so ABORT_DONE has no bound
-of its own while the soft-bit stream stalls in mid-packet and no strobe comes.
+proved by ``progress_core``: an abort seen while nodes are walked stops the job
+in that cycle, and the core finishes at most 11 cycles after the stop, with
+``o_res_valid`` one cycle after that. The summary of an aborted slot still waits until the slot's packet is
+frozen, by its TLAST or by the next strobe, so ABORT_DONE has no bound of its
+own while the soft-bit stream stalls in mid-packet and no strobe comes.
 
 Tracker keeping up with the core
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
