@@ -9,25 +9,25 @@ module cmr_progress_formal_check
     input logic i_rst_n,
 
     // Controller ports
-    input logic                  i_job_begin,
-    input logic [NODE_IDX_W-1:0] i_node_count,
-    input logic                  i_node_start,
-    input node_t                 i_node,
-    input logic                  i_node_done,
-    input logic                  i_aborted,
-    input logic                  i_flush,
-    input logic                  i_finish,
+    input logic                   i_job_begin,
+    input logic  [NODE_IDX_W-1:0] i_node_count,
+    input logic                   i_node_start,
+    input node_t                  i_node,
+    input logic                   i_node_done,
+    input logic                   i_aborted,
+    input logic                   i_flush,
+    input logic                   i_finish,
 
     // Controller state
-    input job_t                  i_job_r,
-    input logic [           2:0] i_state,
-    input logic [           2:0] i_drain,
-    input logic [           3:0] i_parent,
-    input logic [           4:0] i_beat,
-    input logic                  i_gap,
-    input node_t                 i_node_r,
-    input logic [NODE_IDX_W-1:0] i_nodes_left,
-    input logic [           1:0] i_fetch_age,
+    input job_t                   i_job_r,
+    input logic  [           2:0] i_state,
+    input logic  [           2:0] i_drain,
+    input logic  [           3:0] i_parent,
+    input logic  [           4:0] i_beat,
+    input logic                   i_gap,
+    input node_t                  i_node_r,
+    input logic  [NODE_IDX_W-1:0] i_nodes_left,
+    input logic  [           1:0] i_fetch_age,
 
     // Beat pipeline
     input logic i_step_valid,
@@ -37,18 +37,18 @@ module cmr_progress_formal_check
     input logic i_capture_last,
 
     // Node unit and sorter
-    input logic                  i_busy,
-    input node_type_e            i_kind,
-    input logic       [     3:0] i_rounds,
-    input logic       [     3:0] i_round,
-    input logic                  i_last_round,
-    input logic                  i_sum_valid,
-    input logic                  i_sum_last,
-    input logic                  i_order_valid,
-    input logic                  i_rank_valid,
-    input logic                  i_first_ready,
-    input logic                  i_sort_stage1,
-    input logic                  i_sort_out,
+    input logic             i_busy,
+    input node_type_e       i_kind,
+    input logic       [3:0] i_rounds,
+    input logic       [3:0] i_round,
+    input logic             i_last_round,
+    input logic             i_sum_valid,
+    input logic             i_sum_last,
+    input logic             i_order_valid,
+    input logic             i_rank_valid,
+    input logic             i_first_ready,
+    input logic             i_sort_stage1,
+    input logic             i_sort_out,
 
     // Event path and tracker
     input logic       i_info_update,
@@ -228,8 +228,11 @@ module cmr_progress_formal_check
         assert ((i_parent > i_node_r.size_log) && (i_parent <= 4'(i_job_r.n_log)));
         assert (AGE_W'(i_beat) < step_cycles(i_parent));
         assert (!i_gap || ((i_beat == '0) && (i_parent == 4'd4)));
-        assert (age_r + walk_left(i_parent, i_beat, i_gap, i_node_r) ==
-                walk_cycles(i_node_r, i_job_r.n_log));
+        assert (age_r + walk_left(
+            i_parent, i_beat, i_gap, i_node_r
+        ) == walk_cycles(
+            i_node_r, i_job_r.n_log
+        ));
       end
       if ((phase_r == P_NODE) && (i_state == S_NODE)) begin
         assert (age_r >= walk_cycles(i_node_r, i_job_r.n_log));
@@ -414,17 +417,17 @@ module cmr_progress_formal
   end
 
   // Core signals under check
-  logic       job_begin;
-  job_t       job_r;
-  logic [2:0] state;
-  logic [2:0] drain;
-  logic [3:0] parent;
-  logic [4:0] beat;
-  logic       gap;
-  node_t      node_r;
-  node_t      fetch_r;
-  logic [NODE_IDX_W-1:0] nodes_left;
-  logic [1:0] fetch_age;
+  logic                   job_begin;
+  job_t                   job_r;
+  logic  [           2:0] state;
+  logic  [           2:0] drain;
+  logic  [           3:0] parent;
+  logic  [           4:0] beat;
+  logic                   gap;
+  node_t                  node_r;
+  node_t                  fetch_r;
+  logic  [NODE_IDX_W-1:0] nodes_left;
+  logic  [           1:0] fetch_age;
 
   assign job_begin  = i_start && ready;
   assign job_r      = u_core.u_ctrl.job_r;

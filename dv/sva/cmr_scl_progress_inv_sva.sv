@@ -7,24 +7,24 @@ module cmr_scl_progress_inv_sva
     input logic i_rst_n,
 
     // Controller ports
-    input logic                  i_job_begin,
-    input logic [NODE_IDX_W-1:0] i_node_count,
-    input logic                  i_node_start,
-    input node_t                 i_node,
-    input logic                  i_node_done,
-    input logic                  i_flush,
-    input logic                  i_finish,
+    input logic                   i_job_begin,
+    input logic  [NODE_IDX_W-1:0] i_node_count,
+    input logic                   i_node_start,
+    input node_t                  i_node,
+    input logic                   i_node_done,
+    input logic                   i_flush,
+    input logic                   i_finish,
 
     // Controller state
-    input job_t                  i_job_r,
-    input logic [           2:0] i_state,
-    input logic [           2:0] i_drain,
-    input logic [           3:0] i_parent,
-    input logic [           4:0] i_beat,
-    input logic                  i_gap,
-    input node_t                 i_node_r,
-    input logic [NODE_IDX_W-1:0] i_nodes_left,
-    input logic [           1:0] i_fetch_age,
+    input job_t                   i_job_r,
+    input logic  [           2:0] i_state,
+    input logic  [           2:0] i_drain,
+    input logic  [           3:0] i_parent,
+    input logic  [           4:0] i_beat,
+    input logic                   i_gap,
+    input node_t                  i_node_r,
+    input logic  [NODE_IDX_W-1:0] i_nodes_left,
+    input logic  [           1:0] i_fetch_age,
 
     // Beat pipeline
     input logic i_step_valid,
@@ -34,18 +34,18 @@ module cmr_scl_progress_inv_sva
     input logic i_capture_last,
 
     // Node unit and sorter
-    input logic                  i_busy,
-    input node_type_e            i_kind,
-    input logic       [     3:0] i_rounds,
-    input logic       [     3:0] i_round,
-    input logic                  i_last_round,
-    input logic                  i_sum_valid,
-    input logic                  i_sum_last,
-    input logic                  i_order_valid,
-    input logic                  i_rank_valid,
-    input logic                  i_first_ready,
-    input logic                  i_sort_stage1,
-    input logic                  i_sort_out,
+    input logic             i_busy,
+    input node_type_e       i_kind,
+    input logic       [3:0] i_rounds,
+    input logic       [3:0] i_round,
+    input logic             i_last_round,
+    input logic             i_sum_valid,
+    input logic             i_sum_last,
+    input logic             i_order_valid,
+    input logic             i_rank_valid,
+    input logic             i_first_ready,
+    input logic             i_sort_stage1,
+    input logic             i_sort_out,
 
     // Event path and tracker
     input logic       i_info_update,
@@ -221,21 +221,30 @@ module cmr_scl_progress_inv_sva
   // The walk
   a_node_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == P_NODE) |->
-                   (limit_r == node_period(i_node_r, i_job_r.n_log, i_job_r.list_code)) &&
-                   (chunks_r == event_chunks(i_node_r)) && (chunks_r >= 1) && (chunks_r <= 4) &&
-                   node_legal(i_node_r, i_job_r.n_log));
+                   (limit_r == node_period(
+      i_node_r, i_job_r.n_log, i_job_r.list_code
+  )) && (chunks_r == event_chunks(
+      i_node_r
+  )) && (chunks_r >= 1) && (chunks_r <= 4) && node_legal(
+      i_node_r, i_job_r.n_log
+  ));
   a_walk_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (phase_r == P_NODE) && (i_state == S_STEP) |->
                    (i_parent > i_node_r.size_log) && (i_parent <= 4'(i_job_r.n_log)) &&
-                   (AGE_W'(i_beat) < step_cycles(i_parent)) &&
-                   (!i_gap || ((i_beat == '0) && (i_parent == 4'd4))) &&
-                   (age_r + walk_left(i_parent, i_beat, i_gap, i_node_r) ==
-                    walk_cycles(i_node_r, i_job_r.n_log)));
+                   (AGE_W'(i_beat) < step_cycles(
+      i_parent
+  )) && (!i_gap || ((i_beat == '0) && (i_parent == 4'd4))) && (age_r + walk_left(
+      i_parent, i_beat, i_gap, i_node_r
+  ) == walk_cycles(
+      i_node_r, i_job_r.n_log
+  )));
   a_walk_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (phase_r == P_NODE) && (i_state == S_NODE) |->
-                   (age_r >= walk_cycles(i_node_r, i_job_r.n_log)));
+                   (age_r >= walk_cycles(
+      i_node_r, i_job_r.n_log
+  )));
 
   // The node pipeline, quiet between nodes
   a_pipe_quiet :
@@ -253,8 +262,9 @@ module cmr_scl_progress_inv_sva
   a_node_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == P_NODE) |->
                    i_busy && (i_kind == i_node_r.kind) &&
-                   (AGE_W'(i_rounds) == node_rounds(i_node_r, i_job_r.list_code)) &&
-                   (i_last_round == ((i_round + 1'b1) == i_rounds)));
+                   (AGE_W'(i_rounds) == node_rounds(
+      i_node_r, i_job_r.list_code
+  )) && (i_last_round == ((i_round + 1'b1) == i_rounds)));
   a_node_capture :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == P_NODE) |->
                    ((i_step_valid && i_step_capture && i_step_last) == (after_walk == 0)) &&
@@ -295,22 +305,25 @@ module cmr_scl_progress_inv_sva
                    (i_info_update == (since == 1)) && (i_info_event == (since == 2)) &&
                    (i_event == (since == 3)));
   a_event_bits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ((since != 1) || (nbits_chunks(i_info_nbits) == event_chunks_r)) &&
-                   ((since != 2) || (nbits_chunks(i_info_event_nbits) == event_chunks_r)) &&
-                   ((since != 3) || (nbits_chunks(i_event_nbits) == event_chunks_r)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((since != 1) || (nbits_chunks(
+      i_info_nbits
+  ) == event_chunks_r)) && ((since != 2) || (nbits_chunks(
+      i_info_event_nbits
+  ) == event_chunks_r)) && ((since != 3) || (nbits_chunks(
+      i_event_nbits
+  ) == event_chunks_r)));
   a_tracker_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (i_tracker_ready || ((since_r == '1) && (since_prev_r == '1))) &&
                    (32'(i_tracker_count) == 32'(issue_last) + 32'(issue_prev)) &&
                    (i_tracker_write_ptr == i_tracker_read_ptr + 2'(i_tracker_count)));
   a_tracker_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   issue_last ? ((nbits_chunks(i_tracker_head_nbits) == event_chunks_r) &&
-                                 (AGE_W'(i_tracker_chunk) == since - 4)) :
-                   issue_prev ? ((nbits_chunks(i_tracker_head_nbits) == event_chunks_prev_r) &&
-                                 (AGE_W'(i_tracker_chunk) == since_prev - 4)) :
-                   (i_tracker_chunk == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_last ? ((nbits_chunks(
+      i_tracker_head_nbits
+  ) == event_chunks_r) && (AGE_W'(i_tracker_chunk) == since - 4)) : issue_prev ? ((nbits_chunks(
+      i_tracker_head_nbits
+  ) == event_chunks_prev_r) && (AGE_W'(i_tracker_chunk) == since_prev - 4)) :
+      (i_tracker_chunk == '0));
   a_tracker_stages :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (i_tracker_read == (read_last || read_prev)) &&
