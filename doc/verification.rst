@@ -419,12 +419,16 @@ The same invariants run in simulation in ``dv/sva/cmr_scl_progress_inv_sva.sv``,
 which is bound into ``cmr_scl_core`` and keeps its own copy of the phase and
 decision counters. The proof also maps the tracker's event queue to flops before
 the unused logic is swept, so that only the bit counts of its entries stay in
-the proof.
+the proof. Both read registers of the controller, node unit, sorter and tracker
+by name, so a renamed register or a stage added to the schedule (for example a
+third sorter cycle per round) fails them until the invariants and the phase
+bounds follow the change.
 
 The runner of ``make formal``, run for this proof alone
-(``formal/run_formal.py --only progress_core``), passed it in 293 s of wall
-time and 207 s of CPU time, 117 s of which went to reading and preparing the
-design, on a machine busy with other jobs. The proof is unbounded and holds for
+(``formal/run_formal.py --only progress_core``), passed it in 156 s of wall
+time and 193 s of CPU time, 110 s of which went to reading and preparing the
+design. The base case and the induction step run side by side. An earlier run
+on a machine busy with other jobs took 293 s. The proof is unbounded and holds for
 the full-size core with the cuts above: N from 32 to 512, list sizes 2, 4 and
 8, and node lists of 1 to 64 legal nodes. The sum T is a written argument from
 the proved phase bounds. The proof does not check it as one number, which the

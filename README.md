@@ -120,7 +120,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Core result to the record's last beat, A = 140 | 19 cycles | at most 40 | `make test` (dv/unit/result, latency) |
 | Line / branch coverage over `rtl/`, lowest file | 94.9% (1,333 of 1,404) / 96.7% (5,036 of 5,208); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan hit | 78 of 78 | all | `make coverage` |
-| Formal proofs | 17 of 18 tasks passed in the release's run (scheduler, expansion, close queue, result unit, FIFO, generations, sorter at L = 2, 4 and 8, tracker), with the SCL progress bound undecided; the progress bound has since passed alone (k-induction, depth 6, 293 s), and the whole target has not been run again | every proof passes | `make formal` (progress bound: `formal/run_formal.py --only progress_core`) |
+| Formal proofs | 17 of 18 tasks passed in the release's run (scheduler, expansion, close queue, result unit, FIFO, generations, sorter at L = 2, 4 and 8, tracker), with the SCL progress bound undecided; the progress bound has since passed alone (k-induction, depth 6, 156 s), and the whole target has not been run again | every proof passes | `make formal` (progress bound: `formal/run_formal.py --only progress_core`) |
 | Mutants killed, proved equivalent, waived | 27 / 2 / 1 of 30 | at most 2 waived | `make mutants` |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack | +14.9 ps (0 failing endpoints), 409,751 cells, 64,247 um² | no negative slack | `make synth` |
 | Layout at 2.5 ns, WC and BC corners, units laid out alone (`cmr_sched`, `cmr_result`, `cmr_rate_recovery`, `cmr_code_constructor`, `cmr_regs`) | worst setup +109.1 ps (WC), worst hold +19.0 ps (BC), 0 router DRC violations, every net routed, each proved equal to its RTL | no negative slack, no DRC violation, every net routed, proved | `make pnr` (PNR_TOPS as listed, with `cmr_softbit_buf`) |
