@@ -51,6 +51,7 @@ module cmr_sched
   logic open_ctx;
   logic expanding;
   logic [1:0] expired;
+  logic [1:0] prep_stop;
   logic summary_show;
   logic summary_take;
   logic [BEAT_CNT_W-1:0] summary_beats;
@@ -98,6 +99,7 @@ module cmr_sched
       .o_ctx_busy     (o_ctx_busy),
       .o_abort_busy   (o_abort_busy),
       .o_expired      (expired),
+      .o_prep_stop    (prep_stop),
       .i_disc_open    (i_disc_open),
       .i_disc_drop    (i_disc_drop),
       .i_summary_show (summary_show),
@@ -144,6 +146,7 @@ module cmr_sched
       .i_ctx_cfg         (ctx_cfg),
       .i_halt_abort      (halt_abort),
       .i_expired         (expired),
+      .i_prep_stop       (prep_stop),
       .i_sb_frozen       (i_sb_frozen),
       .i_sb_short        (i_sb_short),
       .o_prep_start      (o_prep_start),

@@ -21,6 +21,7 @@ module cmr_sched_seq
     input  slot_cfg_t  [1:0]                 i_ctx_cfg,
     input  logic       [1:0]                 i_halt_abort,
     input  logic       [1:0]                 i_expired,
+    input  logic       [1:0]                 i_prep_stop,
     input  logic       [1:0]                 i_sb_frozen,
     input  logic       [1:0]                 i_sb_short,
     output logic                             o_prep_start,
@@ -80,8 +81,8 @@ module cmr_sched_seq
     avail = pend_r[cur_r] && (next_r < i_count[cur_r]);
     halt = i_halt_abort[cur_r] || i_expired[cur_r];
     q_room = !q_valid_r[PREP_DEPTH-1];
-    prep = avail && !halt && i_rr_ready && i_cc_ready && !llr_busy_r[buf_r] &&
-           !cc_busy_r[buf_r] && i_close_room && q_room;
+    prep = avail && !i_halt_abort[cur_r] && !i_prep_stop[cur_r] && i_rr_ready && i_cc_ready &&
+           !llr_busy_r[buf_r] && !cc_busy_r[buf_r] && i_close_room && q_room;
     retire = avail && halt && i_close_room;
     summary = pend_r[cur_r] && !avail && i_exp_done[cur_r] && i_sb_frozen[cur_r] && i_close_room;
   end
@@ -326,6 +327,13 @@ module cmr_sched_seq
     (!i_core_llr_release || llr_busy_r[llr_rel_r]) &&
     (!i_res_cc_release || cc_busy_r[cc_rel_r]))
   else $error("release of a free buffer");
+
+  // A job reads its soft bits from the cycle after its preparation starts, and
+  // that read must begin before the slot's deadline expires
+  a_prep_before_expiry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    prep |-> !i_expired[cur_r] ##1 !i_expired[chk_prep_ctx_r])
+  else $error("preparation in the cycle before the deadline expiry or later");
 
   a_index_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) next_r <= job_idx_t'(LIST_LEN))

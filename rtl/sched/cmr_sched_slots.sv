@@ -24,6 +24,7 @@ module cmr_sched_slots
     output logic      [           1:0] o_ctx_busy,
     output logic                       o_abort_busy,
     output logic      [           1:0] o_expired,
+    output logic      [           1:0] o_prep_stop,
     input  logic                       i_disc_open,
     input  logic                       i_disc_drop,
     input  logic                       i_summary_show,
@@ -60,8 +61,11 @@ module cmr_sched_slots
   logic dl_load_r;
   logic dl_ctx_r;
   logic signed [DEADLINE_W-1:0] dl_value;
+  logic dl_value_low;
+  logic dl_value_near;
   logic [1:0] dl_armed_r;
   logic [1:0][CPMS_W-1:0] dl_cnt_r;
+  logic [1:0] dl_stop_r;
 
   // Abort
   logic [1:0] aborted_r;
@@ -74,6 +78,11 @@ module cmr_sched_slots
   overrun_t [1:0] overrun_r;
   overrun_t [1:0] overrun_nxt;
   logic drop_to_entry;
+  overrun_t entry_now;
+  overrun_t entry_nxt;
+  logic entry_new;
+  logic [SEQ_W-1:0] count_inc;
+  logic [BEAT_CNT_W-1:0] beats_inc;
   logic [1:0] beats_add;
   logic [BEAT_CNT_W:0] beats_sum;
   logic [BEAT_CNT_W:0] spill_sum;
@@ -157,6 +166,9 @@ module cmr_sched_slots
       {{(DEADLINE_W - GUARD_W) {1'b0}}, i_glob.deadline_guard}
   );
 
+  assign dl_value_low = dl_value < 1;
+  assign dl_value_near = dl_value < 2;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dl_armed_r <= '0;
@@ -167,7 +179,7 @@ module cmr_sched_slots
           dl_armed_r[c] <= 1'b0;
         end else if (dl_load_r && (dl_ctx_r == 1'(c))) begin
           dl_armed_r[c] <= busy_r[c];
-          dl_cnt_r[c]   <= (dl_value < 1) ? '0 : dl_value[CPMS_W-1:0];
+          dl_cnt_r[c]   <= dl_value_low ? '0 : dl_value[CPMS_W-1:0];
         end else if (dl_armed_r[c] && (dl_cnt_r[c] != '0)) begin
           dl_cnt_r[c] <= dl_cnt_r[c] - CPMS_W'(1);
         end
@@ -175,9 +187,31 @@ module cmr_sched_slots
     end
   end
 
+  // A job whose preparation starts in cycle t reads its first soft bits in
+  // t + 1, so preparation stops one cycle ahead of the expiry. The stop flag
+  // is a register to keep the issue decision short. In the load cycle itself
+  // the new value is not known early enough, so that context is held for
+  // the cycle whatever its value.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dl_stop_r <= '0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        if (i_ctx_free[c]) begin
+          dl_stop_r[c] <= 1'b0;
+        end else if (dl_load_r && (dl_ctx_r == 1'(c))) begin
+          dl_stop_r[c] <= busy_r[c] && dl_value_near;
+        end else if (dl_armed_r[c] && (dl_cnt_r[c] != '0)) begin
+          dl_stop_r[c] <= dl_cnt_r[c] <= CPMS_W'(2);
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      o_expired[c] = dl_armed_r[c] && (dl_cnt_r[c] == '0);
+      o_expired[c]   = dl_armed_r[c] && (dl_cnt_r[c] == '0);
+      o_prep_stop[c] = dl_stop_r[c] || (dl_load_r && (dl_ctx_r == 1'(c)));
     end
   end
 
@@ -205,24 +239,30 @@ module cmr_sched_slots
 
   // Overrun entries. A beat of a dropped slot that arrives after its entry was
   // posted with the release goes to the next summary, so it is never lost.
+  // Both increments are taken from the registers and only selected by the
+  // drop, because the drop depends on the reset and strobe inputs late in the
+  // cycle.
   always_comb begin
-    overrun_nxt = overrun_r;
+    entry_now = overrun_r[last_ctx_r];
+    entry_new = drop && !entry_now.pending;
+    count_inc = (entry_now.count != COUNT_SAT) ? entry_now.count + SEQ_W'(1) : entry_now.count;
+    beats_inc = (entry_now.beats != BEATS_SAT) ? entry_now.beats + BEAT_CNT_W'(1) : entry_now.beats;
+    drop_to_entry = i_disc_drop && (entry_now.pending || drop) && !i_ctx_free[last_ctx_r];
+
+    entry_nxt = entry_now;
     if (drop) begin
-      if (overrun_r[last_ctx_r].pending) begin
-        if (overrun_r[last_ctx_r].count != COUNT_SAT) begin
-          overrun_nxt[last_ctx_r].count = overrun_r[last_ctx_r].count + SEQ_W'(1);
-        end
-      end else begin
-        overrun_nxt[last_ctx_r].pending = 1'b1;
-        overrun_nxt[last_ctx_r].first_seq = strobe_cnt_r;
-        overrun_nxt[last_ctx_r].count = SEQ_W'(1);
-        overrun_nxt[last_ctx_r].beats = '0;
-      end
+      entry_nxt.pending = 1'b1;
+      entry_nxt.count   = entry_new ? SEQ_W'(1) : count_inc;
     end
-    drop_to_entry = i_disc_drop && overrun_nxt[last_ctx_r].pending && !i_ctx_free[last_ctx_r];
-    if (drop_to_entry && (overrun_nxt[last_ctx_r].beats != BEATS_SAT)) begin
-      overrun_nxt[last_ctx_r].beats = overrun_nxt[last_ctx_r].beats + BEAT_CNT_W'(1);
+    if (entry_new) begin
+      entry_nxt.first_seq = strobe_cnt_r;
+      entry_nxt.beats = drop_to_entry ? BEAT_CNT_W'(1) : '0;
+    end else if (drop_to_entry) begin
+      entry_nxt.beats = beats_inc;
     end
+
+    overrun_nxt = overrun_r;
+    overrun_nxt[last_ctx_r] = entry_nxt;
     for (int c = 0; c < 2; c++) begin
       if (i_ctx_free[c]) begin
         overrun_nxt[c] = '0;
@@ -342,6 +382,17 @@ module cmr_sched_slots
     !chk_sat_r |-> (chk_disc_r == chk_posted_r + 32'(beats_now) + 32'(spill_now) +
       32'(overrun_r[0].beats) + 32'(overrun_r[1].beats)))
   else $error("discarded beat lost or counted twice");
+
+  a_stop_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (dl_stop_r[0] == (dl_armed_r[0] && (dl_cnt_r[0] <= CPMS_W'(1)))) &&
+    (dl_stop_r[1] == (dl_armed_r[1] && (dl_cnt_r[1] <= CPMS_W'(1)))))
+  else $error("preparation stop flag out of step with the deadline counter");
+
+  a_stop_before_expiry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!o_prep_stop[0] |=> !o_expired[0]) and (!o_prep_stop[1] |=> !o_expired[1]))
+  else $error("deadline expired without a stop in the cycle before");
 
   a_abort_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_done |=> !abort_busy_r)
