@@ -423,7 +423,10 @@ module tb_sched;
               "slot %0d prepared job %0d, expected %0d", seq, prep_job.job, sl_prepped[seq]));
         check_token(prep_job, seq, 1'b0);
         check(int'(prep_job.buf_sel) == tb_buf, "buffer select does not alternate");
-        check(cyc < sl_expire[seq], $sformatf("slot %0d job started after its deadline", seq));
+        // Its soft bits are read from the next cycle, which must be before the expiry
+        check(cyc + 1 < sl_expire[seq], $sformatf(
+              "slot %0d job prepared in cycle %0d, its read would start at or after the expiry",
+              seq, cyc));
         check(!tb_aborted[prep_job.ctx], "job of an aborted context started");
         check(rr_ready && cc_ready, "preparation without ready");
         tb_buf = 1 - tb_buf;
@@ -1049,9 +1052,10 @@ module tb_sched;
   endtask
 
   // For strobe k+1 in cycle s and a value V, slot k is past its deadline from
-  // X = s + 2 + V (s + 2 when V is below 1). Rate recovery becomes ready in
-  // X + free_at. With free_at = -1 job 0 is free to start in X - 1 and must start
-  // there, and job 1 is free in X and must not. With free_at = 0 nothing starts.
+  // X = s + 2 + V (s + 2 when V is below 1), and a job prepared in cycle t reads
+  // its soft bits from t + 1. Rate recovery becomes ready in X + free_at. With
+  // free_at = -2 job 0 is free to start in X - 2 and must start there, and job 1
+  // is free in X - 1 and must not. With free_at of -1 or 0 nothing starts.
   task automatic run_deadline_exact(int bank, int free_at, bit abort_at_expiry);
     int seq;
     longint strobe_cyc;
@@ -1088,13 +1092,13 @@ module tb_sched;
     while (cyc < expiry + 2) tick(1);
     check(sl_expire[seq] == expiry, $sformatf("expiry predicted at %0d", sl_expire[seq]));
     check(watch_free, "scenario: job not free to start in the watched cycle");
-    if (free_at < 0) begin
-      check(watch_prep && sl_prepped[seq] == 1 && sl_prep_cyc[seq] == expiry - 1, $sformatf(
+    if (free_at < -1) begin
+      check(watch_prep && sl_prepped[seq] == 1 && sl_prep_cyc[seq] == expiry + free_at, $sformatf(
             "slot %0d: %0d jobs started, last in cycle %0d, expected one in cycle %0d",
             seq,
             sl_prepped[seq],
             sl_prep_cyc[seq],
-            expiry - 1
+            expiry + free_at
             ));
     end else begin
       check(!watch_prep && sl_prepped[seq] == 0, $sformatf(
