@@ -373,6 +373,51 @@ module cmr_fv_sched
     end
   end
 
+  // Deadline of each slot from the interface rule: loaded at the next strobe,
+  // expired from s + 2 + max(V, 0), and cleared when the context is released
+  logic dl_prev_open_r;
+  logic dl_prev_ctx_r;
+  logic dl_load_r;
+  logic dl_load_ctx_r;
+  logic [1:0] dl_armed_r;
+  logic [1:0][4:0] dl_left_r;
+  logic signed [CPMS_W+1:0] dl_value;
+
+  assign dl_value = $signed(
+      {2'b00, bank_r.glob.cycles_per_ms}
+  ) - $signed(
+      {{(CPMS_W + 2 - GUARD_W) {1'b0}}, bank_r.glob.deadline_guard}
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dl_prev_open_r <= 1'b0;
+      dl_prev_ctx_r <= 1'b0;
+      dl_load_r <= 1'b0;
+      dl_load_ctx_r <= 1'b0;
+      dl_armed_r <= '0;
+      dl_left_r <= '0;
+    end else begin
+      dl_load_r <= 1'b0;
+      if (i_slot_strobe) begin
+        dl_load_r <= dl_prev_open_r;
+        dl_load_ctx_r <= dl_prev_ctx_r;
+        dl_prev_open_r <= slot_accept;
+        if (slot_accept) dl_prev_ctx_r <= open_ctx;
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (free[c]) begin
+          dl_armed_r[c] <= 1'b0;
+        end else if (dl_load_r && (dl_load_ctx_r == 1'(c))) begin
+          dl_armed_r[c] <= open_r[c];
+          dl_left_r[c]  <= (dl_value < 1) ? 5'd0 : 5'(dl_value);
+        end else if (dl_armed_r[c] && (dl_left_r[c] != '0)) begin
+          dl_left_r[c] <= dl_left_r[c] - 5'd1;
+        end
+      end
+    end
+  end
+
   // Properties
 
   // Close tokens: each slot's jobs in job order, then its summary, slots in order
@@ -490,5 +535,18 @@ module cmr_fv_sched
 
   f_cc_held :
   assert property (@(posedge i_clk) !i_rst_n || (cc_held_r <= 3'd2));
+
+  // Deadline: a job prepared in cycle t reads its soft bits from t + 1, which
+  // must be before the expiry, and DEADLINE retirements come only after it
+  f_prep_deadline :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !prep_start ||
+    (!(dl_armed_r[prep_job.ctx] && (dl_left_r[prep_job.ctx] <= 5'd1)) &&
+     !(dl_load_r && (dl_load_ctx_r == prep_job.ctx) && (dl_value < 1))));
+
+  f_deadline_retire :
+  assert property (@(posedge i_clk)
+    !push_job || (pushed.kind != CLOSE_RETIRE) || (pushed.status != ST_DEADLINE) ||
+    (dl_armed_r[pushed.job.ctx] && (dl_left_r[pushed.job.ctx] == '0)));
 
 endmodule
