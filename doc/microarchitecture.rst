@@ -24,10 +24,12 @@ constructor.
 1. Preparation. The sequencer pulses ``o_prep_start`` with ``o_prep_job`` when
    rate recovery and the code constructor both show ``o_ready`` and the buffer
    ``buf_sel`` is free in both. Both units take the same token in the same
-   cycle. A job counts as started from this cycle on (deadline rule). Each unit
-   pulses ``o_done`` once per token, in token order, when the buffer is
-   complete. A token of an aborted context may be finished early with any
-   buffer contents, but ``o_done`` is still pulsed.
+   cycle. Rate recovery requests the job's soft bits in the next cycle, and
+   the job counts as started from that read start (deadline rule), so the
+   sequencer issues no preparation for a slot from the cycle before its
+   deadline expiry on. Each unit pulses ``o_done`` once per token, in token
+   order, when the buffer is complete. A token of an aborted context may be
+   finished early with any buffer contents, but ``o_done`` is still pulsed.
 2. Decoding. The sequencer pulses ``o_core_start`` with ``o_core_job`` when the
    core shows ``o_ready``, both preparation units have finished that token, and
    the token's context has finished expansion. ``o_core_job`` carries the final

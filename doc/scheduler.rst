@@ -14,7 +14,8 @@ It is built from four modules:
 Module                    Contents
 ========================= ===========================================================
 ``cmr_sched_slots``       strobe acceptance, sequence numbers, busy flags, snapshot,
-                          deadline counters, abort flags, overrun entries, beat count
+                          deadline counters and preparation stop flags, abort
+                          flags, overrun entries, beat count
 ``cmr_sched_expand``      descriptor walk, three-stage merge pipeline, job lists of
                           both contexts (flops), skipped-pair counts
 ``cmr_sched_seq``         in-order issue, buffer accounting, prepared-token queue,
@@ -145,8 +146,9 @@ job order. In each cycle it does at most one of these for the current slot:
 
 * starts preparation of the next job (``o_prep_start`` and a ``CLOSE_DECODE``
   token), when rate recovery and the constructor are ready, LLR buffer and
-  code-table buffer ``buf_sel`` are both free, the close queue has room and
-  the slot is neither aborted nor past its deadline,
+  code-table buffer ``buf_sel`` are both free, the close queue has room, the
+  slot is not aborted and its preparation is not stopped for the deadline
+  (see Deadline),
 * retires the next job with ``CLOSE_RETIRE`` (ABORTED when the slot is aborted,
   otherwise DEADLINE), when the slot is aborted or past its deadline,
 * issues ``CLOSE_SUMMARY`` once every job has its close token, expansion has
@@ -176,9 +178,32 @@ The deadline of a slot is loaded in the cycle after the next strobe (opened or
 dropped), from the active bank of that cycle, as
 (CYCLES_PER_MS >> MU) - DEADLINE_GUARD. A value below 1 counts as 0. For a
 strobe in cycle s and a value V the slot is past its deadline from cycle
-s + 2 + V on. From then on no job of the slot starts, and the sequencer retires
-the rest one per cycle, including jobs that expansion appends later. A job
-counts as started in its ``o_prep_start`` cycle.
+X = s + 2 + V on, and the sequencer then retires the rest of its jobs one per
+cycle, including jobs that expansion appends later.
+
+A job has started once its soft bits have begun to be read. Rate recovery
+pulses the soft-bit read start exactly one cycle after ``o_prep_start``, so a
+job prepared in cycle t starts in t + 1, and preparation of the slot must stop
+from X - 1 on. Each context keeps a stop flag for this, a register that is set
+when the counter reaches 1 (or is loaded with 1 or less) and cleared when the
+context is released. The flag is a register so that the issue decision does
+not wait for a counter compare. In the load cycle s + 1 the new value comes
+from the bank too late for the issue decision, so the context is held for
+that cycle whatever its value. That costs at most one cycle of preparation
+per strobe.
+
+========== ================================================================
+Cycle      Deadline of the previous slot (V = 1 as the example)
+========== ================================================================
+s          strobe k+1
+s+1        value loaded, preparation of slot k held
+s+2        counter at 1, stop flag set, no preparation
+s+3 = X    slot k past its deadline, first ``CLOSE_RETIRE`` with DEADLINE
+========== ================================================================
+
+With V = 1 the rule would still allow a preparation in s + 1, but the
+load-cycle hold takes it out, so the last job of the slot to start is one
+prepared in the strobe cycle.
 
 Abort
 -----
@@ -235,5 +260,6 @@ close order, the final RNTI mask and time of every core start, acceptance and
 generation of every strobe, deadline and abort statuses, overrun entries, event
 counts and that every discarded beat is counted once.
 
-The deadline check is one-sided: a job started at or after the predicted
-expiry fails the test, but a retirement one cycle late would pass.
+The deadline check is one-sided: a preparation in the cycle before the
+predicted expiry or later fails the test, because its soft-bit read would start
+at or after the expiry, but a retirement one cycle late would pass.

@@ -127,14 +127,22 @@ Top                      Estimate Speed Netlist Failing Area   Cells   Registers
 ======================== ======== ===== ======= ======= ====== ======= =========
 ``cmr_top``              21       798   14.9    0       64,247 409,751 65,159
 ``cmr_scl_core``         96       924   54.5    0       32,234 226,690 25,617
-``cmr_sched``            101      808   72.5    0       5,199  36,578  7,719
+``cmr_sched``            17       794   152.5   0       5,211  36,606  7,721
 ``cmr_regs``             248      802   474.1   0       1,732  11,829  3,234
 ``cmr_softbit_buf``      793      856   738.4   0       10,049 3,022   452
 ======================== ======== ===== ======= ======= ====== ======= =========
 
 The SCL core and scheduler rows were measured on the RTL of their last
 change, which the release keeps, and the register file and the instance on the
-release RTL. The soft-bit row was measured after its banks moved from 22
+release RTL. The scheduler row is from the change that stops preparation one
+cycle ahead of the deadline (two threads). Before it the scheduler gave 101,
+808 and 72.5 ps, with the deadline load from ``i_active`` into the counters as
+the worst netlist path, which is still the worst at 152.5 ps. The estimate's
+worst path is now expansion stage 2 into the job list (+17 ps), logic the change
+did not touch. The first versions of the change ended at -11.7 and -186.8 ps in
+the overrun entry, whose increments were taken after the drop decision from
+``i_rst_n``, so they are now computed from the registers and only selected by
+the drop. The soft-bit row was measured after its banks moved from 22
 ``fakeregfile_128x64`` to 42 ``fakeregfile_64x64`` macros (see the layout
 page), which added 3,654 um\ :sup:`2`. The instance row predates that
 change. The worst paths of the instance are now the close handshake of the
