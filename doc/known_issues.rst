@@ -47,22 +47,6 @@ Missed targets
   the half hour that CI aims at. Most of it is the Verilator builds and runs of
   the instance.
 
-Failing tests
--------------
-
-* ``dv/top`` test ``deadline_at_start`` fails in both simulators. When a slot's
-  deadline expires in exactly the cycle in which the next job's soft-bit read
-  starts (job 3 at strobe 0 + 644 with V = 552, and job 1 at strobe 0 + 143
-  with V = 51), the design decodes that job, but the interface specification
-  (Deadline) retires it with DEADLINE, because its soft bits have not begun to
-  be read before the expiry cycle. The design counts a job as started when its
-  preparation starts, one cycle before the soft-bit read. One cycle earlier or
-  later the design and the specification agree (``deadline_boundary``). The
-  cover point of an expiry in the cycle of a read start is therefore hit only by
-  the failing test, so it stays out of the cover-point list
-  (``cp_deadline_at_read_start`` in ``dv/tb/cmr_tb_cover.sv``) until the
-  disagreement is settled.
-
 Not built or not proved
 -----------------------
 

@@ -40,11 +40,13 @@ dv/perf             the stated targets, the early-termination comparisons,
 =================== =========================================================
 
 The unit testbenches share their failed-check task through
-``dv/tb/cmr_tb_pkg.sv``. The sched row covers the exact deadline cycle: rate
-recovery is held not ready until one cycle before, or exactly at, the expiry
-cycle X = s + 2 + max(V, 0), so a job free in X - 1 must start there and none
-may start from X on, for V = 40, 1, 0, -1 and -2000 at every numerology, and
-with ABORT in the expiry cycle.
+``dv/tb/cmr_tb_pkg.sv``. The sched row covers the exact deadline cycle. A job
+prepared in cycle t reads its soft bits from t + 1, so no preparation may come
+from X - 1 on, where X = s + 2 + max(V, 0) is the expiry cycle. Rate recovery is
+held not ready until two cycles before, one cycle before or exactly at X. A job
+free in X - 2 must start there (V = 40) and none may start from X - 1 on, for
+V = 40, 1, 0, -1 and -2000 at every numerology, and with ABORT in the expiry
+cycle.
 
 Invariants
 ----------
@@ -103,7 +105,7 @@ takes the expiry cycle and those start cycles and retires exactly the jobs that
 would start in or after the expiry. Only this boundary rule is checked against
 the model, not the start cycles. When a design change moves them, the tests fail
 at the first start that moved, and ``+verbose`` prints every read start for a
-new calibration. ``deadline_at_start`` fails and is listed in the known issues.
+new calibration.
 
 Coverage
 --------
@@ -279,6 +281,11 @@ instantiates those units.
    * - The abort flag is set from the cycle after ABORT until the release, and no job of an aborted slot is prepared
      - scheduler
      - 4 jobs, 2 descriptors
+     - unbounded
+     - pass
+   * - No job is prepared in the cycle before its slot's deadline expiry or later (its soft-bit read would start at or after the expiry), and DEADLINE retirements come only from the expiry on
+     - scheduler
+     - 4 jobs, 2 descriptors, V from -3 to 15
      - unbounded
      - pass
    * - Job tokens pushed after an ABORT, or in its cycle, are ABORTED retirements
