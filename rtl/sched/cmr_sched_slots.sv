@@ -389,9 +389,14 @@ module cmr_sched_slots
     (dl_stop_r[1] == (dl_armed_r[1] && (dl_cnt_r[1] <= CPMS_W'(1)))))
   else $error("preparation stop flag out of step with the deadline counter");
 
-  a_stop_before_expiry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!o_prep_stop[0] |=> !o_expired[0]) and (!o_prep_stop[1] |=> !o_expired[1]))
+  // One property per context, because Verilator does not apply disable iff to
+  // an and of two implications
+  a_stop_before_expiry_0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_prep_stop[0] |=> !o_expired[0])
+  else $error("deadline expired without a stop in the cycle before");
+
+  a_stop_before_expiry_1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_prep_stop[1] |=> !o_expired[1])
   else $error("deadline expired without a stop in the cycle before");
 
   a_abort_done_once :
