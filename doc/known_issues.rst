@@ -123,3 +123,14 @@ Weaknesses
 * The (512, 164) decode takes 790 of its 800-cycle budget.
 * The ASAP7 macros have one typical timing view, which stands in at both
   corners.
+* The scheduler stops preparation one cycle ahead of a slot's deadline because
+  rate recovery starts the soft-bit read exactly one cycle after its token
+  (its idle state goes straight to the read request). No assertion ties the two
+  units, so a change of that latency would break the deadline rule unseen by
+  the scheduler's own checks. The top-level deadline tests should then fail,
+  because their listed read-start cycles would move.
+* In the cycle that loads a slot's deadline, preparation for that slot is held
+  whatever the value, because the value is computed from the bank in the same
+  cycle. This costs one cycle of preparation per strobe, and with V = 1 a job
+  that the rule would let start in that cycle waits and is retired instead.
+  The unit tests do not check V = 1 with rate recovery freed in that cycle.
