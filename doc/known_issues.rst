@@ -48,22 +48,6 @@ Missed targets
   the half hour that CI aims at. Most of it is the Verilator builds and runs of
   the instance.
 
-Failing tests
--------------
-
-* ``dv/top`` test ``deadline_at_start`` fails in both simulators. When a slot's
-  deadline expires in exactly the cycle in which the next job's soft-bit read
-  starts (job 3 at strobe 0 + 644 with V = 552, and job 1 at strobe 0 + 143
-  with V = 51), the design decodes that job, but the interface specification
-  (Deadline) retires it with DEADLINE, because its soft bits have not begun to
-  be read before the expiry cycle. The design counts a job as started when its
-  preparation starts, one cycle before the soft-bit read. One cycle earlier or
-  later the design and the specification agree (``deadline_boundary``). The
-  cover point of an expiry in the cycle of a read start is therefore hit only by
-  the failing test, so it stays out of the cover-point list
-  (``cp_deadline_at_read_start`` in ``dv/tb/cmr_tb_cover.sv``) until the
-  disagreement is settled.
-
 Not built or not proved
 -----------------------
 
@@ -141,3 +125,14 @@ Weaknesses
 * The (512, 164) decode takes 790 of its 800-cycle budget.
 * The ASAP7 macros have one typical timing view, which stands in at both
   corners.
+* The scheduler stops preparation one cycle ahead of a slot's deadline because
+  rate recovery starts the soft-bit read exactly one cycle after its token
+  (its idle state goes straight to the read request). No assertion ties the two
+  units, so a change of that latency would break the deadline rule unseen by
+  the scheduler's own checks. The top-level deadline tests should then fail,
+  because their listed read-start cycles would move.
+* In the cycle that loads a slot's deadline, preparation for that slot is held
+  whatever the value, because the value is computed from the bank in the same
+  cycle. This costs one cycle of preparation per strobe, and with V = 1 a job
+  that the rule would let start in that cycle waits and is retired instead.
+  The unit tests do not check V = 1 with rate recovery freed in that cycle.
