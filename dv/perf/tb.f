@@ -1,5 +1,7 @@
 -f rtl/top/top.f
 -f dv/tb/checkers.f
+dv/tb/cmr_tb_probe_pkg.sv
+dv/tb/cmr_tb_read_probe.sv
 dv/tb/cmr_tb_apb.sv
 dv/tb/cmr_tb_sb_source.sv
 dv/tb/cmr_tb_res_sink.sv
