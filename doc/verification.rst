@@ -230,8 +230,10 @@ Formal proofs
 
 ``make formal`` runs every task of every SymbiYosys file in ``formal/``
 (``formal/run_formal.py``, ``FORMAL_JOBS`` at a time, by default one per core,
-at most 900 s each). A task passes only when
-it ends in PASS. A failed or undecided proof, a time-out, a missing engine or a
+at most 2,400 s each). A task passes only when
+it ends in PASS. The limit is wall time on a shared machine: the sorter at
+L = 8 took 843 s in a ``.ci/run`` pinned to two CPUs, close to the old limit of
+900 s, so the limit was raised. A failed or undecided proof, a time-out, a missing engine or a
 missing status line fails the target, unless the proof is listed as a known
 issue of that kind (see Known issues below). Each proof reads the RTL with
 ``SYNTHESIS`` defined, so the RTL's own concurrent assertions are left out, and

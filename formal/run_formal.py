@@ -93,7 +93,7 @@ def run(sby, path, task, build, timeout, budget):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per task")
+    parser.add_argument("--timeout", type=int, default=2400, help="seconds per task")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("--only", default=None, help="run only this .sby file (stem)")
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.txt"))
