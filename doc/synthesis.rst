@@ -125,16 +125,17 @@ The release RTL gives:
 Top                      Estimate Speed Netlist Failing Area   Cells   Registers
                          slack    spare WNS     ends
 ======================== ======== ===== ======= ======= ====== ======= =========
-``cmr_top``              21       798   14.9    0       64,247 409,751 65,159
+``cmr_top``              29       798   -84.4   63      67,937 410,130 65,163
 ``cmr_scl_core``         96       924   54.5    0       32,234 226,690 25,617
 ``cmr_sched``            17       794   152.5   0       5,211  36,606  7,721
 ``cmr_regs``             248      802   474.1   0       1,732  11,829  3,234
 ``cmr_softbit_buf``      793      856   738.4   0       10,049 3,022   452
 ======================== ======== ===== ======= ======= ====== ======= =========
 
-The SCL core and scheduler rows were measured on the RTL of their last
-change, which the release keeps, and the register file and the instance on the
-release RTL. The scheduler row is from the change that stops preparation one
+The instance row is from the synthesis step of ``make pnr`` on the RTL of
+this release (six threads), which runs the same script as ``make synth``. The
+SCL core and scheduler rows were measured on the RTL of their last change,
+which the release keeps, and the register file on the release RTL. The scheduler row is from the change that stops preparation one
 cycle ahead of the deadline (two threads). Before it the scheduler gave 101,
 808 and 72.5 ps, with the deadline load from ``i_active`` into the counters as
 the worst netlist path, which is still the worst at 152.5 ps. The estimate's
@@ -144,11 +145,28 @@ the overrun entry, whose increments were taken after the drop decision from
 ``i_rst_n``, so they are now computed from the registers and only selected by
 the drop. The soft-bit row was measured after its banks moved from 22
 ``fakeregfile_128x64`` to 42 ``fakeregfile_64x64`` macros (see the layout
-page), which added 3,654 um\ :sup:`2`. The instance row predates that
-change. The worst paths of the instance are now the close handshake of the
-scheduler into its beat counters (+14.9 ps) and the SCL core's step register
-into the LLR memory stages (+80 ps). The worst paths of the estimate are the reset gating
-of ``o_irq`` and ``o_pslverr`` (+21 and +47 ps), which layout buffers anyway.
+page), which added 3,654 um\ :sup:`2`.
+
+The netlist of the instance misses 2.5 ns by 84.4 ps at 63 endpoints, all in
+the scheduler: from the head of the close queue into the summary beat counters
+(``u_sched.u_slots.beats_r``, -84.4 ps, 15 ends), back into the queue head
+(-42.2 ps, 44 ends) and into the spilled beat count (-35.5 ps, 4 ends). This is
+the summary take, whose beat counters already take it one cycle late. Layout
+repairs it. The routed instance meets setup at the slow corner with +113.7 ps
+(see the layout page), so the sign-off holds, but the netlist slack of this
+path is listed as a known issue. The same script on the RTL before the
+scheduler's stop ahead of the deadline gave +62.7 ps (estimate +8 ps), with
+the SCL core's step register into the LLR memory stages as the worst path and
+the sorter's first stage next (+68.4 ps).
+
+The path sorter's second stage, from ``s1_ahead_r`` to ``surv_metric_r``, is
+no longer among the worst paths. Its normalization subtracted the best metric
+over all 17 bits and then compared the difference with 4,095, so a full carry
+chain stood behind the best-metric select. It now subtracts the low 12 bits
+only and decides saturation from the upper five bits of both metrics (equal,
+or one apart) and the carry out of the low part, which gives the same result
+for every input. In ``cmr_scl_core`` alone (two threads) the stage went from
+86.2 to 340.5 ps of netlist slack.
 
 Before the release changes the SCL core alone missed 2.5 ns on 6 endpoints
 (-53.6 ps) from the sorter's survivor index into the partial sums. The sorter
@@ -159,13 +177,12 @@ shadow write in the APB setup phase, and ``o_prdata``, ``o_pslverr`` and
 ``o_sb_tready`` come from registers, which also removes the paths from input
 ports to output ports other than the reset gating.
 
-Note that the instance has only tens of ps to spare and that the worst paths
-move between runs. On RTL states during these changes the instance gave
-+12.5, +25.9, -20.6 (28 scheduler endpoints), -201.1 (380 endpoints from
-``i_paddr`` into the shadow bank, before its decode was registered) and, in a
-single-thread run inside ``make pnr-gate``, -40.9 ps (30 endpoints in the path
-sorter, from ``s1_ahead_r`` to ``surv_metric_r``). The known-issues page keeps
-this as a miss until layout of the whole instance signs it off.
+Note that the netlist slack of the instance moves between runs by tens of ps
+even where the logic is unchanged. On RTL states of release 1.0 the instance
+gave +14.9, +12.5, +25.9, -20.6 (28 scheduler endpoints), -201.1 (380
+endpoints from ``i_paddr`` into the shadow bank, before its decode was
+registered) and, in a single-thread run inside ``make pnr-gate``, -40.9 ps
+(30 endpoints in the path sorter, before the change above).
 
 What was not run
 ----------------
