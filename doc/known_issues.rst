@@ -19,40 +19,24 @@ Missed targets
   path at the parity node that holds CRC rows 2 to 7, near the end of the
   decode. No exact rule can stop a list before its CRC checks, so the target
   cannot be met while outputs stay bit-identical.
-* Timing of the whole instance at 400 MHz is not signed off. ``make synth`` of
-  the release RTL meets 2.5 ns with +14.9 ps of netlist slack and +21 ps on its
-  estimate, but the instance has only tens of ps to spare and its worst paths
-  move between runs. Runs on RTL states of this release ranged from +25.9 to
-  -201.1 ps, and the single-thread synthesis inside ``make pnr-gate`` of the
-  state before the last register-file change missed by -40.9 ps at 30 endpoints
-  in the path sorter (``s1_ahead_r`` to ``surv_metric_r``). After the SCL core
-  alone and the scheduler were fixed, this is listed rather than chased
-  further. The synthesis page has the figures, and the whole instance has no
-  routed timing (below).
-* Layout (``make pnr``). Six units are routed, DRC-clean, timed without
-  negative slack at both corners and proved equal to their RTL, but the release
-  check fails:
-
-  * The whole instance (410,000 cells) ended detailed routing with 2,868
-    violations (896 at best), all in the corner of the soft-bit macros, so it
-    has no routed timing, proof or check. Up to global routing its setup and
-    hold were met at both corners (worst setup +61 ps). That run used the old
-    ``fakeregfile_128x64`` soft-bit tiles, whose M4 power stripes lie too
-    close to their pins. The banks now use ``fakeregfile_64x64`` and the unit
-    routes clean alone, but the instance has not been laid out again.
-  * The SCL core (about 226,000 cells) has not been laid out alone, because
-    it did not fit the time available.
-
-* CI time. The last ``.ci/run`` took 31.4 minutes on 8 cores and 129 minutes
-  of CPU time, so about 65 minutes on a 2-core machine (not measured), against
-  the half hour that CI aims at. Most of it is the Verilator builds and runs of
-  the instance.
+* Synthesis netlist timing of the instance. The routed instance meets 2.5 ns
+  at both corners (``make pnr``, worst setup +113.7 ps at WC), but the netlist
+  that synthesis writes for it misses by 84.4 ps at 63 endpoints, all on the
+  scheduler's summary take from the head of the close queue into the summary
+  beat counters and back into the queue head (``make pnr``, synthesis step,
+  the same script as ``make synth``). Layout's repair closes it. The same
+  script gave +62.7 ps on the RTL before the scheduler's stop ahead of the
+  deadline, so the netlist slack of this path moves by about 150 ps between
+  runs, and the path should be shortened in the RTL.
+@LAYOUT_ITEM@
+* CI time. The ``.ci/run`` of this release passed in 45.9 minutes pinned to
+  two CPUs, against the half hour that CI aims at. It is well inside the
+  120-minute limit of CI. No 8-core run was made after the changes of this
+  release (the last one, before them, took 31.4 minutes).
 
 Not built or not proved
 -----------------------
 
-* The units have been laid out alone only, so the paths between them are timed
-  against the port budgets and not together.
 * No proof bounds the time from ABORT to ABORT_DONE. The summary of an aborted
   slot waits until its packet has ended (TLAST or the next strobe), as
   specified, so ABORT_DONE has no bound of its own while the soft-bit stream

@@ -199,26 +199,21 @@ The reports are left in ``build/coverage``: the merged data (``merged.dat``)
 and lcov files of the lines and branches, which ``genhtml`` can show.
 
 The figures of the last ``make coverage``, within the ``.ci/run`` of this
-release:
+release that was pinned to two CPUs (below):
 
 ======================= ==================== ==================
 Figure (make coverage)  Measured             Target
 ======================= ==================== ==================
-Lines over ``rtl/``     1,333 of 1,404,      at least 90%
-                        94.9%
-Branches over ``rtl/``  5,036 of 5,208,      at least 90%
+Lines over ``rtl/``     1,352 of 1,423,      at least 90%
+                        95.0%
+Branches over ``rtl/``  5,081 of 5,253,      at least 90%
                         96.7%
 Lowest file, lines      ``cmr_ram_1p``,
                         25.0%
 Lowest file, branches   ``cmr_ram_1r1w``,
                         35.0%
-Cover points hit        78 of 78             all
+Cover points hit        88 of 88             all
 ======================= ==================== ==================
-
-The cover points ``cp_abort_core_finish`` and ``cp_summary_after_take_discard``
-were added after that run and have not been through ``make coverage`` yet.
-Their data files of the Verilator runs of ``abort_finish`` (2 hits) and
-``summary_after_take`` (1 hit) count them.
 
 The RAM wrappers are the lowest files because most of their lines are the
 macro choice, a constant function that runs at elaboration. The unreached
@@ -522,7 +517,8 @@ The runner of ``make formal``, run for this proof alone
 (``formal/run_formal.py --only progress_core``), passed it in 156 s of wall
 time and 193 s of CPU time, 110 s of which went to reading and preparing the
 design. The base case and the induction step run side by side. An earlier run
-on a machine busy with other jobs took 293 s. The proof is unbounded and holds for
+on a machine busy with other jobs took 293 s, and in the ``.ci/run`` pinned
+to two CPUs it took 349 s. The proof is unbounded and holds for
 the full-size core with the cuts above: N from 32 to 512, list sizes 2, 4 and
 8, and node lists of 1 to 64 legal nodes. The sum T is a written argument from
 the proved phase bounds. The proof does not check it as one number, which the
@@ -707,19 +703,18 @@ beside some of the runs above, built ``dv/top`` and ``dv/perf`` side by side,
 and both builds hit the runner's limit of 1,200 s. It was stopped there, so it
 gives no total.
 
-The proof listed as undecided (``progress_core``) now gets 120 s of solving
-after its front end, where it used to get 120 s in all. Its front end took
-about 9.5 minutes on the loaded CPUs of these measurements, so the old limit
-could stop it before its engines started. This adds the front end's time to
-``make formal``.
+A proof listed as undecided gets 120 s of solving after its front end, where
+it used to get 120 s in all, which could stop it before its engines started.
+No proof is listed at present.
 
-The whole CI has not been run since these changes, so there is no new figure
-for it on 8 or on 2 cores. The last ``.ci/run`` of this release, before them,
-on a clean clone with an empty HOME on an 8-core machine with nothing else
-running, passed in 31.4 minutes of wall time and 129 minutes of CPU time (316
-tests, 18 proofs with one known failure, 30 mutants). Its ``make test`` took
-13.5 minutes. No 2-core machine was at hand, so the 2-core time was not
-measured.
+The ``.ci/run`` of this release ran on a clean clone with an empty HOME,
+pinned to two CPUs with ``taskset`` (so ``nproc`` and ``JOBS`` were 2), while
+the other six cores ran the layout's equivalence proof and other jobs. It
+passed in 2,752 s (45.9 minutes) of wall time: 336 tests (168 in each
+simulator), the model's 53 tests, 18 of 18 proofs, 88 of 88 cover points and
+30 mutants. Its CPU time was not recorded. The sorter proof at L = 8 took 843 s
+of it. No 8-core run was made after these changes. The last 8-core run, before
+them, took 31.4 minutes and 129 minutes of CPU time.
 
 Known issues
 ------------
@@ -742,8 +737,8 @@ kind      ``check`` for a test, ``undecided`` or ``counterexample`` for a
 reason    the rest of the line
 ========= ==============================================================
 
-For example, ``formal/progress_core * undecided the induction step ...``
-expects the progress proof to stay undecided. A line written before the kind
+For example, a line ``formal/<file> * undecided <reason>`` expects that proof
+to stay undecided. A line written before the kind
 field was added (name, simulator and reason) still reads, and expects
 ``check`` of a test and ``undecided`` of a proof.
 
