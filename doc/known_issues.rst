@@ -28,7 +28,19 @@ Missed targets
   script gave +62.7 ps on the RTL before the scheduler's stop ahead of the
   deadline, so the netlist slack of this path moves by about 150 ps between
   runs, and the path should be shortened in the RTL.
-@LAYOUT_ITEM@
+* Equivalence of the routed instance (``make pnr``). The whole instance is
+  laid out with every net routed, no router DRC violation and no negative
+  setup or hold slack at WC and BC, and the synthesized instance passes both
+  netlist tests, but the routed netlist has no proof, after two runs. The
+  first ended at its budget of 3,000 s with 68 of 8,694 compare points
+  undecided, in the node unit's rank registers among others. The second, on
+  the RTL of this release, ended after 2,778 s without relating the registers
+  of the two netlists and asked for the reset to be named. A third run on the
+  same netlist with ``i_rst_n`` named as the reset (low for one cycle) was
+  started and had not ended when this page was written. ``make pnr`` therefore
+  fails on its equivalence step. The proof of the whole instance, or of each
+  unit's part of it, is still owed. The units laid out alone were each proved
+  on their own, but on earlier RTL for the scheduler.
 * CI time. The ``.ci/run`` of this release passed in 45.9 minutes pinned to
   two CPUs, against the half hour that CI aims at. It is well inside the
   120-minute limit of CI. No 8-core run was made after the changes of this

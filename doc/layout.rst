@@ -152,18 +152,94 @@ clock edge too, and then checks for 64 cycles that ``o_pready``,
 Results
 -------
 
-The units were laid out alone with ``make pnr`` and
-``PNR_TOPS="cmr_sched cmr_result cmr_rate_recovery cmr_code_constructor cmr_regs cmr_softbit_buf"``,
-each block started as ``make pnr-block-<top>`` with ``PNR_CORES=1`` and
-``PNR_SYNTH_THREADS=1``, four at a time, and the table is the one that
-``make pnr-check`` printed. The machine was shared and under heavy load (load
-average 18 to 41 on 8 cores), so the wall times are long. Slacks are in ps at
-the worst endpoint, areas in um\ :sup:`2` without fill and tap cells, and the
-wall times in seconds. The soft-bit row is from a later run of the steps of
-``make pnr`` with ``PNR_TOPS=cmr_softbit_buf``, after its banks moved to other
-macros (below). Its block was started as ``make pnr-block-cmr_softbit_buf``
-with ``PNR_CORES=2`` and ``PNR_SYNTH_THREADS=2``, and the row is the one that
-``make pnr-check`` printed for it.
+Whole instance
+~~~~~~~~~~~~~~
+
+``cmr_top`` is laid out whole by ``make pnr`` with ``PNR_CORES=6``,
+``PNR_SYNTH_THREADS=6`` and ``PNR_EQ_BUDGET_S=3000``, which is the release
+check of the instance. The SCL core, about 227,000 of the instance's cells, is laid out
+as part of it and was not run alone. Slacks are in ps at the worst endpoint,
+areas in um\ :sup:`2` without fill and tap cells.
+
+==================================== ================= =================
+Figure                               First run         Sign-off run
+==================================== ================= =================
+WC setup / hold                      179.5 / 49.3      113.7 / 52.8
+BC setup / hold                      637.4 / 8.0       609.6 / 12.1
+Failing endpoints, every corner      0                 0
+Slew, capacitance, fan-out faults    0                 0
+Router DRC violations                0                 0
+Unrouted nets                        0                 0
+Cells after layout (without fill)    461,265           462,594
+Macros                               66                66
+Cell / macro area                    60,653 / 12,283   60,851 / 12,283
+Core area / utilization              152,133 / 47.9 %  152,301 / 48.0 %
+Synthesis / layout wall time (s)     455 / 1,534       323 / 1,464
+Equivalence                          no answer in      no answer after
+                                     3,000 s           2,778 s
+==================================== ================= =================
+
+The first run took the RTL before the scheduler's stop ahead of the deadline,
+and the sign-off run the RTL of this release. The layout steps of the sign-off
+run took, in seconds: floorplan 48, placement 383, clock tree 222, global route
+111, detailed route 196, fill 15, GDS merge 146 and the final report 220.
+Detailed routing ended with no violation in both runs, where the 22
+``fakeregfile_128x64`` tiles of the old soft-bit banks had left 2,868. The
+hold repair after the clock tree of the sign-off run found 4,868 endpoints
+with hold violations, the worst (-414 ps) at the soft-bit input, whose
+registers take ``i_sb_tdata`` straight from the ports with a minimum input
+delay of 0 against a propagated clock. It inserted 11,012 hold buffers. An
+earlier run on a development state of the RTL (before the sorter change) had
+also routed with no violation and met timing at both corners, and it was
+stopped before its proof. Nineteen input bits are read by nothing (``i_pprot`` and bits 6 and 7 of each soft-bit lane),
+so the check lists them as unused rather than untimed.
+
+Neither run has a proof of the routed netlist. The equivalence checker ran
+with the synthesis stages as hints, six threads and a budget of 3,000 s. In the
+first run it ended at the budget with 68 of 8,694 compare points undecided.
+The eight that its report names are bits of the node unit's rank registers
+(``u_scl_core.u_node.rank_r``). In the
+sign-off run it ended after 2,778 s without relating the registers of the two
+netlists, and it asked for the reset to be named so that a candidate state
+that the RTL cannot reach is left out. The job of ``make pnr`` names no reset,
+like the unit runs whose proofs passed. A further run with the reset named
+(``i_rst_n`` low for one cycle) was started on the same netlist, and the
+known-issues page gives its outcome. The check of ``make pnr`` therefore fails on the
+equivalence step alone, and every other rule of the check passes.
+
+Netlist tests
+~~~~~~~~~~~~~
+
+Both testbenches ran on the synthesized instance of the sign-off run in
+``make pnr``:
+
+===================================== ===========================================
+Test                                  Result
+===================================== ===========================================
+``netlist_reset/reset_from_x``        passed (1.5 s)
+``netlist_top/regs``                  passed (23.3 s)
+===================================== ===========================================
+
+The instance testbench reads the decoded codeword through a tap bound to the
+result unit, which the netlist does not have, so on the netlist it checks each
+DCI record only against what the record allows, what was sent and the model,
+and the log says so.
+
+Units laid out alone
+~~~~~~~~~~~~~~~~~~~~
+
+Before the whole instance routed, the units were laid out alone with
+``make pnr`` and
+``PNR_TOPS="cmr_sched cmr_result cmr_rate_recovery cmr_code_constructor cmr_regs cmr_softbit_buf"``.
+The table keeps those results. The first five rows are from the RTL of
+release 1.0, each block started as ``make pnr-block-<top>`` with
+``PNR_CORES=1`` and ``PNR_SYNTH_THREADS=1``, four at a time, on a machine
+under heavy load (load average 18 to 41 on 8 cores). The soft-bit row is from
+a later run with ``PNR_TOPS=cmr_softbit_buf``, ``PNR_CORES=2`` and
+``PNR_SYNTH_THREADS=2``, after its banks moved to other macros (below). Since
+then the scheduler has changed (the stop ahead of the deadline), so its row
+describes the earlier RTL, and the instance run above covers the current one.
+Wall times are in seconds.
 
 ======================== ======== ======= ======== ======= ====== ====== ====== ===== ======== =========== ================
 Top                      WC setup WC hold BC setup BC hold Area   Util % Cells  DRC   Unrouted Equivalence Wall synth /
@@ -179,14 +255,6 @@ Top                      WC setup WC hold BC setup BC hold Area   Util % Cells  
 
 The DRC column is the router's count after its last iteration. The check of
 the final layout with fill cells found no violation in any of the six units.
-Both netlist tests passed in the check of the first five. The soft-bit unit's
-own check was run without them, and it failed on their missing logs alone.
-
-The sign-off report of ``cmr_sched`` was written once more from its routed
-design (224 s) after the hook learned to list tie-driven outputs apart. Its
-first report had counted nine such outputs (constant bits of ``o_close``,
-``o_core_job``, ``o_prep_job`` and ``o_events``) as untimed ports. The slacks
-and counts did not change.
 
 Soft-bit unit
 ~~~~~~~~~~~~~
@@ -198,90 +266,28 @@ that macro's abstract puts its M4 power stripes 0.048 um from its M4 signal
 pins, level with some of them. ``fakeregfile_32x46`` and
 ``fakeregfile_64x64`` keep 0.096 um there. With the old tiles, detailed
 routing of the unit ended with 1,317 violations, 1,295 of them within 1 um of
-a macro's pin edge, and 6 um channels at 30 % utilization did not help.
-The RAM wrapper now leaves ``fakeregfile_128x64`` out of its choice, which
-changes no other RAM of the design (the SCL core keeps ``fakeregfile_32x46``).
-The macro area of the unit went from 6,180 to 9,831 um\ :sup:`2`, and a bank
-still writes one beat and reads one beat in every cycle.
+a macro's pin edge, and 6 um channels at 30 % utilization did not help, and
+the whole instance ended with 2,868, all in the corner of those macros. The RAM
+wrapper now leaves ``fakeregfile_128x64`` out of its choice, which changes no
+other RAM of the design (the SCL core keeps ``fakeregfile_32x46``). The macro
+area of the unit went from 6,180 to 9,831 um\ :sup:`2`, and a bank still
+writes one beat and reads one beat in every cycle.
 
-The unit now routes with the stock settings (2 um halos, 45 % utilization),
-and the figures above are from that run. Before the special settings were
-dropped, the same RTL had also routed clean with 6 um channels at 30 %
-(WC setup +523.4 ps, BC hold +14.0 ps, 31.3 % of a core of
-34,067 um\ :sup:`2` against 22,723 um\ :sup:`2` with the stock settings).
+The unit routes with the stock settings (2 um halos, 45 % utilization). Before
+the special settings were dropped, the same RTL had also routed clean with
+6 um channels at 30 % (WC setup +523.4 ps, BC hold +14.0 ps, 31.3 % of a core
+of 34,067 um\ :sup:`2` against 22,723 um\ :sup:`2` with the stock settings).
 
 The proof keeps every macro as a box and compares it at its pins, so the
 contents of the banks are checked by the RAM and soft-bit testbenches in
-simulation and not by the proof. The unit's first proof was refused because
-no source defines the macros, so their Liberty views now go to the equivalence
-checker with the cell libraries.
-
-Whole instance
-~~~~~~~~~~~~~~
-
-The whole instance was run once with 4 layout threads from the RTL before the
-fix of ``o_res_tlast``. Synthesis gave 409,679 cells, 65,014 registers and
-46 macros in 64,248 um\ :sup:`2` (773 s). The layout steps took, in seconds:
-floorplan 243, placement 1,741, clock tree 821, global route 917 and detailed
-route 2,768. After the clock tree and again after global routing, the flow's
-reports show no setup or hold violation at either corner and no slew,
-capacitance or fan-out violation, with a worst setup slack of +3 ps and
-+61 ps. Detailed routing went from 64,006 violations in its first iteration to
-896 at best and ended with 2,868. Every one of those lies in the corner of
-about 110 by 100 um where the macro placer packed the 22
-``fakeregfile_128x64`` macros 2 um apart (1,296 of them metal spacing faults),
-the fault explained above. The final report wrote no sign-off figures, so the
-instance has no routed timing, no proof and no check. That run predates the
-change of the soft-bit tiles, and the instance has not been laid out since.
-
-Synthesis of the merged RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make pnr-gate`` synthesized the merged ``cmr_top`` again (1,813 s with one
-thread): 410,310 cells, 65,149 registers, 46 macros and 64,258 um\ :sup:`2`.
-The estimate meets 2.5 ns with 3 ps to spare, but the netlist timing does not.
-Thirty endpoints fail, all in the path sorter of the SCL core:
-
-=================================================== ================================================= ==========
-Start                                               End                                               Slack (ps)
-=================================================== ================================================= ==========
-``u_scl_core.u_sorter.s1_ahead_r[203]`` (clock pin) ``u_scl_core.u_sorter.surv_metric_r[42]``         -40.9
-``u_scl_core.u_sorter.s1_ahead_r[203]``             ``u_scl_core.u_sorter.surv_metric_r[90]``         -40.9
-``u_scl_core.u_sorter.s1_ahead_r[203]``             ``u_scl_core.u_sorter.surv_metric_r[7]``          -33.3
-=================================================== ================================================= ==========
-
-The total negative slack is -448 ps. The path from the first stage's
-register to the survivor metrics must be shortened in the RTL, and the clock
-stays at 2.5 ns.
-
-Netlist tests
-~~~~~~~~~~~~~
-
-Both tests ran on that netlist with ``make pnr-gate``. The instance
-testbench gained the port invariants and cover points of ``dv/top`` during the
-merge, and its file list lacked them, so the first run of
-``netlist_top/regs`` did not compile. The test runner showed that as an
-expected failure, because the test was still listed as a known issue. With
-the two files added it was run again by the same command:
-
-===================================== ===========================================
-Test                                  Result
-===================================== ===========================================
-``netlist_reset/reset_from_x``        passed (3.6 s)
-``netlist_top/regs``                  passed (19.6 s), two records checked, as
-                                      in the RTL run of the same case
-===================================== ===========================================
-
-``o_sb_tready`` now comes from a register, so it is known in every cycle
-although the soft-bit source drives TUSER unknown between beats.
+simulation and not by the proof. Their Liberty views go to the equivalence
+checker with the cell libraries, because no source defines the macros.
 
 What was not run
 ----------------
 
-The SCL core (about 226,000 cells) was not laid out alone, and the whole
-instance has no routed figures (above). No unit has been timed together with
-its neighbours, so the paths between units are checked only against the port
-budgets. The macros' typical timing views stand in at
-both corners, so the macro pins are not timed at the slow and fast
-conditions. No power or IR-drop figure is read. The flow's KLayout DRC deck
-and LVS were not run, and the only design rule check is the router's own.
+The SCL core was not laid out alone, because the whole instance routed. The
+macros' typical timing views stand in at both corners, so the macro pins are
+not timed at the slow and fast conditions. No power or IR-drop figure is read.
+The flow's KLayout DRC deck and LVS were not run, and the only design rule
+checks are the router's own and the check of the final layout with fill cells.

@@ -10,8 +10,9 @@ stream with backpressure, together with one summary per slot.
 
 This is release 1.0 (the VERSION register reads 0x00010000). It has every
 feature of its requirements. Its known issues, among them the missed
-early-termination target and a layout that is signed off for six of the
-units but not for the whole instance, are listed in `doc/known_issues.rst`.
+early-termination target, the synthesis netlist slack of one scheduler path,
+which layout closes, and the equivalence proof of the routed instance, which
+has not been obtained, are listed in `doc/known_issues.rst`.
 
 ```
              APB4                                  slot strobe
@@ -88,9 +89,10 @@ Outside CI, `make bler` runs the error-rate comparison, `make perf-full` the
 full reconfiguration stress, `make synth` the synthesis of the instance or of
 a unit, and `make pnr` the release sign-off: synthesis, layout with
 OpenROAD-flow-scripts on ASAP7, the equivalence proof of each routed netlist,
-and the synthesized instance in the simulator. The instance is past 40,000
-cells, so `make pnr` lays out the units alone from the same `syn/config.mk`
-and `syn/cmr_top.sdc` when `PNR_TOPS` names them (`doc/layout.rst`).
+and the synthesized instance in the simulator. It lays out the whole instance
+(`cmr_top`, about 460,000 cells after layout), which signs the release off,
+and it can also lay out units alone from the same `syn/config.mk` and
+`syn/cmr_top.sdc` when `PNR_TOPS` names them (`doc/layout.rst`).
 
 py3gpp 0.6.0 supplies the polar tables and the encoding chain where it covers
 the case (rate matching with E at least N). It has no DCI encoder, no rate
@@ -113,21 +115,21 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Slot of 40 jobs, N = 512, L = 8, early termination off, last soft bit to summary | 29,919 cycles | at most 45,000 | `make test` (dv/perf, slot) |
 | Early termination, mean decode cycles on / off, noise-only jobs, A = 40, AL 8 and 16 | 0.940 | at most 0.60, **missed** | `make test` (dv/perf, et_noise) |
 | Early termination on and off, every record field but CYCLES, random slots with real DCIs | identical (cycle ratio 0.936) | identical | `make test` (dv/perf, et_dci) |
-| Block error rate against the floating-point CA-SCL L = 8, A = 40, 5,000 realizations, AL 8 at -7.3 dB / AL 16 at -10.4 dB (baseline 1.10e-2 / 1.16e-2) | 1.07 / 1.05 times (1.18e-2 / 1.22e-2) | at most 1.3 times | `make bler` |
+| Block error rate against the floating-point CA-SCL L = 8, A = 40, 5,000 realizations, AL 8 at -7.3 dB / AL 16 at -10.4 dB (baseline 1.10e-2 / 1.16e-2) | 1.07 / 1.05 times (1.18e-2 / 1.22e-2) | at most 1.3 times | `make bler`, on the RTL of release 1.0 and not run again since |
 | Reconfiguration: 200 commits and 20 aborts under traffic, no record lost, duplicated or under the wrong generation | passed | as stated | `make perf-full` |
 | SCL core cycles, (N, K) = (512, 64) / (512, 164), L = 8, early termination off | 498 / 790 | at most 650 / 800 | `make test` (dv/unit/scl, budget) |
 | Rate recovery, last soft bit written to its LLR buffer done, N = 512 | 6 to 7 cycles | at most 16 | `make test` (dv/unit/rate, cycles) |
 | Code constructor cycles per job, N = 512 | 108 to 109 | at most 120 | `make test` (dv/unit/code, cycles) |
 | Core result to the record's last beat, A = 140 | 19 cycles | at most 40 | `make test` (dv/unit/result, latency) |
-| Line / branch coverage over `rtl/`, lowest file | 94.9% (1,333 of 1,404) / 96.7% (5,036 of 5,208); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
-| Cover points of the test plan hit | 78 of 78 | all | `make coverage` |
-| Formal proofs | 17 of 18 tasks passed in the release's run (scheduler, expansion, close queue, result unit, FIFO, generations, sorter at L = 2, 4 and 8, tracker), with the SCL progress bound undecided; the progress bound has since passed alone (k-induction, depth 6, 156 s), and the whole target has not been run again | every proof passes | `make formal` (progress bound: `formal/run_formal.py --only progress_core`) |
+| Line / branch coverage over `rtl/`, lowest file | 95.0% (1,352 of 1,423) / 96.7% (5,081 of 5,253); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
+| Cover points of the test plan hit | 88 of 88 | all | `make coverage` |
+| Formal proofs | 18 of 18 tasks pass (scheduler, expansion, close queue, result unit, FIFO, generations, sorter at L = 2, 4 and 8, tracker, and the SCL progress bound by k-induction at depth 6) | every proof passes | `make formal` |
 | Mutants killed, proved equivalent, waived | 27 / 2 / 1 of 30 | at most 2 waived | `make mutants` |
-| Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack | +14.9 ps (0 failing endpoints), 409,751 cells, 64,247 um² | no negative slack | `make synth` |
-| Layout at 2.5 ns, WC and BC corners, units laid out alone (`cmr_sched`, `cmr_result`, `cmr_rate_recovery`, `cmr_code_constructor`, `cmr_regs`, `cmr_softbit_buf`) | worst setup +109.1 ps (WC), worst hold +16.9 ps (BC), 0 router DRC violations, every net routed, each proved equal to its RTL | no negative slack, no DRC violation, every net routed, proved | `make pnr` (PNR_TOPS as listed) |
-| Layout of the whole instance | 2,868 router DRC violations with the old soft-bit macros, **missed**, not run again since; the SCL core not laid out | no DRC violation | `make pnr` |
+| Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack | -84.4 ps at 63 endpoints of the scheduler's summary take, **missed** in the netlist and closed by layout (below); 410,130 cells, 67,937 um² | no negative slack | `make pnr` (synthesis step, the script of `make synth`) |
+| Layout of the whole instance at 2.5 ns, WC and BC corners (the SCL core within it) | worst setup +113.7 ps (WC), worst hold +12.1 ps (BC), 0 router DRC violations, every net routed, routed netlist not proved (no answer after 2,778 s), **missed** | no negative slack, no DRC violation, every net routed, proved | `make pnr` |
+| Layout of units alone, earlier RTL (`cmr_sched`, `cmr_result`, `cmr_rate_recovery`, `cmr_code_constructor`, `cmr_regs` of release 1.0; `cmr_softbit_buf` on the new macros) | worst setup +109.1 ps (WC), worst hold +16.9 ps (BC), 0 router DRC violations, every net routed, each proved equal to its RTL | as above | `make pnr` (PNR_TOPS as listed) |
 | Synthesized instance: one top-level test, and reset from unknown state with every control output known | passed | as stated | `make pnr` (pnr-gate) |
-| CI run (`.ci/run` on a clean clone) | 31.4 min on 8 cores (129 min of CPU time, so about 65 min on 2 cores, not measured), **above the aim** | about half an hour | `.ci/run` |
+| CI run (`.ci/run` on a clean clone) | 45.9 min pinned to two CPUs, **above the aim**; not run on 8 cores since the changes (31.4 min before them) | about half an hour | `.ci/run` |
 
 The synthesis figures and their variation between runs are in
 `doc/synthesis.rst`, the layout figures in `doc/layout.rst`, and the coverage,
