@@ -1,8 +1,9 @@
 Interface specification
 =======================
 
-Cormorant-SCL decodes the PDCCH candidates of one serving cell. Firmware
-configures candidates, RNTIs and DCI sizes through APB registers, upstream
+Cormorant-SCL decodes the PDCCH candidates and the PBCH blocks of one serving
+cell. Firmware configures candidates, RNTIs, DCI sizes and PBCH blocks through
+APB registers, upstream
 logic streams the soft bits of each slot, and the instance writes one record per
 decoded job and one summary per slot on the result stream. This page specifies
 everything that is visible at the ports, which is what the testbench and the
@@ -170,8 +171,9 @@ OVERRUN flag right after that context's own summary, so two separate runs of
 dropped slots are reported separately.
 
 Opening a slot takes a snapshot of the active configuration (generation, RNTIs,
-list size, numerology, early-termination enable) into the context. Every job of
-the slot runs under that snapshot.
+list size, numerology, early-termination enable, and the PBCH fields N_ID,
+L_max, known mask and known values) into the context. Every job of the slot runs
+under that snapshot.
 
 Expansion
 ---------
@@ -187,14 +189,17 @@ order. A pair is skipped and counted when:
 * the selected size is 0 (unused),
 * the RNTI mask is empty,
 * K = A + 24 exceeds E = 108 x AL, or
-* it would be a 41st job.
+* the slot already has 40 - P jobs, where P is the number of PBCH descriptors
+  of the active bank with VALID set (see Broadcast channel).
 
 A pair whose first CCE, aggregation level, payload size A and scrambling
 ``c_init`` value equal those of an existing job of the slot merges into it: its
 RNTI mask is ORed into the job and nothing else changes. Otherwise the pair is
 appended as a new job with the next job index (0 to 39), carrying its
-descriptor index, CSS flag, size index and RNTI mask. Jobs are decoded in job
-order. A job may be prepared while expansion runs, but its decoding starts only
+descriptor index, CSS flag, size index and RNTI mask. After the second pass,
+each PBCH descriptor with VALID set is appended as a PBCH job, in descriptor
+order (see Broadcast channel). Expansion still takes exactly 96 cycles. Jobs
+are decoded in job order. A job may be prepared while expansion runs, but its decoding starts only
 after expansion has ended, so that a later descriptor can still add RNTIs.
 
 Each job is decoded with the DCI size A, K = A + 24, E = 108 x AL soft bits
@@ -295,25 +300,27 @@ wait states, except for an access phase held through reset (see Reset). PSLVERR
 is returned, with no effect and read data 0, for an unmapped or unaligned
 address, a write with PSTRB other than 4'hF, a write to a read-only register, a
 shadow write set up while COMMIT_PENDING is set, and a write of an illegal
-field value (LIST = 0, a DCI size other than 0 or 12 to 140, an AL code above 4
-or a CCE above 95). PPROT is ignored. Reserved bits read 0 and ignore writes.
+field value (LIST = 0, a DCI size other than 0 or 12 to 140, an AL code above 4,
+a CCE above 95, an N_ID above 1007, an LMAX code of 3 or a PBCH descriptor CCE
+above 88). PPROT is ignored. Reserved bits read 0 and ignore writes.
 
-The shadow bank is at 0x040 to 0x1BC and reads back what was written. The
-active bank reads at the same offsets plus 0x400 (0x440 to 0x5BC) and is read
-only.
+The shadow bank is at 0x040 to 0x1DC and reads back what was written. The
+active bank reads at the same offsets plus 0x400 (0x440 to 0x5DC) and is read
+only. Unused words inside these ranges (0x04C, 0x058, 0x05C, 0x070 to 0x07C,
+0x0A0 to 0x0FC, 0x1CC and their active copies) are unmapped.
 
 ======= ================ ====== =========== =====================================================
 Address Register         Access Reset       Fields
 ======= ================ ====== =========== =====================================================
 0x000   ID               RO     0x434D5253  block identifier
-0x004   VERSION          RO     0x00010000  bits 31:16 major, bits 15:0 minor (release 1.0)
+0x004   VERSION          RO     0x00010001  bits 31:16 major, bits 15:0 minor (release 1.1)
 0x008   CTRL             WO     0           bit 0 COMMIT, bit 1 CANCEL, bit 2 ABORT (write 1)
 0x00C   STATUS           RO     0           bit 0 COMMIT_PENDING, bit 1 ABORT_BUSY,
                                             bit 2 CTX_A_BUSY, bit 3 CTX_B_BUSY,
                                             bits 31:16 GENERATION (active)
 0x010   IRQ_STATUS       W1C    0           bit 0 SUMMARY, bit 1 DCI, bit 2 COMMIT,
-                                            bit 3 ABORT_DONE, bit 4 ERROR
-0x014   IRQ_ENABLE       RW     0           bits 4:0, as IRQ_STATUS
+                                            bit 3 ABORT_DONE, bit 4 ERROR, bit 5 PBCH
+0x014   IRQ_ENABLE       RW     0           bits 5:0, as IRQ_STATUS
 0x018   SLOT_SEQ         RO     0           bits 15:0 sequence number of the latest strobe
 0x01C   ERR_STATUS       W1C    0           bit 0 BEATS_DROPPED, bit 1 PAIRS_SKIPPED,
                                             bit 2 SLOT_DROPPED, bit 3 DEADLINE
@@ -324,6 +331,7 @@ Address Register         Access Reset       Fields
 0x030   BEATS_DROPPED    RO     0           count of discarded soft-bit beats
 0x034   PAIRS_SKIPPED    RO     0           count of skipped pairs
 0x038   DEADLINE_JOBS    RO     0           count of jobs retired by the deadline
+0x03C   PBCHS            RO     0           count of PBCH records with status FOUND posted
 0x040   CFG              RW     0x00000003  bits 1:0 LIST (1 = 2, 2 = 4, 3 = 8 paths),
                                             bits 5:4 MU (0 to 3 for 15 to 120 kHz),
                                             bit 8 ET_EN (early termination)
@@ -338,13 +346,22 @@ Address Register         Access Reset       Fields
                                             bit 2 SEED, bits 10:4 CCE, bits 14:12 AL code
                                             (log2 of the aggregation level),
                                             bits 19:16 SIZE_MASK, bits 31:24 RNTI_MASK
+0x1C0   PBCH_CFG         RW     0           bits 9:0 N_ID (0 to 1007), bits 17:16 LMAX
+                                            (0 = 4, 1 = 8, 2 = 64)
+0x1C4   PBCH_KMASK       RW     0           bit i: payload bit a_i is known
+0x1C8   PBCH_KVAL        RW     0           bit i: asserted value of a_i (used where
+                                            PBCH_KMASK bit i is set)
+0x1D0   PBCH_DESC0..3    RW     0           at 0x1D0 + 4i: bit 0 VALID, bits 10:4 CCE
+                                            (0 to 88), bits 14:12 V
 ======= ================ ====== =========== =====================================================
 
 CTRL reads as 0 without PSLVERR. A CTRL write with both COMMIT and CANCEL set
 is refused whole, so its ABORT bit has no effect either. A COMMIT write while
 COMMIT_PENDING is set keeps it set, and a CANCEL write with none pending changes
 nothing. Only the fields named here are checked for illegal values, and a
-descriptor's CCE and AL code are checked whether VALID is set or not.
+descriptor's CCE and AL code, and a PBCH descriptor's CCE, are checked whether
+VALID is set or not. V is never refused: bit 2 of V is ignored while LMAX is 0
+(L_max 4), whichever of the two registers was written last.
 SLOT_DROPPED is set by every strobe that drops its slot. ERROR is set in every
 cycle in which an event sets an ERR_STATUS bit, whether or not that bit was
 already set. PAIRS_SKIPPED and its ERR_STATUS bit count one skipped pair per
@@ -362,6 +379,7 @@ Cause       Set when
 =========== ===============================================================
 SUMMARY     a slot summary (overrun summaries included) enters the FIFO
 DCI         a job record with status DCI enters the FIFO
+PBCH        a PBCH record with status FOUND enters the FIFO
 COMMIT      a commit is applied
 ABORT_DONE  every context aborted by an ABORT has been released
 ERROR       any ERR_STATUS bit is set by an event
@@ -501,6 +519,47 @@ A DCI record has ceil(A/64) further beats holding the payload in transmission
 order: payload bit a_i is in beat 2 + i/64, bit 63 - (i mod 64). The longest
 record is five beats.
 
+A PBCH job yields a PBCH record of three beats instead of a job record, whatever
+its status. Its STATUS is 0 FOUND, 1 NOT_FOUND, 2 DEADLINE or 3 ABORTED.
+
+PBCH record, beat 0:
+
+====== ======== ==================================================
+Bits   Field    Meaning
+====== ======== ==================================================
+63:60  TYPE     3
+59:58  STATUS   0 FOUND, 1 NOT_FOUND, 2 DEADLINE, 3 ABORTED
+55:40  SLOT     slot sequence number
+39:24  GEN      generation of the slot's configuration
+23:18  JOB      job index
+13:12  PDESC    index of the PBCH descriptor
+11:5   CCE      first CCE
+2:0    V        SSB index LSBs used for the second scrambling (bit 2
+                is 0 at L_max 4)
+====== ======== ==================================================
+
+PBCH record, beat 1:
+
+====== ======== ==================================================
+Bits   Field    Meaning
+====== ======== ==================================================
+63:56  A        32
+53:52  LMAX     LMAX code of the slot's configuration
+35:16  METRIC   path metric of a FOUND block (saturating), 0 otherwise
+15:0   CYCLES   decode cycles (saturating), 0 for DEADLINE and ABORTED
+====== ======== ==================================================
+
+PBCH record, beat 2:
+
+====== ======== ==================================================
+Bits   Field    Meaning
+====== ======== ==================================================
+63:32  PAYLOAD  a_0 to a_31 in natural order, a_i in bit 63 - i,
+                0 unless FOUND
+31:0   MASK     known mask applied, a_i in bit 31 - i, 0 for DEADLINE
+                and ABORTED
+====== ======== ==================================================
+
 Summary, beat 0:
 
 ====== ========= =================================================
@@ -525,12 +584,16 @@ Bits   Field         Meaning
 ====== ============= =============================================
 63:48  BEATS         discarded soft-bit beats (saturating)
 47:38  SKIPPED       skipped pairs
+34:32  PBCHS         PBCH records with status FOUND
 31:16  DROPPED       dropped slots (OVERRUN only)
 ====== ============= =============================================
 
 A job record takes SLOT and GEN from the configuration snapshot of its slot.
 DCIS, DEADLINE and ABORTS of a summary count the slot's job records by the
-status they were posted with, after the abort check. An overrun summary carries
+status they were posted with, after the abort check. JOBS, DEADLINE and ABORTS
+include PBCH jobs and records, DCIS counts job records of TYPE 1 only, and
+PBCHS counts the PBCH records posted FOUND. RECORDS counts job and PBCH
+records, DCIS only DCI records. An overrun summary carries
 only TYPE, OVERRUN, SLOT, GEN, BEATS and DROPPED, with the GEN of the summary it
 follows. It enters the FIFO in a later cycle than that summary, and its BEATS
 include beats discarded up to the cycle before it enters.
@@ -549,3 +612,82 @@ lowest index left in its hypothesis mask, and the payload is read from its
 information bits. Otherwise the status is NO_DCI. With early termination on or
 off a job yields the same record except for CYCLES. The decoding algorithm,
 including the exact metric, is specified in the decoding specification.
+
+Broadcast channel
+-----------------
+
+The instance also decodes the PBCH of its cell's SS/PBCH blocks (3GPP TS 38.212
+section 7.1 and TS 38.211 section 7.3.3), as jobs of the same pipeline. A PBCH
+block is a polar code with A = 32, K = 56, E = 864 and N = 512, CRC24C with no
+leading ones and no RNTI, CRC interleaving, repetition rate matching and no
+coded-bit interleaving. The payload a_0 to a_31 is in its natural order: the 24
+MIB bits, then the four SFN LSBs (a_24 is the 4th LSB, a_25 the 3rd, a_26 the
+2nd, a_27 the LSB), the half-frame bit a_28, and a_29 to a_31.
+
+Configuration. PBCH_CFG, PBCH_KMASK, PBCH_KVAL and the four PBCH_DESC
+registers are bank fields and follow the shadow, commit, generation and refusal
+rules of every other field. A descriptor names the first CCE unit of the
+block's 864 soft bits, which fill eight units from soft bit 108 x CCE, so CCE is
+at most 88. PBCH soft bits share the 96 CCE units of a bank with the CORESET's
+candidates and may overlap them, in which case both jobs decode from the same
+soft bits. A bank holds 10,368 soft bits: for example 56 CCEs of CORESET and
+four non-overlapping PBCH blocks (32 units) fit in 88 units. A slot can hold
+more SS/PBCH blocks than four, and the host chooses which to decode.
+
+Jobs. Expansion appends a PBCH job for each descriptor with VALID set, in
+descriptor order, after the PDCCH jobs of the second pass, and reserves their
+list entries from its start: a PDCCH pair is skipped when the slot already has
+40 - P jobs, where P is the number of valid PBCH descriptors, so a PBCH job is
+never skipped. PBCH jobs are never merged with PDCCH pairs. They follow the same
+rules as every job for order, deadline, abort, records and summaries, and yield
+one PBCH record each.
+
+Descrambling. The job's soft bits are descrambled with the sequence of TS 38.211
+section 5.2.1 with c_init = N_ID, starting at c(864 v), where v is the
+descriptor's V with bit 2 cleared when L_max is 4 (the second scrambling of
+section 7.3.3.1). Rate recovery then clamps, descrambles and combines the
+repetitions exactly as for a PDCCH job with E = 864 and N = 512.
+
+Known bits. PBCH_KMASK bit i asserts that payload bit a_i has the value of
+PBCH_KVAL bit i. The unscrambled bits are a_25, a_26 and a_28, and a_29 to a_31
+too at L_max 64. The payload interleaving G of TS 38.212 section 7.1.1 moves
+a_i to CRC-input position G(i), and the first scrambling of section 7.1.2 XORs
+the bit at each scrambled position with c(v' M + j), where c is the sequence
+with c_init = N_ID, M is 29 at L_max 4 and 8 and 26 at L_max 64, j counts the
+scrambled positions before it in CRC-input order, and v' = 2 a_25 + a_26. When both a_25
+and a_26 are in the mask, v' is known and the whole mask is applied. Otherwise
+only the mask bits of unscrambled bits are applied. A known bit that is applied
+is frozen at its transmitted value (its asserted value XOR its first-scrambling
+chip, when it is scrambled), so the decoder uses it as a frozen bit. The mask
+that was applied is reported in the record. A known value that contradicts the
+transmission makes the block harder or impossible to find: the record is then
+NOT_FOUND, or FOUND with a payload whose CRC passes under the applied known
+values. Known bits change nothing else.
+
+Result. A PBCH record is FOUND when some live path passes all 24 CRC rows, the
+path being chosen as for a DCI (best metric, ties to the lower path slot). Its
+payload is read from the path's decided bits and the applied known values, with
+v' read from the decoded a_25 and a_26, the first scrambling undone and the
+payload interleaving undone. METRIC and CYCLES are as for a DCI. With early
+termination on or off a PBCH job yields the same record except for CYCLES.
+
+Requests that meet a PBCH job:
+
+=============================================== ============================================
+Case                                            Outcome
+=============================================== ============================================
+PBCH_KMASK lacks a_25 or a_26                   only unscrambled known bits are applied,
+                                                the record's MASK says which
+V with bit 2 set while LMAX is 0 (L_max 4)      bit 2 is ignored, the record's V has it
+                                                cleared
+PBCH descriptor CCE above 88                    PSLVERR, no effect
+full job list                                   PDCCH pairs are skipped, every valid PBCH
+                                                descriptor yields a job
+PBCH block overlapping a candidate's CCEs       both jobs decode from the same soft bits
+deadline expiry or ABORT before a PBCH job      PBCH record with status DEADLINE or
+starts                                          ABORTED, beat 2 zero
+commit changing N_ID or the known bits while    every PBCH job runs under its own slot's
+the previous slot's PBCH jobs are queued        snapshot, and its record names that slot's
+                                                generation
+=============================================== ============================================
+

@@ -160,3 +160,53 @@ node's rounds), the occupied flags, k0, the number of information bits n (0 to
 it is offered, because it clears an event in at most four cycles and a node
 takes at least six from one decision to the next, so the core never holds a
 node back for it. The core waits for it only at the end of a job.
+
+PBCH jobs
+---------
+
+A PBCH job (``job_t.pbch`` set) passes the same units as a PDCCH job. The
+scheduler fills its token with ``desc`` = the PBCH descriptor index (0 to 3),
+``css`` = 0, the descriptor's ``cce``, ``al`` = 3, ``size_idx`` = 0, ``a`` = 32,
+``k`` = 56, ``e`` = 864, ``n_log`` = 9, ``cinit`` = N_ID of the slot's snapshot,
+``rnti_mask`` = 8'h01, ``v`` = the descriptor's V with bit 2 cleared at L_max 4,
+and ``list_code``, ``et_en`` and ``buf_sel`` as for any job. PDCCH tokens have
+``pbch`` = 0 and ``v`` = 0. The context snapshot ``slot_cfg_t`` carries the
+PBCH configuration (``pbch_cfg_t``), so every unit that needs N_ID, L_max or the
+known bits reads them from ``i_ctx_cfg[job.ctx]``, which cannot change while the
+context holds jobs.
+
+Per unit:
+
+* ``cmr_regs`` holds the PBCH fields in both banks (``bank_t.pbch``,
+  ``bank_t.pbch_desc``), counts ``event_t.pbch`` in PBCHS and raises the PBCH
+  interrupt cause from it.
+* ``cmr_sched`` snapshots ``bank_t.pbch`` into ``slot_cfg_t.pbch``, appends the
+  PBCH jobs after the second pass within the 96 expansion cycles, and reserves
+  their entries from the start of expansion.
+* ``cmr_rate_recovery`` descrambles a PBCH token with the sequence of
+  ``c_init`` = ``job.cinit`` started at chip 864 ``v``, through generated advance
+  tables for the eight values of ``v``. Nothing else changes.
+* ``cmr_code_constructor`` gains the input ``i_ctx_cfg`` and, per buffer, the
+  outputs ``o_flip`` (``[1:0][NMAX-1:0]``) and ``o_pbch`` (``pbch_buf_t``). For a
+  PBCH job it forms the applied mask, the transmitted known values and their
+  CRC-input positions, freezes the u positions of the applied known bits, builds
+  the node list on that extended frozen map, writes ``pi`` and ``crc_col`` over
+  the remaining information bits only (decoding index k counts the
+  information bits that are not known), sets ``crc_init`` to the XOR of the CRC
+  columns of the known bits whose transmitted value is 1 (there are no leading
+  ones), writes ``o_flip`` = u_known G_N (bit x for codeword position x, natural
+  order) and fills ``o_pbch``: L_max, the applied mask, ``known_pos`` and
+  ``known_bits`` over the CRC-input positions c_0 to c_31, and the chips c(0) to
+  c(115) of the sequence with c_init = N_ID. For a PDCCH job ``o_flip`` of the
+  buffer is all zero and ``o_pbch`` is don't-care.
+* ``cmr_scl_core`` gains the input ``i_flip`` and negates channel LLR x of the
+  job's buffer where ``i_flip[buf_sel][x]`` is 1, before any use. For a PBCH job
+  every RNTI hypothesis value is 0, so the tracker's rows 8 to 23 are checked
+  against zero and all 24 rows are checked outright. Node decoders, sorter and
+  early termination are unchanged.
+* ``cmr_result`` gains the input ``i_pbch``. For a PBCH result it places the
+  decided bits through ``pi``, overlays ``known_bits`` at ``known_pos``, reads
+  v' from the decoded a_25 and a_26 (CRC-input positions G(25) and G(26)),
+  undoes the first scrambling with ``chips`` and the payload interleaving, posts
+  the PBCH record and then pulses ``o_cc_release``. It counts FOUND PBCH records
+  in the summary's PBCHS field and pulses ``event_t.pbch`` for each.

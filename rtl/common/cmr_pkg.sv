@@ -65,6 +65,19 @@ package cmr_pkg;
   localparam int unsigned REC_MAX_BEATS = 2 + (A_MAX + RES_W - 1) / RES_W;
   localparam int unsigned RES_FIFO_DEPTH = 64;
 
+  // Broadcast channel (PBCH): A = 32, K = 56, E = 864, N = 512, eight CCE units
+  localparam int unsigned NUM_PBCH = 4;
+  localparam int unsigned NID_W = 10;
+  localparam int unsigned NID_MAX = 1007;
+  localparam int unsigned PBCH_A = 32;
+  localparam int unsigned PBCH_K = 56;
+  localparam int unsigned PBCH_E = 864;
+  localparam int unsigned PBCH_NLOG = 9;
+  localparam int unsigned PBCH_AL_CODE = 3;
+  localparam int unsigned PBCH_CCE_MAX = 88;
+  localparam int unsigned PBCH_CHIPS = 116;
+  localparam int unsigned PBCH_REC_BEATS = 3;
+
   typedef logic [5:0] job_idx_t;
   typedef logic [5:0] desc_idx_t;
   typedef logic [6:0] cce_t;
@@ -98,8 +111,17 @@ package cmr_pkg;
 
   typedef enum logic [3:0] {
     REC_JOB     = 4'h1,
-    REC_SUMMARY = 4'h2
+    REC_SUMMARY = 4'h2,
+    REC_PBCH    = 4'h3
   } rec_type_e;
+
+  // L_max as written in the PBCH_CFG register field
+  typedef enum logic [1:0] {
+    LMAX_4    = 2'd0,
+    LMAX_8    = 2'd1,
+    LMAX_64   = 2'd2,
+    LMAX_RSVD = 2'd3
+  } lmax_code_e;
 
   typedef enum logic [1:0] {
     NODE_R0  = 2'd0,
@@ -127,7 +149,24 @@ package cmr_pkg;
     logic [CPMS_W-1:0]   cycles_per_ms;
   } glob_cfg_t;
 
+  // PBCH descriptor: valid, first of eight CCE units, SSB index LSBs v
   typedef struct packed {
+    logic       valid;
+    cce_t       cce;
+    logic [2:0] v;
+  } pbch_desc_t;
+
+  // PBCH cell configuration, bit i of the masks and values is payload bit a_i
+  typedef struct packed {
+    logic [NID_W-1:0]  n_id;
+    lmax_code_e        lmax;
+    logic [PBCH_A-1:0] known_mask;
+    logic [PBCH_A-1:0] known_val;
+  } pbch_cfg_t;
+
+  typedef struct packed {
+    pbch_desc_t [NUM_PBCH-1:0]         pbch_desc;
+    pbch_cfg_t                         pbch;
     desc_t     [NUM_DESC-1:0]          desc;
     rnti_t     [NUM_RNTI-1:0]          rnti;
     pay_len_t  [NUM_SIZE-1:0]          size;
@@ -141,6 +180,7 @@ package cmr_pkg;
     slot_seq_t slot_seq;
     glob_cfg_t glob;
     rnti_t     [NUM_RNTI-1:0] rnti;
+    pbch_cfg_t pbch;
   } slot_cfg_t;
 
   // Job token, carried by every unit of the job pipeline
@@ -160,6 +200,8 @@ package cmr_pkg;
     rnti_mask_t rnti_mask;
     list_code_e list_code;
     logic       et_en;
+    logic       pbch;
+    logic [2:0] v;
     logic       buf_sel;
   } job_t;
 
@@ -170,6 +212,17 @@ package cmr_pkg;
     logic [NLOG_MAX-1:0] start;
     k_len_t     k0;
   } node_t;
+
+  // PBCH part of a code constructor buffer, written per job and read by the
+  // result unit. Bit m of known_pos and known_bits is CRC-input bit c_m (the
+  // interleaved, scrambled payload, m below 32).
+  typedef struct packed {
+    lmax_code_e            lmax;
+    logic [PBCH_A-1:0]     mask;
+    logic [PBCH_A-1:0]     known_pos;
+    logic [PBCH_A-1:0]     known_bits;
+    logic [PBCH_CHIPS-1:0] chips;
+  } pbch_buf_t;
 
   // SCL core to result unit, one per decoded job
   typedef struct packed {
@@ -225,6 +278,7 @@ package cmr_pkg;
     logic err_skip;
     logic err_overrun;
     logic err_deadline;
+    logic pbch;
   } event_t;
 
   // Aggregation level from its code
