@@ -174,7 +174,9 @@ module tb_perf;
     int kind;
     slot = int'(received[0][55:40]);
     kind = int'(received[0][63:60]);
-    if (kind == 1) begin
+    if (kind == 3) begin
+      record_time[key(epoch, slot, received[0][23:18])] = player.cycle;
+    end else if (kind == 1) begin
       record_time[key(epoch, slot, received[0][23:18])] = player.cycle;
       if (keep_runs && epoch < 2 && run_count[epoch] == MAX_RUN_RECORDS)
         $display("TEST FAILED: more than %0d job records in run %0d", MAX_RUN_RECORDS, epoch);
