@@ -4,3 +4,4 @@
 // Package constants are shared by every unit, and each build uses only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/common/cmr_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/common/cmr_const_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/common/cmr_pbch_pkg.sv"
