@@ -650,8 +650,12 @@ repetitions exactly as for a PDCCH job with E = 864 and N = 512.
 
 Known bits. PBCH_KMASK bit i asserts that payload bit a_i has the value of
 PBCH_KVAL bit i. The unscrambled bits are a_25, a_26 and a_28, and a_29 to a_31
-too at L_max 64. The payload interleaving G of TS 38.212 section 7.1.1 moves
-a_i to CRC-input position G(i), and the first scrambling of section 7.1.2 XORs
+too at L_max 64. The payload interleaving of TS 38.212 section 7.1.1 moves
+a_i to CRC-input position G(g), where g runs through the table in groups: the
+SFN bits a_1 to a_6 and a_24 to a_27 take g = 0 to 9 in that order, a_28 takes
+g = 10, a_29 to a_31 take g = 11 to 13, and a_0 and a_7 to a_23 take g = 14 to
+31. For example a_24 goes to G(6) = 10, a_25 to G(7) = 6 and a_26 to
+G(8) = 24. The first scrambling of section 7.1.2 XORs
 the bit at each scrambled position with c(v' M + j), where c is the sequence
 with c_init = N_ID, M is 29 at L_max 4 and 8 and 26 at L_max 64, j counts the
 scrambled positions before it in CRC-input order, and v' = 2 a_25 + a_26. When both a_25

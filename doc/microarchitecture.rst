@@ -206,7 +206,7 @@ Per unit:
   early termination are unchanged.
 * ``cmr_result`` gains the input ``i_pbch``. For a PBCH result it places the
   decided bits through ``pi``, overlays ``known_bits`` at ``known_pos``, reads
-  v' from the decoded a_25 and a_26 (CRC-input positions G(25) and G(26)),
+  v' from the decoded a_25 and a_26 (CRC-input positions 6 and 24),
   undoes the first scrambling with ``chips`` and the payload interleaving, posts
   the PBCH record and then pulses ``o_cc_release``. It counts FOUND PBCH records
   in the summary's PBCHS field and pulses ``event_t.pbch`` for each.
