@@ -41,9 +41,10 @@ def _decide(llr, position, frozen, state):
     penalty_zero = np.where(llr < 0, -llr, 0.0)
     penalty_one = np.where(llr >= 0, llr, 0.0)
     if frozen[position]:
-        state["metric"] = state["metric"] + penalty_zero
-        state["u"][:, position] = 0
-        return np.zeros((paths, 1), dtype=int), np.arange(paths)
+        value = int(state["values"][position])
+        state["metric"] = state["metric"] + (penalty_one if value else penalty_zero)
+        state["u"][:, position] = value
+        return np.full((paths, 1), value, dtype=int), np.arange(paths)
 
     metric = np.concatenate([state["metric"] + penalty_zero, state["metric"] + penalty_one])
     keep = np.lexsort((np.arange(2 * paths), metric))[: state["list_size"]]
@@ -55,14 +56,18 @@ def _decide(llr, position, frozen, state):
     return bit[:, None].astype(int), lineage
 
 
-def decode(llr, frozen, list_size=LIST_SIZE):
+def decode(llr, frozen, list_size=LIST_SIZE, values=None):
     """All surviving paths of SCL over LLRs in natural order.
 
+    Frozen bits are decided as 0, or as values[i] when values is given.
     Returns (u, metric): u is paths x N, best path first.
     """
     llr = np.asarray(llr, dtype=float)
     frozen = np.asarray(frozen, dtype=int)
-    state = {"metric": np.zeros(1), "u": np.zeros((1, len(llr)), dtype=int), "list_size": list_size}
+    if values is None:
+        values = np.zeros(len(llr), dtype=int)
+    state = {"metric": np.zeros(1), "u": np.zeros((1, len(llr)), dtype=int), "list_size": list_size,
+             "values": np.asarray(values, dtype=int)}
     _decode_node(llr[None, :], 0, frozen, state)
     order = np.lexsort((np.arange(len(state["metric"])), state["metric"]))
     return state["u"][order], state["metric"][order]

@@ -2,6 +2,7 @@
 
 TYPE_JOB = 1
 TYPE_SUMMARY = 2
+TYPE_PBCH = 3
 
 DCI = 0
 NO_DCI = 1
@@ -9,6 +10,12 @@ DEADLINE = 2
 ABORTED = 3
 STATUS_NAMES = {DCI: "DCI", NO_DCI: "NO_DCI", DEADLINE: "DEADLINE", ABORTED: "ABORTED"}
 STATUS_CODES = {name: code for code, name in STATUS_NAMES.items()}
+
+FOUND = 0
+NOT_FOUND = 1
+PBCH_STATUS_NAMES = {FOUND: "FOUND", NOT_FOUND: "NOT_FOUND", DEADLINE: "DEADLINE",
+                     ABORTED: "ABORTED"}
+PBCH_A = 32
 
 NO_RNTI = 15
 METRIC_MAX = (1 << 20) - 1
@@ -28,7 +35,14 @@ SUMMARY_BEAT0 = [
     ("SLOT", 55, 40), ("GEN", 39, 24), ("JOBS", 23, 18), ("DCIS", 17, 12),
     ("DEADLINE", 11, 6), ("ABORTS", 5, 0),
 ]
-SUMMARY_BEAT1 = [("BEATS", 63, 48), ("SKIPPED", 47, 38), ("DROPPED", 31, 16)]
+SUMMARY_BEAT1 = [
+    ("BEATS", 63, 48), ("SKIPPED", 47, 38), ("PBCHS", 34, 32), ("DROPPED", 31, 16),
+]
+PBCH_BEAT0 = [
+    ("TYPE", 63, 60), ("STATUS", 59, 58), ("SLOT", 55, 40), ("GEN", 39, 24),
+    ("JOB", 23, 18), ("PDESC", 13, 12), ("CCE", 11, 5), ("V", 2, 0),
+]
+PBCH_BEAT1 = [("A", 63, 56), ("LMAX", 53, 52), ("METRIC", 35, 16), ("CYCLES", 15, 0)]
 
 WORD_MASK = (1 << 64) - 1
 
@@ -88,15 +102,42 @@ def job_record(slot, gen, job, status, rnti_index=NO_RNTI, rnti=0, metric=0, cyc
     return beats
 
 
+def reverse32(value):
+    """Bit i of value moved to bit 31 - i."""
+    return int(f"{value & 0xFFFFFFFF:032b}"[::-1], 2)
+
+
+def pbch_record(slot, gen, job, pdesc, cce, v, lmax, status, payload=0, mask=0, metric=0,
+                cycles=0):
+    """Beats of a PBCH record. payload and mask have bit i = a_i; job is an index
+    or a slots.Job."""
+    index = getattr(job, "index", job)
+    if status != FOUND:
+        payload, metric = 0, 0
+    if status in (DEADLINE, ABORTED):
+        mask, cycles = 0, 0
+    beat0 = pack_fields(PBCH_BEAT0, {
+        "TYPE": TYPE_PBCH, "STATUS": status, "SLOT": slot & 0xFFFF, "GEN": gen & 0xFFFF,
+        "JOB": index, "PDESC": pdesc, "CCE": cce, "V": v,
+    })
+    beat1 = pack_fields(PBCH_BEAT1, {
+        "A": PBCH_A, "LMAX": lmax, "METRIC": min(metric, METRIC_MAX),
+        "CYCLES": min(cycles, CYCLES_MAX),
+    })
+    beat2 = (reverse32(payload) << 32) | reverse32(mask)
+    return [beat0, beat1, beat2]
+
+
 def summary_record(slot, gen, jobs=0, dcis=0, deadline=0, aborts=0, beats=0, skipped=0,
-                   short=False, aborted=False, overrun=False, dropped=0):
+                   short=False, aborted=False, overrun=False, dropped=0, pbchs=0):
     beat0 = pack_fields(SUMMARY_BEAT0, {
         "TYPE": TYPE_SUMMARY, "ABORTED": int(aborted), "OVERRUN": int(overrun),
         "SHORT": int(short), "SLOT": slot & 0xFFFF, "GEN": gen & 0xFFFF, "JOBS": jobs,
         "DCIS": dcis, "DEADLINE": deadline, "ABORTS": aborts,
     })
     beat1 = pack_fields(SUMMARY_BEAT1, {
-        "BEATS": min(beats, BEATS_MAX), "SKIPPED": skipped, "DROPPED": dropped,
+        "BEATS": min(beats, BEATS_MAX), "SKIPPED": skipped, "PBCHS": pbchs,
+        "DROPPED": dropped,
     })
     return [beat0, beat1]
 
@@ -108,6 +149,8 @@ def layouts(beats):
         return [JOB_BEAT0, JOB_BEAT1] + [None] * (len(beats) - 2)
     if kind == TYPE_SUMMARY:
         return [SUMMARY_BEAT0, SUMMARY_BEAT1]
+    if kind == TYPE_PBCH:
+        return [PBCH_BEAT0, PBCH_BEAT1, None]
     return [None] * len(beats)
 
 
@@ -119,6 +162,9 @@ def unpack(beats):
             fields.update(unpack_fields(layout, beat))
     if fields.get("TYPE") == TYPE_JOB and fields["STATUS"] == DCI:
         fields["PAYLOAD"] = payload_bits(beats[2:], fields["A"])
+    if fields.get("TYPE") == TYPE_PBCH:
+        fields["PAYLOAD"] = reverse32(beats[2] >> 32)
+        fields["MASK"] = reverse32(beats[2])
     return fields
 
 
@@ -134,7 +180,14 @@ def describe(beats):
         text = (f"summary slot {fields['SLOT']} gen {fields['GEN']} jobs {fields['JOBS']} "
                 f"dcis {fields['DCIS']} deadline {fields['DEADLINE']} aborts {fields['ABORTS']} "
                 f"beats {fields['BEATS']} skipped {fields['SKIPPED']} dropped {fields['DROPPED']}"
+                + (f" pbchs {fields['PBCHS']}" if fields["PBCHS"] else "")
                 + (" " + ",".join(flags) if flags else ""))
+    elif fields.get("TYPE") == TYPE_PBCH:
+        text = (f"pbch slot {fields['SLOT']} gen {fields['GEN']} job {fields['JOB']} "
+                f"{PBCH_STATUS_NAMES[fields['STATUS']]} pdesc {fields['PDESC']} "
+                f"cce {fields['CCE']} v {fields['V']} lmax {fields['LMAX']} "
+                f"metric {fields['METRIC']} payload {fields['PAYLOAD']:#010x} "
+                f"mask {fields['MASK']:#010x}")
     else:
         text = f"unknown record type {fields.get('TYPE')}"
     return text
