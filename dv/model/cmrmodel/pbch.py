@@ -212,6 +212,15 @@ def llrs(soft864, n_id, v):
     return buffer
 
 
+def float_llrs(llr864, n_id, v):
+    """Unquantized counterpart of llrs(): second descrambling and repetitions summed."""
+    llr = np.asarray(llr864, dtype=float)
+    llr = np.where(np.array(second_chips(n_id, v)) == 1, -llr, llr)
+    buffer = np.zeros(N)
+    np.add.at(buffer, subblock_indices(N)[np.arange(E) % N], llr)
+    return buffer
+
+
 def known_setup(n_id, lmax, mask, kval):
     """Applied mask, known CRC-input positions and their transmitted values.
 

@@ -20,6 +20,7 @@ MODULES = [
     "test_float_scl",
     "test_vectors",
     "test_slots",
+    "test_pbch",
 ]
 
 
