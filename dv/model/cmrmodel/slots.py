@@ -20,6 +20,14 @@ A_MIN = 12
 A_MAX = 140
 CRC_LEN = 24
 
+# Broadcast channel
+NUM_PBCH = 4
+NID_MAX = 1007
+PBCH_A = 32
+PBCH_AL_CODE = 3
+PBCH_CCE_MAX = 88
+LMAX_CODES = {0: 4, 1: 8, 2: 64}
+
 # Register map
 ID = 0x000
 VERSION = 0x004
@@ -36,6 +44,7 @@ DCIS = 0x02C
 BEATS_DROPPED = 0x030
 PAIRS_SKIPPED = 0x034
 DEADLINE_JOBS = 0x038
+PBCHS = 0x03C
 CFG = 0x040
 DEADLINE_GUARD = 0x044
 CYCLES_PER_MS = 0x048
@@ -44,14 +53,26 @@ CINIT1 = 0x054
 DCI_SIZE0 = 0x060
 RNTI0 = 0x080
 DESC0 = 0x100
+PBCH_CFG = 0x1C0
+PBCH_KMASK = 0x1C4
+PBCH_KVAL = 0x1C8
+PBCH_DESC0 = 0x1D0
 ACTIVE_OFFSET = 0x400
 
 CTRL_COMMIT = 1
 CTRL_CANCEL = 2
 CTRL_ABORT = 4
 
+IRQ_SUMMARY = 1 << 0
+IRQ_DCI = 1 << 1
+IRQ_COMMIT = 1 << 2
+IRQ_ABORT_DONE = 1 << 3
+IRQ_ERROR = 1 << 4
+IRQ_PBCH = 1 << 5
+IRQ_MASK = 0x3F
+
 ID_VALUE = 0x434D5253
-VERSION_VALUE = 0x00010000
+VERSION_VALUE = 0x00010001
 
 # Writable bits of every shadow register
 BANK_FIELDS = {CFG: 0x133, DEADLINE_GUARD: 0xFFFF, CYCLES_PER_MS: 0xFFFFF,
@@ -59,6 +80,8 @@ BANK_FIELDS = {CFG: 0x133, DEADLINE_GUARD: 0xFFFF, CYCLES_PER_MS: 0xFFFFF,
 BANK_FIELDS.update({DCI_SIZE0 + 4 * i: 0xFF for i in range(NUM_SIZE)})
 BANK_FIELDS.update({RNTI0 + 4 * i: 0xFFFF for i in range(NUM_RNTI)})
 BANK_FIELDS.update({DESC0 + 4 * i: 0xFF0F77F7 for i in range(NUM_DESC)})
+BANK_FIELDS.update({PBCH_CFG: 0x303FF, PBCH_KMASK: 0xFFFFFFFF, PBCH_KVAL: 0xFFFFFFFF})
+BANK_FIELDS.update({PBCH_DESC0 + 4 * i: 0x77F1 for i in range(NUM_PBCH)})
 
 BANK_RESET = {address: 0 for address in BANK_FIELDS}
 BANK_RESET.update({CFG: 0x3, DEADLINE_GUARD: 0x800, CYCLES_PER_MS: 0x61A80})
@@ -67,10 +90,10 @@ BANK_RESET.update({CFG: 0x3, DEADLINE_GUARD: 0x800, CYCLES_PER_MS: 0x61A80})
 STATUS_REGS = {
     ID: ID_VALUE, VERSION: VERSION_VALUE, STATUS: 0, IRQ_STATUS: 0, IRQ_ENABLE: 0,
     SLOT_SEQ: 0, ERR_STATUS: 0, SLOTS_OPENED: 0, SLOTS_DROPPED: 0, RECORDS: 0, DCIS: 0,
-    BEATS_DROPPED: 0, PAIRS_SKIPPED: 0, DEADLINE_JOBS: 0,
+    BEATS_DROPPED: 0, PAIRS_SKIPPED: 0, DEADLINE_JOBS: 0, PBCHS: 0,
 }
 READ_ONLY = {ID, VERSION, STATUS, SLOT_SEQ, SLOTS_OPENED, SLOTS_DROPPED, RECORDS, DCIS,
-             BEATS_DROPPED, PAIRS_SKIPPED, DEADLINE_JOBS}
+             BEATS_DROPPED, PAIRS_SKIPPED, DEADLINE_JOBS, PBCHS}
 
 
 def is_bank(address):
@@ -90,12 +113,29 @@ def legal_value(address, value):
         return size == 0 or A_MIN <= size <= A_MAX
     if DESC0 <= address < DESC0 + 4 * NUM_DESC:
         return (value >> 12) & 0x7 <= 4 and (value >> 4) & 0x7F <= 95
+    if address == PBCH_CFG:
+        return value & 0x3FF <= NID_MAX and (value >> 16) & 0x3 != 3
+    if PBCH_DESC0 <= address < PBCH_DESC0 + 4 * NUM_PBCH:
+        return (value >> 4) & 0x7F <= PBCH_CCE_MAX
     return True
 
 
 def desc_word(valid=1, css=0, seed=0, cce=0, al_code=0, size_mask=1, rnti_mask=1):
     return (int(valid) | int(css) << 1 | int(seed) << 2 | cce << 4 | al_code << 12
             | size_mask << 16 | rnti_mask << 24)
+
+
+def pbch_cfg_word(n_id=0, lmax=0):
+    """PBCH_CFG value, lmax as the register code (0 = 4, 1 = 8, 2 = 64)."""
+    return (n_id & 0x3FF) | (lmax & 0x3) << 16
+
+
+def pbch_desc_word(valid=1, cce=0, v=0):
+    return int(valid) | (cce & 0x7F) << 4 | (v & 0x7) << 12
+
+
+def pbch_desc_fields(word):
+    return {"valid": word & 1, "cce": (word >> 4) & 0x7F, "v": (word >> 12) & 0x7}
 
 
 def desc_fields(word):
@@ -157,6 +197,35 @@ class Bank:
     def desc(self, index):
         return desc_fields(self.image[DESC0 + 4 * index])
 
+    @property
+    def n_id(self):
+        return self.image[PBCH_CFG] & 0x3FF
+
+    @property
+    def lmax(self):
+        """L_max as its register code: 0 = 4, 1 = 8, 2 = 64."""
+        return (self.image[PBCH_CFG] >> 16) & 0x3
+
+    @property
+    def known_mask(self):
+        return self.image[PBCH_KMASK]
+
+    @property
+    def known_val(self):
+        return self.image[PBCH_KVAL]
+
+    def pbch_desc(self, index):
+        return pbch_desc_fields(self.image[PBCH_DESC0 + 4 * index])
+
+    def pbch_count(self):
+        """P, the number of PBCH descriptors with VALID set."""
+        return sum(self.pbch_desc(i)["valid"] for i in range(NUM_PBCH))
+
+    def pbch_snapshot(self):
+        """The PBCH fields a slot takes into its context when it opens."""
+        return {"n_id": self.n_id, "lmax": self.lmax, "mask": self.known_mask,
+                "kval": self.known_val}
+
 
 @dataclass
 class Job:
@@ -170,6 +239,8 @@ class Job:
     c_init: int
     rnti_mask: int
     read_cycle: int = 0
+    pbch: bool = False
+    v: int = 0
 
     @property
     def al(self):
@@ -187,14 +258,30 @@ class Job:
         return (self.cce, self.al_code, self.a, self.c_init)
 
 
+def pbch_job(bank, index, pdesc):
+    """Job of PBCH descriptor pdesc, token fields as for the pipeline.
+
+    V bit 2 is cleared at L_max 4. A PBCH job's list position is known only
+    when the second pass has ended, so its read_cycle is the last expansion
+    cycle.
+    """
+    desc = bank.pbch_desc(pdesc)
+    v = desc["v"] & (0x3 if bank.lmax == 0 else 0x7)
+    return Job(index, pdesc, 0, desc["cce"], PBCH_AL_CODE, 0, PBCH_A, bank.n_id, 0x01,
+               EXPANSION_CYCLES, pbch=True, v=v)
+
+
 def expand(bank):
     """Job list and skipped-pair count of one slot.
 
     Each job keeps read_cycle, the expansion cycle (1 to 96 after the strobe)
-    in which the descriptor that created it was read.
+    in which the descriptor that created it was read. PBCH jobs come last, in
+    descriptor order, and their list entries are held back from the start, so
+    PDCCH pairs are skipped once the list has 40 - P jobs.
     """
     jobs = []
     skipped = 0
+    pdcch_max = MAX_JOBS - bank.pbch_count()
     for pass_index, css in enumerate((1, 0)):
         for index in range(NUM_DESC):
             desc = bank.desc(index)
@@ -214,12 +301,15 @@ def expand(bank):
                 hit = next((job for job in jobs if job.key() == pair), None)
                 if hit is not None:
                     hit.rnti_mask |= desc["rnti_mask"]
-                elif len(jobs) == MAX_JOBS:
+                elif len(jobs) >= pdcch_max:
                     skipped += 1
                 else:
                     jobs.append(Job(len(jobs), index, css, desc["cce"], desc["al_code"],
                                     size_index, a, c_init, desc["rnti_mask"],
                                     1 + pass_index * NUM_DESC + index))
+    for pdesc in range(NUM_PBCH):
+        if bank.pbch_desc(pdesc)["valid"]:
+            jobs.append(pbch_job(bank, len(jobs), pdesc))
     return jobs, skipped
 
 
@@ -290,6 +380,11 @@ class Slot:
     lost: bool = False
     epoch: int = 0
     posted_before_abort: int = -1
+
+    @property
+    def pbch(self):
+        """The slot's snapshot of N_ID, L_max and the known mask and values."""
+        return self.bank.pbch_snapshot()
 
 
 class Instance:

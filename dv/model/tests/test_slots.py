@@ -80,3 +80,86 @@ def test_deadline_set_from_start_cycles():
         statuses = [(record.beats[0] >> 58) & 3 for record in model.slot_records(slot) if record.job]
         assert statuses == [records.DEADLINE if job in retired else records.NO_DCI
                             for job in range(4)]
+
+
+def _pbch_bank(pbch_descs, lmax=1, n_id=5, pdcch=0, sizes=(40,)):
+    bank = slots.Bank()
+    bank.write(slots.PBCH_CFG, slots.pbch_cfg_word(n_id, lmax))
+    for index, (cce, v) in pbch_descs.items():
+        bank.write(slots.PBCH_DESC0 + 4 * index, slots.pbch_desc_word(1, cce, v))
+    for size_index, size in enumerate(sizes):
+        bank.write(slots.DCI_SIZE0 + 4 * size_index, size)
+    for index in range(pdcch):
+        bank.write(slots.DESC0 + 4 * index, slots.desc_word(cce=index % 96))
+    return bank
+
+
+def test_pbch_register_fields():
+    assert slots.legal_value(slots.PBCH_CFG, slots.pbch_cfg_word(1007, 2))
+    assert not slots.legal_value(slots.PBCH_CFG, slots.pbch_cfg_word(1008, 0))
+    assert not slots.legal_value(slots.PBCH_CFG, slots.pbch_cfg_word(0, 3))
+    assert slots.legal_value(slots.PBCH_DESC0 + 12, slots.pbch_desc_word(0, 88, 7))
+    assert not slots.legal_value(slots.PBCH_DESC0, slots.pbch_desc_word(0, 89, 0))
+    assert slots.legal_value(slots.PBCH_KMASK, 0xFFFFFFFF)
+    bank = slots.Bank()
+    bank.write(slots.PBCH_DESC0, 0xFFFFFFFF)
+    assert bank.image[slots.PBCH_DESC0] == 0x77F1
+    bank.write(slots.PBCH_CFG, 0xFFFFFFFF)
+    assert bank.image[slots.PBCH_CFG] == 0x303FF
+    assert 0x1CC not in slots.BANK_FIELDS and slots.PBCHS in slots.READ_ONLY
+    assert slots.STATUS_REGS[slots.VERSION] == 0x00010001
+
+
+def test_pbch_jobs_follow_pdcch_in_descriptor_order():
+    bank = _pbch_bank({3: (80, 5), 0: (8, 7), 2: (40, 6)}, lmax=0, n_id=1001, pdcch=5)
+    jobs, skipped = slots.expand(bank)
+    assert skipped == 0 and len(jobs) == 8
+    assert not any(job.pbch for job in jobs[:5])
+    pbch = jobs[5:]
+    assert [job.desc for job in pbch] == [0, 2, 3]
+    assert [job.index for job in pbch] == [5, 6, 7]
+    # V bit 2 is cleared at L_max 4
+    assert [job.v for job in pbch] == [3, 2, 1]
+    for job in pbch:
+        assert (job.a, job.k, job.e, job.al_code, job.c_init, job.rnti_mask, job.css,
+                job.size_index) == (32, 56, 864, 3, 1001, 1, 0, 0)
+    bank.write(slots.PBCH_CFG, slots.pbch_cfg_word(1001, 2))
+    assert [job.v for job in slots.expand(bank)[0][5:]] == [7, 6, 5]
+
+
+def test_pbch_reserves_list_entries():
+    # 48 single-size descriptors on distinct CCEs, four PBCH blocks: 36 PDCCH jobs
+    bank = _pbch_bank({i: (8 * i, i) for i in range(4)}, pdcch=48)
+    jobs, skipped = slots.expand(bank)
+    assert len(jobs) == 40 and skipped == 12
+    assert [job.pbch for job in jobs] == [False] * 36 + [True] * 4
+    assert [job.desc for job in jobs[:36]] == list(range(36))
+    bank.write(slots.PBCH_DESC0 + 4, slots.pbch_desc_word(0, 8, 1))
+    jobs, skipped = slots.expand(bank)
+    assert len(jobs) == 40 and skipped == 11 and sum(job.pbch for job in jobs) == 3
+
+
+def test_pbch_never_merged():
+    # a PDCCH pair with A 32 at AL 8 on the PBCH block's CCE and c_init N_ID
+    bank = _pbch_bank({0: (0, 0), 1: (0, 0)}, n_id=7, sizes=(32,))
+    bank.write(slots.CINIT0, 7)
+    bank.write(slots.DESC0, slots.desc_word(cce=0, al_code=3))
+    jobs, _ = slots.expand(bank)
+    assert [(job.pbch, job.desc) for job in jobs] == [(False, 0), (True, 0), (True, 1)]
+
+
+def test_pbch_snapshot_taken_at_open():
+    model = slots.Instance(_no_decode)
+    model.shadow.write(slots.PBCH_CFG, slots.pbch_cfg_word(17, 1))
+    model.shadow.write(slots.PBCH_KMASK, 0x06000000)
+    model.shadow.write(slots.PBCH_DESC0, slots.pbch_desc_word(1, 0, 2))
+    model.pending = True
+    model.strobe(0)
+    slot = model.last_open
+    model.shadow.write(slots.PBCH_CFG, slots.pbch_cfg_word(18, 2))
+    model.pending = True
+    slot.frozen = True
+    model.release([slot])
+    model.strobe(5000)
+    assert slot.pbch == {"n_id": 17, "lmax": 1, "mask": 0x06000000, "kval": 0}
+    assert slot.jobs[0].c_init == 17 and model.last_open.jobs[0].c_init == 18
