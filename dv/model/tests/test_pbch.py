@@ -282,7 +282,8 @@ def test_early_termination_gives_the_same_result():
         soft = noisy_soft(payload, n_id, pbch.LMAX_8, 2, (-6.0, -3.0)[trial % 2], generator)
         plain = pbch.decode(soft, n_id, pbch.LMAX_8, 2, mask, payload)
         early = pbch.decode(soft, n_id, pbch.LMAX_8, 2, mask, payload, et_en=1)
-        assert (plain.found, plain.payload, plain.metric) == (early.found, early.payload, early.metric)
+        assert (plain.found, plain.payload, plain.metric) == \
+            (early.found, early.payload, early.metric)
 
 
 def test_flip_equals_freezing_at_value_in_float():
@@ -299,7 +300,8 @@ def test_flip_equals_freezing_at_value_in_float():
         tabs = pbch.tables(n_id, lmax, mask, payload)
         flip = np.array(tabs["flip"])
         at_value, metric_value = float_scl.decode(llr, tabs["frozen"], 8, tabs["u_known"])
-        flipped, metric_flipped = float_scl.decode(np.where(flip == 1, -llr, llr), tabs["frozen"], 8)
+        flipped, metric_flipped = float_scl.decode(np.where(flip == 1, -llr, llr),
+                                                   tabs["frozen"], 8)
         assert np.array_equal(metric_value, metric_flipped)
         assert np.array_equal(at_value, flipped ^ tabs["u_known"][None, :])
 
