@@ -118,6 +118,24 @@ Weaknesses
   reason in ``dv/mutants/waivers.tsv``. Row 13's old and new text follow the
   rename of its signal to ``refused_nxt`` when PSLVERR became a register. The
   line, the operator and the fault are the same.
+* The reference model's PBCH encoder is compared with py3gpp's at every
+  L_max, but only with a_29 to a_31 at zero, because py3gpp's BCH encoder
+  leaves them zero. Where these bits are placed and, at L_max 64, left
+  unscrambled rests on the model's own reading of TS 38.212 (section 7.1.1,
+  Table 7.1.1-1, and section 7.1.2). py3gpp's BCH decoder assumes L_max 8, so
+  the model's decoded payloads are compared with it at L_max 8 only.
+* The model decodes a PBCH block with the channel flip, as specified.
+  Freezing the known bits at their values instead is compared with it exactly
+  only in the float decoder, on noisy LLRs that are never exactly zero. No
+  fixed-point decoder freezes at value, and at a zero LLR the two methods can
+  break a tie differently.
+* In the model's tests, none of 36 blocks with a contradicting known value
+  was found, so a FOUND record under a contradiction has not occurred. That
+  such a record still passes its CRC rests on the check that the tracker's
+  syndrome, started from the known bits, equals the syndrome of the restored
+  block for any decided bits. The float baseline and the fixed-point model
+  share the function that forms the transmitted known values, which is checked
+  against the encoder, not against a second implementation.
 * The (512, 164) decode takes 790 of its 800-cycle budget.
 * The ASAP7 macros have one typical timing view, which stands in at both
   corners.

@@ -8,6 +8,16 @@ covers the case, and from the model's own encoder where it does not, with NumPy
 noise on fixed seeds. Every expected decision, metric and record comes from the
 model or from py3gpp, never from the design.
 
+The model's PBCH path (``pbch.py``) has its own BCH encoder, written from TS
+38.212 section 7.1 and TS 38.211 section 7.3.3, which ``test_pbch.py`` compares
+with py3gpp's BCH and PBCH encoders. It decodes a PBCH job as the
+microarchitecture specifies: the applied known bits are frozen, the channel
+LLRs are negated where the codeword of the known values is 1, and the
+fixed-point decoder runs with one RNTI hypothesis of value 0. A float list
+decoder that freezes the known bits at their values instead, without the flip,
+serves as the independent baseline. The model's tests run with
+``dv/model/tests/run_all.py``.
+
 Testbenches
 -----------
 
