@@ -347,9 +347,9 @@ def decode(soft864, n_id, lmax, v, mask, kval, list_size=8, et_en=0, trace=None)
     the bit-exact SCL core on the extended frozen map with one RNTI hypothesis
     of value 0, then the result unit. The result carries found, payload,
     metric, applied_mask and v (effective), and for the unit tests slot (the
-    chosen path slot or None), c (its 56 restored bits), info (per-slot
-    decided bits in decoding order), report (the core report), tabs, channel
-    (before the flip) and flipped (as the core reads it).
+    chosen path slot or None), c (its 56 restored bits), v_prime (read from
+    c), info (per-slot decided bits in decoding order), report (the core
+    report), tabs, channel (before the flip) and flipped (as the core reads it).
     """
     v = v_effective(v, lmax)
     tabs = tables(n_id, lmax, mask, kval)
@@ -359,13 +359,14 @@ def decode(soft864, n_id, lmax, v, mask, kval, list_size=8, et_en=0, trace=None)
     live = [s for s in range(decoder.LMAX) if report["occupied"][s] and report["alive"][s]]
     result = SimpleNamespace(
         found=False, payload=0, metric=0, applied_mask=tabs["setup"]["applied_mask"], v=v,
-        slot=None, c=None, info=report["info"], report=report, tabs=tabs, channel=channel,
+        slot=None, c=None, v_prime=None, info=report["info"], report=report, tabs=tabs, channel=channel,
         flipped=flipped)
     if live:
         slot = min(live, key=lambda s: (report["metric"][s], s))
         result.found = True
         result.slot = slot
         result.c = restore(report["info"][slot], tabs)
+        result.v_prime = 2 * int(result.c[G_PERM[SFN_3RD]]) + int(result.c[G_PERM[SFN_2ND]])
         result.payload = extract(report["info"][slot], tabs)
         result.metric = min(report["offset"] + report["metric"][slot], decoder.METRIC_OUT_MAX)
     return result

@@ -121,6 +121,7 @@ def test_noiseless_round_trip():
         assert result.found and result.payload == payload, trial
         assert pbch.crc_ok(result.c) and result.metric == 0
         assert result.v == pbch.v_effective(v, lmax)
+        assert result.v_prime == 2 * ((payload >> 25) & 1) + ((payload >> 26) & 1)
 
 
 def test_tables_without_known_bits_are_the_pdcch_tables():
