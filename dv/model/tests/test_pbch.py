@@ -121,6 +121,7 @@ def test_noiseless_round_trip():
         assert result.found and result.payload == payload, trial
         assert pbch.crc_ok(result.c) and result.metric == 0
         assert result.v == pbch.v_effective(v, lmax)
+        assert result.v_prime == 2 * ((payload >> 25) & 1) + ((payload >> 26) & 1)
 
 
 def test_tables_without_known_bits_are_the_pdcch_tables():
@@ -282,7 +283,8 @@ def test_early_termination_gives_the_same_result():
         soft = noisy_soft(payload, n_id, pbch.LMAX_8, 2, (-6.0, -3.0)[trial % 2], generator)
         plain = pbch.decode(soft, n_id, pbch.LMAX_8, 2, mask, payload)
         early = pbch.decode(soft, n_id, pbch.LMAX_8, 2, mask, payload, et_en=1)
-        assert (plain.found, plain.payload, plain.metric) == (early.found, early.payload, early.metric)
+        assert (plain.found, plain.payload, plain.metric) == \
+            (early.found, early.payload, early.metric)
 
 
 def test_flip_equals_freezing_at_value_in_float():
@@ -299,7 +301,8 @@ def test_flip_equals_freezing_at_value_in_float():
         tabs = pbch.tables(n_id, lmax, mask, payload)
         flip = np.array(tabs["flip"])
         at_value, metric_value = float_scl.decode(llr, tabs["frozen"], 8, tabs["u_known"])
-        flipped, metric_flipped = float_scl.decode(np.where(flip == 1, -llr, llr), tabs["frozen"], 8)
+        flipped, metric_flipped = float_scl.decode(np.where(flip == 1, -llr, llr),
+                                                   tabs["frozen"], 8)
         assert np.array_equal(metric_value, metric_flipped)
         assert np.array_equal(at_value, flipped ^ tabs["u_known"][None, :])
 
