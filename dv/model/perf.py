@@ -11,7 +11,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from cmrmodel import bler, channel, construct, decoder, encode, records, scramble, slots, topvec  # noqa: E402
+from cmrmodel import bler, channel, construct, decoder, encode, pbch, records, scramble, slots, topvec  # noqa: E402
 
 # Targets of the specification
 LATENCY_LIMIT = 1000
@@ -26,6 +26,12 @@ BLER_FACTOR = 1.3
 # -7.2, -7.3 and -7.5 dB, AL 16 gave 39 and 58 at -10.3 and -10.4 dB.
 BLER_SNR = {8: -7.3, 16: -10.4}
 BLER_COUNT = 5000
+
+# The ten SFN bits (a_1 to a_6 and a_24 to a_27) and the half-frame bit a_28
+SFN_MASK = sum(1 << i for i in (1, 2, 3, 4, 5, 6, 24, 25, 26, 27, 28))
+PBCH_LMAX = 1
+PBCH_PER_SLOT = slots.NUM_PBCH
+PBCH_UNITS = 8
 
 RNTIS = [0x4601, 0xFFFF, 0x1234, 0xBEEF, 0x0042, 0x7A31, 0xC0DE, 0x0101]
 CINITS = [0x2F1E0D, 0x51A3C7]
@@ -120,7 +126,15 @@ class PerfWriter(topvec.Writer):
             self.feed(beat)
 
     def config(self, config, commit=True):
-        self.apb_event({"apb": "config", "config": config, "commit": commit})
+        for address, value in config_writes(config):
+            self.apb_write({}, address, value, expect=0)
+        if commit:
+            self.apb_write({}, slots.CTRL, slots.CTRL_COMMIT, expect=0)
+
+    def raw_packet(self, soft):
+        """A packet of the given soft bits. DCIs and PBCH blocks placed in it are
+        listed by the caller."""
+        self.packet({"packet": {"soft": np.asarray(soft, dtype=np.int64)}})
 
     def finish(self):
         if self.held:
@@ -159,6 +173,87 @@ class PerfWriter(topvec.Writer):
         jobs = sum(len(slot.jobs) for slot in self.model.queues)
         log(f"{self.name}: {len(self.model.queues)} slots, {jobs} jobs, "
             f"generation {self.model.generation}")
+
+
+# PBCH configuration and blocks
+
+
+def pbch_config(n_id=0, lmax=PBCH_LMAX, mask=0, kval=0, descs=()):
+    """PBCH fields of a configuration: descs holds (valid, cce, v) per descriptor,
+    from descriptor 0 on, the rest left as they are."""
+    return {"n_id": n_id, "lmax": lmax, "mask": mask, "kval": kval, "desc": list(descs)}
+
+
+def pbch_writes(fields):
+    writes = []
+    if "n_id" in fields or "lmax" in fields:
+        writes.append((slots.PBCH_CFG, slots.pbch_cfg_word(fields.get("n_id", 0),
+                                                           fields.get("lmax", 0))))
+    if "mask" in fields:
+        writes.append((slots.PBCH_KMASK, fields["mask"] & 0xFFFFFFFF))
+    if "kval" in fields:
+        writes.append((slots.PBCH_KVAL, fields["kval"] & 0xFFFFFFFF))
+    for index, entry in enumerate(fields.get("desc", [])):
+        if len(entry) == 4:
+            index, valid, cce, v = entry
+        else:
+            valid, cce, v = entry
+        writes.append((slots.PBCH_DESC0 + 4 * index, slots.pbch_desc_word(valid, cce, v)))
+    return writes
+
+
+def config_writes(config):
+    """Register writes of a configuration, its PBCH fields last."""
+    plain = {name: value for name, value in config.items() if name != "pbch"}
+    return topvec.config_writes(plain) + pbch_writes(config.get("pbch", {}))
+
+
+def pbch_block(payload, n_id, lmax, v, snr_db, generator):
+    """Quantized soft bits of one PBCH block sent over QPSK and AWGN."""
+    bits = pbch.encode(payload, n_id, lmax, v & (0x3 if lmax == 0 else 0x7))
+    return channel.quantize(channel.qpsk_awgn_llr(bits, snr_db, generator))
+
+
+def agreeing_payload(generator, mask, kval):
+    """Random payload whose bits under mask carry the known values."""
+    payload = int(generator.integers(0, 1 << 32))
+    return (payload & ~mask | kval & mask) & 0xFFFFFFFF
+
+
+def place_pbch(soft, bank, generator, snr_db=2.0, used=None, agree=1.0):
+    """Writes a PBCH block at every valid PBCH descriptor of the bank whose units
+    are free in used (and marks them), under the bank's N_ID, L_max and V. With
+    probability agree its payload carries the known values."""
+    placed = 0
+    for index in range(slots.NUM_PBCH):
+        desc = bank.pbch_desc(index)
+        if not desc["valid"]:
+            continue
+        cce = desc["cce"]
+        if used is not None:
+            if used[cce:cce + PBCH_UNITS].any():
+                continue
+            used[cce:cce + PBCH_UNITS] = True
+        if generator.random() < agree:
+            payload = agreeing_payload(generator, bank.known_mask, bank.known_val)
+        else:
+            payload = int(generator.integers(0, 1 << 32))
+        start = slots.SB_PER_CCE * cce
+        soft[start:start + slots.SB_PER_CCE * PBCH_UNITS] = pbch_block(
+            payload, bank.n_id, bank.lmax, desc["v"], snr_db, generator)
+        placed += 1
+    return placed
+
+
+def dci_packet_soft(writer, spec, name):
+    """Soft bits of a packet of DCIs as the scenario writer forms them, with every
+    DCI listed for the testbench's CRC check."""
+    placed = []
+    beats = topvec.packet_soft_bits(writer.model.last_open.bank, spec, name, placed)
+    writer.sent += [(writer.model.epoch, writer.model.seq, payload, rnti)
+                    for payload, rnti in placed]
+    return np.array([value for beat in beats for value in slots.unpack_beat(beat)],
+                    dtype=np.int64)
 
 
 def base_config(list_size=8, et=0, mu=0, sizes=(40, 0, 0, 0), cinits=CINITS):
@@ -211,6 +306,54 @@ def latency(processes):
     return writer
 
 
+def pbch_job_index(writer, pdesc):
+    return next(job.index for job in writer.model.last_open.jobs
+                if job.pbch and job.desc == pdesc)
+
+
+def pbch_latency(processes):
+    """One PBCH job alone in a full packet, its block first (CCE 0) or last
+    (CCE 88), without and with the SFN and half-frame bits known. Then one DCI
+    first in a slot that also holds four PBCH jobs."""
+    writer = PerfWriter("pbch_latency", {"seed": 23, "watchdog": 200000})
+    generator = channel.rng("perf/pbch_latency")
+    config = base_config(sizes=(40, 0, 0, 0))
+    config["desc"] = unused([0])
+    for known, mask in (("plain", 0), ("known", SFN_MASK)):
+        for where in ("first", "last"):
+            cce = 0 if where == "first" else slots.PBCH_CCE_MAX
+            n_id = int(generator.integers(0, slots.NID_MAX + 1))
+            kval = int(generator.integers(0, 1 << 32))
+            v = int(generator.integers(0, 8))
+            config["pbch"] = pbch_config(n_id, PBCH_LMAX, mask, kval, [(1, cce, v)])
+            writer.config(config)
+            config = {}
+            writer.strobe({"gap": 200, "wait": "all", "delay": 4})
+            soft = generator.integers(-32, 32, slots.MAX_CCE * slots.SB_PER_CCE)
+            place_pbch(soft, writer.model.last_open.bank, generator)
+            writer.raw_packet(soft)
+            writer.perf.append(f"L pbch_{known}_{where} {writer.model.epoch} {writer.model.seq} "
+                               f"{pbch_job_index(writer, 0)} {last_beat(cce, PBCH_UNITS)} "
+                               f"{LATENCY_LIMIT}")
+
+    # A CSS DCI at CCE 0 ahead of four PBCH jobs, whose blocks fill CCE 64 to 95
+    descs = [(1, 64 + PBCH_UNITS * i, i) for i in range(slots.NUM_PBCH)]
+    config = {"desc": [descriptor(0, 0, 8, [0], css=1)],
+              "pbch": pbch_config(321, PBCH_LMAX, SFN_MASK, 0x0A5C3F21, descs)}
+    writer.config(config)
+    writer.strobe({"gap": 200, "wait": "all", "delay": 4})
+    spec = {"cces": 96, "content": "random",
+            "dcis": [{"cce": 0, "al": 8, "size": 0, "rnti": 0, "snr": 2.0}]}
+    soft = dci_packet_soft(writer, spec, "pbch_latency/dci")
+    place_pbch(soft, writer.model.last_open.bank, generator)
+    writer.raw_packet(soft)
+    if [job.pbch for job in writer.model.last_open.jobs] != [False] + [True] * 4:
+        raise ValueError("pbch_latency: the slot does not hold one DCI job and four PBCH jobs")
+    writer.perf.append(f"L a40_al8_first_pbch {writer.model.epoch} {writer.model.seq} 0 "
+                       f"{last_beat(0, 8)} {LATENCY_LIMIT}")
+    return writer
+
+
 # Slot
 
 
@@ -245,6 +388,44 @@ def slot(processes):
         writer.packet({"packet": {"cces": 96, "content": "random", "dcis": specs}})
         if len(writer.model.last_open.jobs) != slots.MAX_JOBS:
             raise ValueError(f"{name}: {len(writer.model.last_open.jobs)} jobs, not 40")
+        writer.perf.append(f"S {name} {writer.model.epoch} {writer.model.seq} {SLOT_LIMIT}")
+    return writer
+
+
+def pbch_slot(processes):
+    """Slots of 4 PBCH and 36 PDCCH jobs, all N = 512, L = 8, early termination
+    off. The first has exactly 36 pairs on CCE 0 to 63 and the PBCH blocks on CCE
+    64 to 95. The second has 40 pairs, so four are skipped, and PBCH blocks that
+    overlap candidates, with the SFN and half-frame bits known."""
+    writer = PerfWriter("pbch_slot", {"seed": 29, "watchdog": 300000})
+    generator = channel.rng("perf/pbch_slot")
+    cases = [
+        ("pbch_slot_cycles", [(16, 0, 4, [0, 1]), (8, 0, 8, [0]), (4, 0, 16, [0]), (8, 0, 4, [1])],
+         [(1, 64 + PBCH_UNITS * i, i) for i in range(slots.NUM_PBCH)], 0,
+         [(0, 8, 1), (16, 16, 0), (40, 8, 0), (48, 4, 0)]),
+        ("pbch_slot_cycles_full", [(16, 0, 6, [0]), (8, 0, 12, [0]), (4, 0, 22, [0])],
+         [(1, 8, 1), (1, 40, 2), (1, 64, 5), (1, 88, 7)], SFN_MASK,
+         [(16, 16, 0), (48, 8, 0), (32, 4, 0)]),
+    ]
+    first = True
+    for name, layout, descs, mask, dcis in cases:
+        config = base_config(sizes=(140, 40, 0, 0)) if first else {}
+        first = False
+        config["desc"] = slot_descriptors(layout)
+        config["desc"] += unused(range(len(config["desc"]), slots.NUM_DESC))
+        config["pbch"] = pbch_config(int(generator.integers(0, slots.NID_MAX + 1)), PBCH_LMAX,
+                                     mask, int(generator.integers(0, 1 << 32)), descs)
+        writer.config(config)
+        writer.strobe({"gap": 200, "wait": "all", "delay": 4})
+        specs = [{"cce": cce, "al": al, "size": size, "rnti": 0, "snr": 1.0}
+                 for cce, al, size in dcis]
+        soft = dci_packet_soft(writer, {"cces": 96, "content": "random", "dcis": specs},
+                               f"pbch_slot/{name}")
+        place_pbch(soft, writer.model.last_open.bank, generator)
+        writer.raw_packet(soft)
+        jobs = writer.model.last_open.jobs
+        if len(jobs) != slots.MAX_JOBS or sum(job.pbch for job in jobs) != slots.NUM_PBCH:
+            raise ValueError(f"{name}: {len(jobs)} jobs, {sum(job.pbch for job in jobs)} PBCH")
         writer.perf.append(f"S {name} {writer.model.epoch} {writer.model.seq} {SLOT_LIMIT}")
     return writer
 
@@ -394,7 +575,41 @@ def random_size(generator):
     return 0 if generator.random() < 0.1 else int(generator.integers(12, 141))
 
 
-def random_config(generator, whole):
+KNOWN_MASKS = (0, SFN_MASK, SFN_MASK & ~(1 << 25), 1 << 28 | 1 << 26 | 0xE0000000)
+
+
+def random_pbch(generator, whole):
+    """PBCH fields of a random configuration, or a random part of them. A part may
+    hold a refused value (N_ID above 1007, LMAX code 3, CCE above 88)."""
+    fields = {}
+    legal = whole or generator.random() < 0.9
+    if whole or generator.random() < 0.5:
+        fields["n_id"] = int(generator.integers(0, slots.NID_MAX + 1))
+        fields["lmax"] = int(generator.integers(0, 3))
+        if not legal:
+            if generator.random() < 0.5:
+                fields["n_id"] = int(generator.integers(slots.NID_MAX + 1, 1024))
+            else:
+                fields["lmax"] = 3
+            legal = True
+    if whole or generator.random() < 0.5:
+        choice = int(generator.integers(0, len(KNOWN_MASKS) + 1))
+        fields["mask"] = (int(generator.integers(0, 1 << 32)) if choice == len(KNOWN_MASKS)
+                          else KNOWN_MASKS[choice])
+        fields["kval"] = int(generator.integers(0, 1 << 32))
+    count = slots.NUM_PBCH if whole else int(generator.integers(0, slots.NUM_PBCH + 1))
+    fields["desc"] = []
+    for index in sorted(generator.choice(slots.NUM_PBCH, count, replace=False).tolist()):
+        cce = int(generator.integers(0, slots.PBCH_CCE_MAX + 1))
+        if not legal:
+            cce = int(generator.integers(slots.PBCH_CCE_MAX + 1, 128))
+            legal = True
+        fields["desc"].append((index, int(generator.random() < 0.6), cce,
+                               int(generator.integers(0, 8))))
+    return fields
+
+
+def random_config(generator, whole, pbch_fields=False):
     """A full configuration, or a random part of one."""
     config = {}
     if whole or generator.random() < 0.5:
@@ -410,6 +625,8 @@ def random_config(generator, whole):
     indices = range(slots.NUM_DESC) if whole else generator.choice(slots.NUM_DESC, count,
                                                                      replace=False)
     config["desc"] = [random_descriptor(generator, int(i)) for i in indices]
+    if pbch_fields:
+        config["pbch"] = random_pbch(generator, whole)
     return config
 
 
@@ -433,11 +650,24 @@ def packet_dcis(writer, generator):
     return specs
 
 
+def stress_packet(writer, generator, name):
+    """A full packet with up to three DCIs and a PBCH block at each valid PBCH
+    descriptor whose units no DCI uses. One block in five carries a payload that
+    contradicts the known values."""
+    dcis = packet_dcis(writer, generator)
+    soft = dci_packet_soft(writer, {"cces": 96, "content": "random", "dcis": dcis}, name)
+    used = np.zeros(slots.MAX_CCE, dtype=bool)
+    for dci in dcis:
+        used[dci["cce"]:dci["cce"] + dci["al"]] = True
+    place_pbch(soft, writer.model.last_open.bank, generator, snr_db=1.0, used=used, agree=0.8)
+    writer.raw_packet(soft)
+
+
 def stress(name, slot_count, commit_count, abort_count, seed):
     generator = np.random.default_rng(seed)
     writer = PerfWriter(name, {"seed": seed, "backpressure": 20, "gaps": 5,
                                "watchdog": 60000 * (slot_count + 4)})
-    writer.config(random_config(generator, True))
+    writer.config(random_config(generator, True, pbch_fields=True))
     commit_slots = set(generator.choice(slot_count - 2, commit_count, replace=False).tolist())
     abort_slots = set(generator.choice(np.arange(1, slot_count), abort_count,
                                        replace=False).tolist())
@@ -461,7 +691,7 @@ def stress(name, slot_count, commit_count, abort_count, seed):
             accesses.append((offset, slots.CTRL, slots.CTRL_ABORT))
             aborts[region] += 1
         if index in commit_slots:
-            writes = topvec.config_writes(random_config(generator, False))
+            writes = config_writes(random_config(generator, False, pbch_fields=True))
             accesses += [(8 + 4 * i, address, value) for i, (address, value) in enumerate(writes)]
             if index + 1 not in commit_slots and (generator.random() < 0.15
                                                   or strobe_commits == 0):
@@ -474,8 +704,7 @@ def stress(name, slot_count, commit_count, abort_count, seed):
             at = max(at, offset)
             writer.apb_write({"at": at}, address, value)
             at += 4
-        writer.packet({"packet": {"cces": 96, "content": "random",
-                                  "dcis": packet_dcis(writer, generator)}})
+        stress_packet(writer, generator, f"{name}/packet{index}")
     writer.apb_event({"apb": "sync"})
     writer.apb_event({"apb": "read", "addr": slots.STATUS,
                       "expect": writer.model.generation << 16, "mask": 0xFFFF0000})
@@ -670,6 +899,8 @@ def bler_check(out, count, batches, processes):
 SCENARIOS = {
     "latency": latency,
     "slot": slot,
+    "pbch_latency": pbch_latency,
+    "pbch_slot": pbch_slot,
     "et_noise": et_noise,
     "et_first_crc": et_first_crc,
     "et_dci": et_dci,
@@ -678,7 +909,7 @@ SCENARIOS = {
     "reconfig_full_b": reconfig_full_b,
     "bler_subset": bler_subset,
 }
-DEFAULT = ["latency", "slot", "et_noise", "et_first_crc", "et_dci", "reconfig", "bler_subset"]
+DEFAULT = ["latency", "slot", "pbch_latency", "pbch_slot", "et_noise", "et_first_crc", "et_dci", "reconfig", "bler_subset"]
 
 
 def main(argv=None):
