@@ -161,6 +161,50 @@ runs the same case and also requires that a core result presented while its
 context's abort flag has been set for at least one cycle carries the core's own
 aborted flag, which the ports cannot show.
 
+Broadcast channel measurements
+------------------------------
+
+``dv/perf`` measures the PBCH targets through the ports in the same way as the
+DCI ones. ``pbch_latency`` decodes one PBCH job alone in a full packet of
+random soft bits, with its block first (CCE 0) or last (CCE 88), once without
+known bits and once with the ten SFN bits and the half-frame bit known. The
+latency runs from the beat that holds the block's last soft bit to the last
+beat of its record. The same test measures a CSS DCI at CCE 0 in a slot that
+also holds four PBCH jobs, which come after it. ``pbch_slot`` runs two slots of
+4 PBCH and 36 PDCCH jobs, all at N = 512 and L = 8 with early termination off.
+The first has exactly 36 pairs on CCE 0 to 63 and the four blocks on CCE 64 to
+95. The second has 40 pairs, so four are skipped, its blocks overlap
+candidates, and the SFN and half-frame bits are known. Its figure runs from the
+packet's TLAST to the end of the summary.
+
+The reconfiguration runs (``reconfig`` in ``make test`` and both halves of
+``make perf-full``) also draw the PBCH fields at random: N_ID, L_max, one of a
+few known masks (none, the SFN and half-frame bits, the same without a_25, or
+the unscrambled bits only) or a random one, random known values, and the four
+descriptors with random VALID, CCE and V. A tenth of the partial changes holds
+one refused value (N_ID above 1007, LMAX code 3 or a CCE above 88). Each packet
+carries a block at every valid PBCH descriptor whose units no DCI uses, sent at
+1 dB under the slot's own configuration, and one block in five contradicts the
+known values. Every record is checked against the model.
+
+``make bler`` runs the two PBCH points after the DCI points, from their own
+suite (``dv/bler/bler_pbch``). The realizations are at L_max 8 in groups of
+four, one slot each, and a group shares a random N_ID and random known values,
+as the blocks of one half frame would. Each block has a random payload that
+carries those values under the mask and a random V. The baseline is the
+model's floating-point CA-SCL decoder with the known bits frozen at their
+values, fed with py3gpp's rate recovery of the unquantized LLRs after the
+second descrambling. The operating points were chosen from the baseline
+alone (``perf.py bler-snr``, the point's 5,000 realizations) as the 0.1 dB step
+nearest 1e-2 inside 0.8e-2 to 1.25e-2:
+
+==================================== ========== ==============================
+Point                                Es/N0      Baseline block errors
+==================================== ========== ==============================
+PBCH, no known bits                  -7.9 dB    52 of 5,000 (1.04e-2)
+PBCH, SFN and half-frame bits known  -8.8 dB    51 of 5,000 (1.02e-2)
+==================================== ========== ==============================
+
 Coverage
 --------
 

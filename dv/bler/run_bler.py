@@ -6,7 +6,7 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-SUITE = "dv/bler/bler_full"
+SUITES = {"dci": ("dv/bler/bler_full", "al8,al16"), "pbch": ("dv/bler/bler_pbch", "pbch,pbch_known")}
 COUNT = 5000
 BATCHES = 10
 
@@ -16,23 +16,30 @@ def main():
     parser.add_argument("--sim", choices=("event", "verilator"), default="event")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=7200)
+    parser.add_argument("--only", choices=sorted(SUITES), action="append",
+                        help="run the DCI or the PBCH points alone")
     parser.add_argument("--check-only", action="store_true",
                         help="judge the records of an earlier run")
     args = parser.parse_args()
     python = os.environ.get("PYTHON", sys.executable)
 
-    simulated = 0
-    if not args.check_only:
-        simulated = subprocess.call([python, "scripts/run_tests.py", "--sim", args.sim,
-                                     "--suite", SUITE, "--jobs", str(args.jobs),
-                                     "--timeout", str(args.timeout)], cwd=ROOT)
-    out = os.path.join(ROOT, "build", "tests", os.path.basename(SUITE))
-    judged = subprocess.call([python, "dv/model/perf.py", "bler-check", "--out", out,
-                              "--count", str(COUNT), "--batches", str(BATCHES),
-                              "--processes", str(args.jobs)], cwd=ROOT)
-    if simulated:
-        print("error-rate run failed: a batch did not pass against the fixed-point model")
-    return 1 if simulated or judged else 0
+    failed = 0
+    for name in args.only or sorted(SUITES):
+        suite, points = SUITES[name]
+        simulated = 0
+        if not args.check_only:
+            simulated = subprocess.call([python, "scripts/run_tests.py", "--sim", args.sim,
+                                         "--suite", suite, "--jobs", str(args.jobs),
+                                         "--timeout", str(args.timeout)], cwd=ROOT)
+        out = os.path.join(ROOT, "build", "tests", os.path.basename(suite))
+        judged = subprocess.call([python, "dv/model/perf.py", "bler-check", "--out", out,
+                                  "--count", str(COUNT), "--batches", str(BATCHES),
+                                  "--points", points, "--processes", str(args.jobs)], cwd=ROOT)
+        if simulated:
+            print(f"error-rate run of {suite} failed: a batch did not pass against the "
+                  "fixed-point model")
+        failed |= simulated or judged
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

@@ -27,11 +27,22 @@ BLER_FACTOR = 1.3
 BLER_SNR = {8: -7.3, 16: -10.4}
 BLER_COUNT = 5000
 
+# PBCH error-rate points, Es/N0 in dB, chosen as BLER_SNR from the
+# floating-point L = 8 baseline with the point's known bits (perf.py
+# bler-snr). Without known bits, 1,000 realizations gave 3, 5, 13 and 18
+# errors at -7.4, -7.6, -7.8 and -8.0 dB, and 5,000 gave 41 at -7.8 dB and 52
+# at -7.9 dB. With the SFN and half-frame bits known, 1,000 gave 4, 5, 10 and
+# 14 at -8.4, -8.6, -8.8 and -9.0 dB, and 5,000 gave 51 at -8.8 dB.
+PBCH_BLER_SNR = {"pbch": -7.9, "pbch_known": -8.8}
+
 # The ten SFN bits (a_1 to a_6 and a_24 to a_27) and the half-frame bit a_28
 SFN_MASK = sum(1 << i for i in (1, 2, 3, 4, 5, 6, 24, 25, 26, 27, 28))
+PBCH_MASKS = {"pbch": 0, "pbch_known": SFN_MASK}
 PBCH_LMAX = 1
 PBCH_PER_SLOT = slots.NUM_PBCH
 PBCH_UNITS = 8
+PBCH_TYPE = 3
+PBCH_FOUND = 0
 
 RNTIS = [0x4601, 0xFFFF, 0x1234, 0xBEEF, 0x0042, 0x7A31, 0xC0DE, 0x0101]
 CINITS = [0x2F1E0D, 0x51A3C7]
@@ -775,19 +786,71 @@ def bler_subset(processes, count=50):
     return writer
 
 
-def bler_batches(out, count, batches, processes):
+def pbch_frames(point, count):
+    """The realizations of one PBCH point (see bler.pbch_realizations)."""
+    return bler.pbch_realizations(PBCH_BLER_SNR[point], count, PBCH_MASKS[point],
+                                  f"perf/bler/{point}")
+
+
+def pbch_bler_writer(name, point, start, frames):
+    """Realizations in groups of four, one slot each, the blocks on CCE 0 to 31.
+    Every slot commits its group's N_ID, known values and V, so the packet holds
+    only the four blocks. Returns the writer and the map from (epoch, slot, job)
+    to (point, realization index)."""
+    slot_total = -(-len(frames) // PBCH_PER_SLOT)
+    writer = PerfWriter(name, {"seed": 17, "watchdog": 20000 * (slot_total + 4)})
+    writer.perf.append("D")
+    where = {}
+    config = base_config(cinits=(bler.C_INIT, bler.C_INIT))
+    config["desc"] = unused(range(slots.NUM_DESC))
+    for base in range(0, len(frames), PBCH_PER_SLOT):
+        group = frames[base:base + PBCH_PER_SLOT]
+        descs = [(1, PBCH_UNITS * job, frame.v) for job, frame in enumerate(group)]
+        descs += [(0, 0, 0)] * (PBCH_PER_SLOT - len(group))
+        config["pbch"] = pbch_config(group[0].n_id, PBCH_LMAX, PBCH_MASKS[point],
+                                     group[0].kval, descs)
+        writer.config(config)
+        config = {}
+        writer.strobe({"gap": 1500, "wait": "older", "delay": 4})
+        soft = np.zeros(PBCH_PER_SLOT * PBCH_UNITS * slots.SB_PER_CCE, dtype=np.int64)
+        for job, frame in enumerate(group):
+            begin = PBCH_UNITS * slots.SB_PER_CCE * job
+            soft[begin:begin + len(frame.llr)] = channel.quantize(frame.llr)
+            where[(writer.model.epoch, writer.model.seq, pbch_job_index(writer, job))] = \
+                (point, start + base + job)
+        writer.raw_packet(soft)
+    return writer, where
+
+
+DCI_POINTS = {"al8": 8, "al16": 16}
+POINTS = ["al8", "al16", "pbch", "pbch_known"]
+
+
+def batch_names(points, batches):
+    return [f"{point}_batch{batch:02d}" for point in points for batch in range(batches)]
+
+
+def bler_batches(out, count, batches, processes, points=POINTS):
     names = []
-    for al in (8, 16):
-        frames = bler_frames(al, count)
-        size = -(-count // batches)
+    size = -(-count // batches)
+    if size % PBCH_PER_SLOT:
+        raise ValueError(f"batches of {size} split the groups of {PBCH_PER_SLOT} PBCH blocks")
+    for point in points:
+        frames = bler_frames(DCI_POINTS[point], count) if point in DCI_POINTS \
+            else pbch_frames(point, count)
         for batch in range(batches):
             start = batch * size
-            name = f"al{al}_batch{batch:02d}"
-            writer, where = bler_writer(name, {al: (start, frames[start:start + size])},
-                                        processes)
+            name = f"{point}_batch{batch:02d}"
+            if point in DCI_POINTS:
+                writer, where = bler_writer(name, {DCI_POINTS[point]:
+                                                   (start, frames[start:start + size])},
+                                            processes)
+                where = {key: (point, index) for key, (_, index) in where.items()}
+            else:
+                writer, where = pbch_bler_writer(name, point, start, frames[start:start + size])
             writer.write_all(out, processes)
             with open(os.path.join(out, name, "frames.txt"), "w") as handle:
-                handle.write(f"# written by perf.py: epoch slot job al realization\n")
+                handle.write("# written by perf.py: epoch slot job point realization\n")
                 for (epoch, seq, job), (level, index) in sorted(where.items()):
                     handle.write(f"{epoch} {seq} {job} {level} {index}\n")
             names.append(name)
@@ -801,29 +864,51 @@ FRAMES = {}
 
 
 def float_errors(arguments):
-    al, part, parts = arguments
-    frames = FRAMES[al]
+    point, part, parts = arguments
+    frames = FRAMES[point]
+    if point in DCI_POINTS:
+        al = DCI_POINTS[point]
+        return [index for index in range(part, len(frames), parts)
+                if not bler.float_frame_ok(frames[index][0], frames[index][1], al)]
     return [index for index in range(part, len(frames), parts)
-            if not bler.float_frame_ok(frames[index][0], frames[index][1], al)]
+            if not bler.pbch_float_ok(frames[index], PBCH_MASKS[point])]
+
+
+def load_frames(point, count, snr_db=None):
+    if point in DCI_POINTS:
+        al = DCI_POINTS[point]
+        return list(bler.realizations(al, BLER_SNR[al] if snr_db is None else snr_db, count,
+                                      name=f"perf/bler/al{al}"))
+    return bler.pbch_realizations(PBCH_BLER_SNR[point] if snr_db is None else snr_db, count,
+                                  PBCH_MASKS[point], f"perf/bler/{point}")
 
 
 def bler_snr(points, count, processes):
     """Block errors of the floating-point baseline alone on the shared realizations,
-    at each (AL, Es/N0) point, for choosing the operating points of BLER_SNR."""
+    at each (point, Es/N0) pair, for choosing the operating points of BLER_SNR and
+    PBCH_BLER_SNR."""
     parts = processes * 2
-    for al, snr_db in points:
-        FRAMES[al] = list(bler.realizations(al, snr_db, count, name=f"perf/bler/al{al}"))
+    for point, snr_db in points:
+        FRAMES[point] = load_frames(point, count, snr_db)
         with multiprocessing.get_context("fork").Pool(processes) as pool:
-            done = pool.map(float_errors, [(al, part, parts) for part in range(parts)])
+            done = pool.map(float_errors, [(point, part, parts) for part in range(parts)])
         errors = sum(len(indexes) for indexes in done)
-        log(f"AL {al} at Es/N0 {snr_db:+.2f} dB: floating point {errors} of {count} "
+        log(f"{point} at Es/N0 {snr_db:+.2f} dB: floating point {errors} of {count} "
             f"({errors / count:.4f})")
     return 0
 
 
+def pbch_fields(beats):
+    """STATUS, SLOT, JOB and PAYLOAD (bit i = a_i) of a PBCH record."""
+    payload_word = beats[2] >> 32 if len(beats) > 2 else 0
+    return {"STATUS": (beats[0] >> 58) & 0x3, "SLOT": (beats[0] >> 40) & 0xFFFF,
+            "JOB": (beats[0] >> 18) & 0x3F,
+            "PAYLOAD": sum(((payload_word >> (31 - i)) & 1) << i for i in range(32))}
+
+
 def rtl_outcomes(out, names):
-    """Per (al, realization): True when the instance's record carries the sent
-    payload under RNTI index 0. Also returns the batches that did not finish."""
+    """Per (point, realization): the instance's record of it, unpacked. Also returns
+    the batches that did not finish."""
     outcome = {}
     missing = []
     for name in names:
@@ -832,8 +917,8 @@ def rtl_outcomes(out, names):
             for line in handle:
                 if line.startswith("#"):
                     continue
-                epoch, seq, job, al, index = (int(v) for v in line.split())
-                frames[(epoch, seq, job)] = (al, index)
+                epoch, seq, job, point, index = line.split()
+                frames[(int(epoch), int(seq), int(job))] = (point, int(index))
         path = os.path.join(out, name, "received.txt")
         if not os.path.exists(path):
             missing.append(name)
@@ -843,8 +928,12 @@ def rtl_outcomes(out, names):
                 fields = line.split()
                 epoch = int(fields[0])
                 beats = [int(word, 16) for word in fields[2:]]
-                record = records.unpack(beats)
-                if record.get("TYPE") != records.TYPE_JOB:
+                kind = beats[0] >> 60
+                if kind == records.TYPE_JOB:
+                    record = records.unpack(beats)
+                elif kind == PBCH_TYPE:
+                    record = pbch_fields(beats)
+                else:
                     continue
                 key = (epoch, record["SLOT"], record["JOB"])
                 if key in frames:
@@ -854,41 +943,57 @@ def rtl_outcomes(out, names):
     return outcome, missing
 
 
-def bler_check(out, count, batches, processes):
-    names = [f"al{al}_batch{batch:02d}" for al in (8, 16) for batch in range(batches)]
-    outcome, missing = rtl_outcomes(out, names)
+def frame_good(point, frame, record):
+    if point in DCI_POINTS:
+        payload = frame[0]
+        return (record["STATUS"] == records.DCI and record["RIDX"] == 0
+                and list(record["PAYLOAD"]) == [int(b) for b in payload])
+    return record["STATUS"] == PBCH_FOUND and record["PAYLOAD"] == frame.payload
+
+
+def point_text(point):
+    if point in DCI_POINTS:
+        return f"AL {DCI_POINTS[point]} at Es/N0 {BLER_SNR[DCI_POINTS[point]]:+.1f} dB"
+    known = "known SFN and half-frame bits" if PBCH_MASKS[point] else "no known bits"
+    return f"PBCH, {known}, at Es/N0 {PBCH_BLER_SNR[point]:+.1f} dB"
+
+
+def bler_check(out, count, batches, processes, points=POINTS):
+    outcome, missing = rtl_outcomes(out, batch_names(points, batches))
     parts = processes * 2
-    for al in (8, 16):
-        FRAMES[al] = bler_frames(al, count)
+    for point in points:
+        FRAMES[point] = load_frames(point, count)
     with multiprocessing.get_context("fork").Pool(processes) as pool:
-        done = pool.map(float_errors, [(al, part, parts) for al in (8, 16)
+        done = pool.map(float_errors, [(point, part, parts) for point in points
                                        for part in range(parts)])
     failed = bool(missing)
     for name in missing:
         log(f"batch {name}: records missing")
-    for position, al in enumerate((8, 16)):
+    for position, point in enumerate(points):
         float_count = sum(len(errors) for errors in done[position * parts:(position + 1) * parts])
-        frames = FRAMES[al]
         rtl_count = 0
         seen = 0
-        for index, (payload, _) in enumerate(frames):
-            record = outcome.get((al, index))
+        for index, frame in enumerate(FRAMES[point]):
+            record = outcome.get((point, index))
             if record is None:
                 continue
             seen += 1
-            good = (record["STATUS"] == records.DCI and record["RIDX"] == 0
-                    and list(record["PAYLOAD"]) == [int(b) for b in payload])
-            rtl_count += not good
-        log(f"AL {al} at Es/N0 {BLER_SNR[al]:+.1f} dB: instance {rtl_count} of {seen}, "
+            rtl_count += not frame_good(point, frame, record)
+        log(f"{point_text(point)}: instance {rtl_count} of {seen}, "
             f"floating point {float_count} of {count}")
-        log(f"FIGURE bler_al{al}_rtl {rtl_count / max(seen, 1):.5f}")
-        log(f"FIGURE bler_al{al}_float {float_count / count:.5f}")
+        name = f"bler_{point}" if point not in DCI_POINTS else f"bler_al{DCI_POINTS[point]}"
+        log(f"FIGURE {name}_rtl {rtl_count / max(seen, 1):.5f}")
+        log(f"FIGURE {name}_float {float_count / count:.5f}")
         if seen != count:
             failed = True
         elif rtl_count > BLER_FACTOR * float_count:
-            log(f"TARGET MISSED bler_al{al}: {rtl_count} block errors against "
+            log(f"TARGET MISSED {name}: {rtl_count} block errors against "
                 f"{BLER_FACTOR} x {float_count}")
             failed = True
+    if "pbch" in points and "pbch_known" in points \
+            and not PBCH_BLER_SNR["pbch_known"] < PBCH_BLER_SNR["pbch"]:
+        log("TARGET MISSED bler_pbch_known: its point does not lie below the other's SNR")
+        failed = True
     log("BLER FAILED" if failed else "BLER PASSED")
     return 1 if failed else 0
 
@@ -921,18 +1026,26 @@ def main(argv=None):
     parser.add_argument("--count", type=int, default=BLER_COUNT)
     parser.add_argument("--batches", type=int, default=10)
     parser.add_argument("--processes", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--point", action="append", default=[], metavar="AL:DB",
-                        help="with bler-snr: an aggregation level and Es/N0 to measure")
+    parser.add_argument("--point", action="append", default=[], metavar="POINT:DB",
+                        help="with bler-snr: a point (al8, al16, pbch, pbch_known) and the "
+                        "Es/N0 to measure it at")
+    parser.add_argument("--points", default=",".join(POINTS),
+                        help="with bler-batches and bler-check: the points, comma-separated")
     args = parser.parse_args(argv)
     os.makedirs(args.out, exist_ok=True)
+    points = args.points.split(",")
+    if any(point not in POINTS for point in points):
+        parser.error(f"--points: choose from {', '.join(POINTS)}")
     if args.action == "bler-batches":
-        bler_batches(args.out, args.count, args.batches, args.processes)
+        bler_batches(args.out, args.count, args.batches, args.processes, points)
         return 0
     if args.action == "bler-check":
-        return bler_check(args.out, args.count, args.batches, args.processes)
+        return bler_check(args.out, args.count, args.batches, args.processes, points)
     if args.action == "bler-snr":
-        points = [(int(point.split(":")[0]), float(point.split(":")[1])) for point in args.point]
-        return bler_snr(points, args.count, args.processes)
+        pairs = [(point.split(":")[0], float(point.split(":")[1])) for point in args.point]
+        if any(point not in POINTS for point, _ in pairs):
+            parser.error(f"--point: choose from {', '.join(POINTS)}")
+        return bler_snr(pairs, args.count, args.processes)
     for name in args.only or DEFAULT:
         SCENARIOS[name](args.processes).write_all(args.out, args.processes)
     return 0

@@ -3,12 +3,20 @@
 import numpy as np
 import py3gpp
 
-from . import channel, construct, decoder, encode, float_scl
+from . import channel, construct, decoder, encode, float_scl, pbch
 from .scramble import prbs
 
 RNTI = 0x4601
 C_INIT = 0
 A_BLER = 40
+
+# PBCH realizations: L_max 8, four blocks per group sharing N_ID and the known values
+PBCH_K = 56
+PBCH_E = 864
+PBCH_N = 512
+PBCH_LMAX = 1
+PBCH_GROUP = 4
+NID_COUNT = 1008
 
 
 def realizations(al, snr_db, count, a=A_BLER, name=None):
@@ -45,6 +53,58 @@ def fixed_frame_ok(payload, llr, al, list_size=8, scale=channel.SOFT_SCALE):
         and result["rnti_index"] == 0
 
 
+class PbchFrame:
+    """One PBCH realization: payload (bit i = a_i), N_ID, V, the known values of
+    its group and the exact LLRs of its 864 sent bits."""
+
+    def __init__(self, payload, n_id, v, kval, llr):
+        self.payload = payload
+        self.n_id = n_id
+        self.v = v
+        self.kval = kval
+        self.llr = llr
+
+
+def pbch_realizations(snr_db, count, mask, name):
+    """PBCH realizations at L_max 8 from one generator named `name`.
+
+    Each group of four blocks, as in one slot, shares a random N_ID and random
+    known values, and every payload carries those values under mask. V is drawn
+    per block. The noise is scaled from the same draws at every SNR.
+    """
+    generator = channel.rng(name)
+    frames = []
+    for index in range(count):
+        if index % PBCH_GROUP == 0:
+            n_id = int(generator.integers(0, NID_COUNT))
+            kval = int(generator.integers(0, 1 << 32))
+        payload = int(generator.integers(0, 1 << 32))
+        payload = (payload & ~mask | kval & mask) & 0xFFFFFFFF
+        v = int(generator.integers(0, 8))
+        bits = pbch.encode(payload, n_id, PBCH_LMAX, v)
+        frames.append(PbchFrame(payload, n_id, v, kval,
+                                channel.qpsk_awgn_llr(bits, snr_db, generator)))
+    return frames
+
+
+def pbch_float_ok(frame, mask, list_size=float_scl.LIST_SIZE):
+    """Float CA-SCL with known-bit aiding on unquantized LLRs: second descrambling,
+    repetition combining, decode."""
+    chips = np.asarray(pbch.second_chips(frame.n_id, frame.v), dtype=int)
+    descrambled = np.where(chips == 1, -frame.llr, frame.llr)
+    recovered = py3gpp.nrRateRecoverPolar(descrambled, PBCH_K, PBCH_N, discardRepetition=False)
+    found, payload = pbch.float_decode(np.asarray(recovered, dtype=float), frame.n_id,
+                                       PBCH_LMAX, mask, frame.kval, list_size)
+    return bool(found) and int(payload) == frame.payload
+
+
+def pbch_fixed_ok(frame, mask, list_size=8, scale=channel.SOFT_SCALE):
+    """Fixed-point model on 6-bit soft bits of the same LLRs."""
+    result = pbch.decode(channel.quantize(frame.llr, scale), frame.n_id, PBCH_LMAX, frame.v,
+                         mask, frame.kval, list_size=list_size, et_en=0)
+    return bool(result.found) and int(result.payload) == frame.payload
+
+
 def run(al, snr_db, count, fixed=True, floating=True):
     """Block error counts (fixed, float) over `count` shared realizations."""
     fixed_errors = 0
@@ -61,12 +121,26 @@ def main():
     import argparse
 
     parser = argparse.ArgumentParser(description="Block errors of the float baseline and the fixed-point model")
-    parser.add_argument("--al", type=int, required=True, choices=(1, 2, 4, 8, 16))
+    parser.add_argument("--al", type=int, choices=(1, 2, 4, 8, 16))
+    parser.add_argument("--pbch-mask", type=lambda text: int(text, 0), metavar="MASK",
+                        help="PBCH blocks instead of DCIs, with this known mask (0 for none)")
     parser.add_argument("--snr", type=float, required=True, help="Es/N0 in dB")
     parser.add_argument("--count", type=int, default=5000)
     parser.add_argument("--no-fixed", action="store_true")
     parser.add_argument("--no-float", action="store_true")
     options = parser.parse_args()
+    if options.pbch_mask is not None:
+        frames = pbch_realizations(options.snr, options.count, options.pbch_mask,
+                                   f"bler_pbch_snr{options.snr:+.2f}_n{options.count}")
+        for kind, check, skip in (("fixed", pbch_fixed_ok, options.no_fixed),
+                                  ("float", pbch_float_ok, options.no_float)):
+            if not skip:
+                errors = sum(not check(frame, options.pbch_mask) for frame in frames)
+                print(f"{kind} PBCH mask {options.pbch_mask:#010x} Es/N0 {options.snr:+.2f} dB: "
+                      f"{errors} of {options.count}")
+        return
+    if options.al is None:
+        parser.error("--al or --pbch-mask is needed")
     fixed, floating = run(options.al, options.snr, options.count, not options.no_fixed, not options.no_float)
     if not options.no_fixed:
         print(f"fixed AL {options.al} Es/N0 {options.snr:+.2f} dB: {fixed} of {options.count}")
