@@ -1,29 +1,36 @@
 // Code constructor
 //
 // We build the frozen mask, node list, CRC interleaver table, CRC columns and
-// initial syndrome of one job into the buffer named by its token. The
-// information scan and the CRC table start together, and the node list is
-// written from the finished frozen mask. An aborted context ends the job at
-// once, and o_done is still pulsed.
+// initial syndrome of one job into the buffer named by its token, and for a
+// PBCH job its known bits and flip pattern. The known bits are set up first,
+// the information scan and the CRC table then start together, and the node
+// list is written from the finished frozen mask. An aborted context ends the
+// job at once, and o_done is still pulsed.
 module cmr_code_constructor
   import cmr_pkg::*;
 (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic                                   i_start,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_start,
     // Only the code fields of the token are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_t                                   i_job,
+    input  job_t                                       i_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                   o_ready,
-    output logic                                   o_done,
-    input  logic  [1:0]                            i_ctx_aborted,
-    output logic  [1:0][      NMAX-1:0]            o_frozen,
-    output node_t [1:0][  NODE_MAX-1:0]            o_nodes,
-    output logic  [1:0][NODE_IDX_W-1:0]            o_node_count,
-    output logic  [1:0][     K_MAX-1:0][CRC_W-1:0] o_crc_col,
-    output logic  [1:0][     K_MAX-1:0][      7:0] o_pi,
-    output logic  [1:0][     CRC_W-1:0]            o_crc_init
+    output logic                                       o_ready,
+    output logic                                       o_done,
+    input  logic      [1:0]                            i_ctx_aborted,
+    // Only the PBCH fields of the snapshot are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  slot_cfg_t [1:0]                            i_ctx_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      [1:0][      NMAX-1:0]            o_frozen,
+    output node_t     [1:0][  NODE_MAX-1:0]            o_nodes,
+    output logic      [1:0][NODE_IDX_W-1:0]            o_node_count,
+    output logic      [1:0][     K_MAX-1:0][CRC_W-1:0] o_crc_col,
+    output logic      [1:0][     K_MAX-1:0][      7:0] o_pi,
+    output logic      [1:0][     CRC_W-1:0]            o_crc_init,
+    output logic      [1:0][      NMAX-1:0]            o_flip,
+    output pbch_buf_t [1:0]                            o_pbch
 );
 
   typedef enum logic [2:0] {
@@ -42,7 +49,9 @@ module cmr_code_constructor
   k_len_t   k_r;
   e_len_t   e_r;
   n_log_t   n_log_r;
+  logic     pbch_r;
   logic     crc_done_r;
+  logic     known_done_r;
   logic     done_nxt;
   logic     aborted;
   logic     scan_start;
@@ -52,6 +61,7 @@ module cmr_code_constructor
   logic     scan_done;
   logic     emit_done;
   logic     crc_done;
+  logic     known_done;
 
   assign aborted = i_ctx_aborted[ctx_r];
 
@@ -79,7 +89,7 @@ module cmr_code_constructor
         if (emit_done) state_nxt = ST_FINISH;
       end
       ST_FINISH: begin
-        if (crc_done_r) begin
+        if (crc_done_r && known_done_r) begin
           done_nxt  = 1'b1;
           state_nxt = ST_IDLE;
         end
@@ -101,12 +111,15 @@ module cmr_code_constructor
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
       crc_done_r <= 1'b0;
+      known_done_r <= 1'b0;
       o_done <= 1'b0;
     end else begin
       state_r <= state_nxt;
       o_done  <= done_nxt;
       if (scan_start || cancel) crc_done_r <= 1'b0;
       else if (crc_done) crc_done_r <= 1'b1;
+      if (scan_start || cancel) known_done_r <= 1'b0;
+      else if (known_done) known_done_r <= 1'b1;
     end
   end
 
@@ -118,23 +131,48 @@ module cmr_code_constructor
       k_r <= i_job.k;
       e_r <= i_job.e;
       n_log_r <= i_job.n_log;
+      pbch_r <= i_job.pbch;
     end
   end
 
   assign o_ready = state_r == ST_IDLE;
 
+  // Known bits and flip pattern
+  logic [PBCH_A-1:0] known_pos;
+  logic [  NMAX-1:0] known_u;
+  logic              init_load;
+  logic [ CRC_W-1:0] init;
+
+  cmr_code_pbch u_pbch (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (state_r == ST_IDLE && i_start),
+      .i_cancel   (cancel),
+      .i_buf_sel  (i_job.buf_sel),
+      .i_pbch     (i_job.pbch),
+      .i_cfg      (i_ctx_cfg[i_job.ctx].pbch),
+      .o_done     (known_done),
+      .o_known_pos(known_pos),
+      .o_known_u  (known_u),
+      .o_init_load(init_load),
+      .o_init     (init),
+      .o_flip     (o_flip),
+      .o_pbch     (o_pbch)
+  );
+
   // Information set
   cmr_code_info_scan u_info_scan (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_start  (scan_start),
-      .i_cancel (cancel),
-      .i_buf_sel(buf_sel_r),
-      .i_k      (k_r),
-      .i_e      (e_r),
-      .i_n_log  (n_log_r),
-      .o_done   (scan_done),
-      .o_frozen (o_frozen)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (scan_start),
+      .i_cancel     (cancel),
+      .i_buf_sel    (buf_sel_r),
+      .i_k          (k_r),
+      .i_e          (e_r),
+      .i_n_log      (n_log_r),
+      .i_keep_frozen(known_u),
+      .o_done       (scan_done),
+      .o_frozen     (o_frozen)
   );
 
   // Tree of the job's buffer
@@ -168,17 +206,21 @@ module cmr_code_constructor
 
   // CRC tables
   cmr_code_crc_table u_crc_table (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (scan_start),
-      .i_cancel  (cancel),
-      .i_buf_sel (buf_sel_r),
-      .i_a       (a_r),
-      .i_k       (k_r),
-      .o_done    (crc_done),
-      .o_pi      (o_pi),
-      .o_crc_col (o_crc_col),
-      .o_crc_init(o_crc_init)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (scan_start),
+      .i_cancel   (cancel),
+      .i_buf_sel  (buf_sel_r),
+      .i_a        (a_r),
+      .i_k        (k_r),
+      .i_pbch     (pbch_r),
+      .i_known_pos(known_pos),
+      .i_init_load(init_load),
+      .i_init     (init),
+      .o_done     (crc_done),
+      .o_pi       (o_pi),
+      .o_crc_col  (o_crc_col),
+      .o_crc_init (o_crc_init)
   );
 
 `ifndef SYNTHESIS
@@ -207,6 +249,12 @@ module cmr_code_constructor
   endproperty
   a_n_log_rule :
   assert property (p_n_log_rule);
+
+  property p_pbch_code;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_start && i_job.pbch) |-> i_job.a == pay_len_t'(PBCH_A) && i_job.k == k_len_t'(PBCH_K) && i_job.e == e_len_t'(PBCH_E) && i_job.n_log == n_log_t'(PBCH_NLOG);
+  endproperty
+  a_pbch_code :
+  assert property (p_pbch_code);
 
   property p_emit_after_scan;
     @(posedge i_clk) disable iff (!i_rst_n) emit_done |-> state_r == ST_EMIT;

@@ -3,21 +3,23 @@
 // We derive the rate-matching mode and thresholds from K, E and N, then stream
 // the reliability sequence from its most reliable end, eight entries per
 // cycle. Each entry is tested against N and the pre-frozen rules, and the first
-// K eligible entries clear their bit in the frozen mask of the job's buffer.
+// K eligible entries clear their bit in the frozen mask of the job's buffer,
+// except the known PBCH positions, which stay frozen.
 module cmr_code_info_scan
   import cmr_pkg::*;
   import cmr_const_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_start,
-    input  logic                   i_cancel,
-    input  logic                   i_buf_sel,
-    input  k_len_t                 i_k,
-    input  e_len_t                 i_e,
-    input  n_log_t                 i_n_log,
-    output logic                   o_done,
-    output logic   [1:0][NMAX-1:0] o_frozen
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_start,
+    input  logic                        i_cancel,
+    input  logic                        i_buf_sel,
+    input  k_len_t                      i_k,
+    input  e_len_t                      i_e,
+    input  n_log_t                      i_n_log,
+    input  logic   [NMAX-1:0]           i_keep_frozen,
+    output logic                        o_done,
+    output logic   [     1:0][NMAX-1:0] o_frozen
 );
 
   localparam int unsigned LANES = 8;
@@ -247,7 +249,7 @@ module cmr_code_info_scan
     if (i_start) begin
       o_frozen[i_buf_sel] <= '1;
     end else begin
-      o_frozen[i_buf_sel] <= o_frozen[i_buf_sel] & ~clear_mask;
+      o_frozen[i_buf_sel] <= o_frozen[i_buf_sel] & ~(clear_mask & ~i_keep_frozen);
     end
   end
 
