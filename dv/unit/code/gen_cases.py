@@ -16,6 +16,14 @@ except ImportError as error:
 if not hasattr(model, "construct"):
     sys.exit("gen_cases: cmrmodel.construct has no function construct(a, e)")
 
+# The PBCH sets need the model's PBCH module. Without it their case files are
+# not written, so those tests fail on the missing file and the rest still run.
+try:
+    from cmrmodel import pbch as pbch_model
+except ImportError as error:
+    pbch_model = None
+    PBCH_ERROR = str(error)
+
 CRC_LEN = 24
 CCE_BITS = 108
 AGGREGATION = (1, 2, 4, 8, 16)
@@ -66,18 +74,133 @@ SETS = {
 }
 
 
-def write_case(handle, tables):
-    k = int(tables["k"])
+# PBCH sets: (n_id, lmax code, known mask, known values), lmax 0 = 4, 1 = 8, 2 = 64
+SFN_HRF = sum(1 << i for i in list(range(1, 7)) + list(range(24, 29)))
+ALL = (1 << 32) - 1
+CELLS = (0, 1, 2, 321, 1007)
+
+
+def sfn_values(sfn, hrf):
+    # a_1..a_6 carry SFN bits 9..4, a_24..a_27 SFN bits 3..0, a_28 the half-frame bit
+    value = 0
+    for b in range(6):
+        value |= ((sfn >> (9 - b)) & 1) << (1 + b)
+    for b in range(4):
+        value |= ((sfn >> (3 - b)) & 1) << (24 + b)
+    return value | (hrf << 28)
+
+
+def pbch_grid(mask, seed):
+    import random
+    generator = random.Random(seed)
+    return [(n_id, lmax, mask, generator.getrandbits(32)) for n_id in CELLS for lmax in (0, 1, 2)]
+
+
+def partial_cases():
+    import random
+    generator = random.Random(11)
+    masks = [SFN_HRF & ~(1 << 25), SFN_HRF & ~(1 << 26), SFN_HRF & ~(3 << 25), ALL & ~(1 << 25),
+             ALL & ~(1 << 26), (7 << 29) | (1 << 28) | (1 << 25), 0x00FFFFFF]
+    cases = []
+    for index, mask in enumerate(masks):
+        for lmax in (0, 1, 2):
+            cases.append((CELLS[(index + lmax) % len(CELLS)], lmax, mask, generator.getrandbits(32)))
+    return cases
+
+
+def chip_cases():
+    # SFN 8 at N_ID 2 and L_max 8 puts SFN bit 3 on a scrambled position whose chip is 1
+    cases = [(2, 1, SFN_HRF, sfn_values(8, hrf)) for hrf in (0, 1)]
+    cases += [(2, lmax, SFN_HRF, sfn_values(sfn, 1)) for lmax in (0, 2) for sfn in (8, 1023)]
+    cases += [(n_id, 1, SFN_HRF, sfn_values(sfn, sfn & 1)) for n_id in (2, 17, 1007) for sfn in (0, 8, 511, 1023)]
+    return cases
+
+
+def random_pbch(generator):
+    mask = generator.choice((0, SFN_HRF, ALL, generator.getrandbits(32), generator.getrandbits(32) | (3 << 25)))
+    return (generator.randint(0, 1007), generator.randint(0, 2), mask, generator.getrandbits(32))
+
+
+def mixed_cases(count, seed):
+    import random
+    generator = random.Random(seed)
+    cases = []
+    for _ in range(count):
+        if generator.random() < 0.5:
+            cases.append(("pbch",) + random_pbch(generator))
+        else:
+            a = generator.randint(12, 140)
+            cases.append((a, generator.randint(a + CRC_LEN, 1728)))
+    return cases
+
+
+# Known masks with the most node-list windows above four nodes (see --stats)
+WORST_MASKS = (0x26D22000, 0x26422101)
+
+
+def pbch_cycle_cases():
+    import random
+    generator = random.Random(13)
+    cases = [("pbch", 0, 0, 0, 0), ("pbch", 1007, 2, ALL, ALL), ("pbch", 2, 1, SFN_HRF, sfn_values(8, 0)),
+             ("pbch", 5, 1, WORST_MASKS[0], 0), ("pbch", 900, 2, WORST_MASKS[1], ALL)]
+    cases += [("pbch",) + random_pbch(generator) for _ in range(9)]
+    return cases + [case for case in cycle_cases()]
+
+
+def pbch_set(make):
+    return lambda: [("pbch",) + case for case in make()]
+
+
+PBCH_SETS = {
+    "pbch_none": pbch_set(lambda: pbch_grid(0, 21)),
+    "pbch_sfn": pbch_set(lambda: pbch_grid(SFN_HRF, 22)),
+    "pbch_all": pbch_set(lambda: pbch_grid(ALL, 23)),
+    "pbch_partial": pbch_set(partial_cases),
+    "pbch_chips": pbch_set(chip_cases),
+    "pbch_mixed": lambda: mixed_cases(80, 24),
+    "pbch_cycles": pbch_cycle_cases,
+}
+
+
+def bits_hex(bits, digits):
+    return f"%0{digits}x" % sum(int(bit) << i for i, bit in enumerate(bits))
+
+
+def write_case(handle, tables, pbch=None):
+    # The model's k for a PBCH job counts the unknown information bits only,
+    # while the token always carries K = 56
+    k = int(tables["a"]) + CRC_LEN
+    entries = len(tables["pi"])
     frozen = [int(v) for v in tables["frozen"]] + [1] * (512 - int(tables["n"]))
-    frozen_hex = "%0128x" % sum(bit << u for u, bit in enumerate(frozen))
     nodes = tables["nodes"]
     handle.write(f"{int(tables['a'])} {k} {int(tables['e'])} {int(tables['n_log'])} {len(nodes)}\n")
-    handle.write(frozen_hex + "\n")
+    if pbch:
+        n_id, lmax, mask, kval = pbch
+        handle.write(f"1 {n_id} {lmax} {mask:08x} {kval:08x} {entries}\n")
+    else:
+        handle.write(f"0 0 0 0 0 {entries}\n")
+    handle.write(bits_hex(frozen, 128) + "\n")
     for kind, size_log, start, k0 in nodes:
         handle.write(f"{int(kind)} {int(size_log)} {int(start)} {int(k0)}\n")
-    for index in range(k):
+    for index in range(entries):
         handle.write(f"{int(tables['pi'][index])} {int(tables['crc_col'][index]):06x}\n")
     handle.write(f"{int(tables['crc_init']):06x}\n")
+    if pbch:
+        buf = tables["pbch_buf"]
+        assert int(buf["lmax"]) == lmax
+        handle.write(bits_hex(tables["flip"], 128) + "\n")
+        handle.write(f"{int(buf['mask']):08x} {int(buf['known_pos']):08x} {int(buf['known_bits']):08x} "
+                     f"{int(buf['chips']):029x}\n")
+    else:
+        handle.write("0\n")
+
+
+def check_chip_case():
+    # The review's case must really hold a known one turned into a transmitted zero
+    tables = pbch_model.tables(2, 1, SFN_HRF, sfn_values(8, 0))
+    buf = tables["pbch_buf"]
+    position = pbch_model.G_PERM[24]
+    assert (buf["known_pos"] >> position) & 1 and not (buf["known_bits"] >> position) & 1, "chip case"
 
 
 def stats():
@@ -99,6 +222,41 @@ def stats():
     print(f"largest node count over K = 36..164, E = K..1728 step 7: {worst[0]} at K = {worst[1][0]}, E = {worst[1][1]}")
 
 
+def emit_extra(nodes):
+    # The node writer takes a 16-position window in one cycle per four nodes
+    counts = [0] * 32
+    for _, _, start, _ in nodes:
+        counts[int(start) // 16] += 1
+    return sum(max(0, (count + 3) // 4 - 1) for count in counts)
+
+
+def pbch_stats():
+    import itertools
+    both = (1 << 25) | (1 << 26)
+    base = pbch_model.tables(0, 2, both, 0)["frozen"]
+    block_of = {}
+    for i in range(32):
+        frozen = pbch_model.tables(0, 2, both | (1 << i), 0)["frozen"]
+        moved = [u for u in range(512) if frozen[u] != base[u]]
+        u = moved[0] if moved else None
+        if i in (25, 26):
+            continue
+        block_of.setdefault(u // 32, []).append(i)
+    start = emit_extra(pbch_model.tables(0, 2, both, 0)["nodes"])
+    worst_mask = both
+    for block, bits in sorted(block_of.items()):
+        best = (0, 0)
+        for size in range(len(bits) + 1):
+            for subset in itertools.combinations(bits, size):
+                mask = both | sum(1 << i for i in subset)
+                gain = emit_extra(pbch_model.tables(0, 2, mask, 0)["nodes"]) - start
+                if gain > best[0]:
+                    best = (gain, mask)
+        worst_mask |= best[1]
+    extra = emit_extra(pbch_model.tables(0, 2, worst_mask, 0)["nodes"])
+    print(f"PBCH known mask with the most extra node-writer cycles: {worst_mask:08x}, {extra} extra")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "code"))
@@ -106,6 +264,8 @@ def main():
     args = parser.parse_args()
     if args.stats:
         stats()
+        if pbch_model is not None:
+            pbch_stats()
         return 0
     os.makedirs(args.build, exist_ok=True)
     for name, make in SETS.items():
@@ -115,6 +275,26 @@ def main():
             handle.write(f"{len(cases)}\n")
             for a, e in cases:
                 write_case(handle, model.construct(a, e))
+        print(f"wrote {path} ({len(cases)} cases)")
+
+    for name in PBCH_SETS:
+        stale = os.path.join(args.build, f"cases_{name}.txt")
+        if os.path.exists(stale):
+            os.remove(stale)
+    if pbch_model is None:
+        print(f"gen_cases: PBCH sets not written, cmrmodel.pbch cannot be imported ({PBCH_ERROR})")
+        return 0
+    check_chip_case()
+    for name, make in PBCH_SETS.items():
+        cases = make()
+        path = os.path.join(args.build, f"cases_{name}.txt")
+        with open(path, "w", encoding="ascii") as handle:
+            handle.write(f"{len(cases)}\n")
+            for case in cases:
+                if case[0] == "pbch":
+                    write_case(handle, pbch_model.tables(*case[1:]), case[1:])
+                else:
+                    write_case(handle, model.construct(*case))
         print(f"wrote {path} ({len(cases)} cases)")
     return 0
 

@@ -7,19 +7,22 @@ module tb_code;
   localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned CYCLE_BUDGET = 120;
 
-  logic                                   clk;
-  logic                                   rst_n;
-  logic                                   start;
-  job_t                                   job;
-  logic                                   ready;
-  logic                                   done;
-  logic  [1:0]                            ctx_aborted;
-  logic  [1:0][      NMAX-1:0]            frozen;
-  node_t [1:0][  NODE_MAX-1:0]            nodes;
-  logic  [1:0][NODE_IDX_W-1:0]            node_count;
-  logic  [1:0][     K_MAX-1:0][CRC_W-1:0] crc_col;
-  logic  [1:0][     K_MAX-1:0][      7:0] pi;
-  logic  [1:0][     CRC_W-1:0]            crc_init;
+  logic                                       clk;
+  logic                                       rst_n;
+  logic                                       start;
+  job_t                                       job;
+  logic                                       ready;
+  logic                                       done;
+  logic      [1:0]                            ctx_aborted;
+  logic      [1:0][      NMAX-1:0]            frozen;
+  node_t     [1:0][  NODE_MAX-1:0]            nodes;
+  logic      [1:0][NODE_IDX_W-1:0]            node_count;
+  logic      [1:0][     K_MAX-1:0][CRC_W-1:0] crc_col;
+  logic      [1:0][     K_MAX-1:0][      7:0] pi;
+  logic      [1:0][     CRC_W-1:0]            crc_init;
+  slot_cfg_t [1:0]                            ctx_cfg;
+  logic      [1:0][      NMAX-1:0]            flip;
+  pbch_buf_t [1:0]                            pbch_buf;
 
   cmr_code_constructor u_dut (
       .i_clk        (clk),
@@ -29,12 +32,15 @@ module tb_code;
       .o_ready      (ready),
       .o_done       (done),
       .i_ctx_aborted(ctx_aborted),
+      .i_ctx_cfg    (ctx_cfg),
       .o_frozen     (frozen),
       .o_nodes      (nodes),
       .o_node_count (node_count),
       .o_crc_col    (crc_col),
       .o_pi         (pi),
-      .o_crc_init   (crc_init)
+      .o_crc_init   (crc_init),
+      .o_flip       (flip),
+      .o_pbch       (pbch_buf)
   );
 
   initial clk = 1'b0;
@@ -47,11 +53,22 @@ module tb_code;
     int unsigned e;
     int unsigned n_log;
     int unsigned node_count;
+    logic pbch;
+    int unsigned n_id;
+    int unsigned lmax;
+    logic [PBCH_A-1:0] known_mask;
+    logic [PBCH_A-1:0] known_val;
+    int unsigned entries;
     logic [NMAX-1:0] frozen;
     node_t nodes[NODE_MAX];
     logic [7:0] pi[K_MAX];
     logic [CRC_W-1:0] crc_col[K_MAX];
     logic [CRC_W-1:0] crc_init;
+    logic [NMAX-1:0] flip;
+    logic [PBCH_A-1:0] applied;
+    logic [PBCH_A-1:0] known_pos;
+    logic [PBCH_A-1:0] known_bits;
+    logic [PBCH_CHIPS-1:0] chips;
   } case_t;
 
   case_t cases[MAX_CASES];
@@ -87,6 +104,18 @@ module tb_code;
           cases[c].node_count
       );
       if (got != 5) fail($sformatf("bad header of case %0d", c));
+      got = $fscanf(
+          fd,
+          "%d %d %d %h %h %d",
+          cases[c].pbch,
+          cases[c].n_id,
+          cases[c].lmax,
+          cases[c].known_mask,
+          cases[c].known_val,
+          cases[c].entries
+      );
+      if (got != 6 || cases[c].entries > cases[c].k)
+        fail($sformatf("bad PBCH header of case %0d", c));
       got = $fscanf(fd, "%h", cases[c].frozen);
       if (got != 1) fail($sformatf("bad frozen mask of case %0d", c));
       if (cases[c].node_count > NODE_MAX)
@@ -99,7 +128,7 @@ module tb_code;
         cases[c].nodes[i].start = NLOG_MAX'(node_start);
         cases[c].nodes[i].k0 = k_len_t'(k0);
       end
-      for (int i = 0; i < int'(cases[c].k); i++) begin
+      for (int i = 0; i < int'(cases[c].entries); i++) begin
         got = $fscanf(fd, "%d %h", value, column);
         if (got != 2) fail($sformatf("bad table row %0d of case %0d", i, c));
         cases[c].pi[i] = 8'(value);
@@ -107,6 +136,19 @@ module tb_code;
       end
       got = $fscanf(fd, "%h", cases[c].crc_init);
       if (got != 1) fail($sformatf("bad crc_init of case %0d", c));
+      got = $fscanf(fd, "%h", cases[c].flip);
+      if (got != 1) fail($sformatf("bad flip pattern of case %0d", c));
+      if (cases[c].pbch) begin
+        got = $fscanf(
+            fd,
+            "%h %h %h %h",
+            cases[c].applied,
+            cases[c].known_pos,
+            cases[c].known_bits,
+            cases[c].chips
+        );
+        if (got != 4) fail($sformatf("bad PBCH buffer of case %0d", c));
+      end
     end
     $fclose(fd);
   endtask
@@ -130,7 +172,7 @@ module tb_code;
         end
       end
     end
-    for (int i = 0; i < int'(cases[c].k); i++) begin
+    for (int i = 0; i < int'(cases[c].entries); i++) begin
       if (pi[buf_sel][i] !== cases[c].pi[i] || crc_col[buf_sel][i] !== cases[c].crc_col[i]) begin
         errors++;
         $display("%s case %0d: index %0d pi %0d col %06h, expected %0d %06h", what, c, i,
@@ -141,6 +183,24 @@ module tb_code;
       errors++;
       $display("%s case %0d: crc_init %06h, expected %06h", what, c, crc_init[buf_sel],
                cases[c].crc_init);
+    end
+    if (flip[buf_sel] !== cases[c].flip) begin
+      errors++;
+      $display("%s case %0d: flip pattern differs in %0d positions", what, c,
+               $countones(flip[buf_sel] ^ cases[c].flip));
+    end
+    if (cases[c].pbch) begin
+      if (pbch_buf[buf_sel].lmax !== lmax_code_e'(cases[c].lmax) ||
+          pbch_buf[buf_sel].mask !== cases[c].applied ||
+          pbch_buf[buf_sel].known_pos !== cases[c].known_pos ||
+          pbch_buf[buf_sel].known_bits !== cases[c].known_bits ||
+          pbch_buf[buf_sel].chips !== cases[c].chips) begin
+        errors++;
+        $display("%s case %0d (N_ID %0d L_max code %0d mask %08h): PBCH buffer %p, expected", what,
+                 c, cases[c].n_id, cases[c].lmax, cases[c].known_mask, pbch_buf[buf_sel]);
+        $display("  mask %08h known_pos %08h known_bits %08h chips %029h", cases[c].applied,
+                 cases[c].known_pos, cases[c].known_bits, cases[c].chips);
+      end
     end
   endtask
 
@@ -155,11 +215,21 @@ module tb_code;
     token.e = e_len_t'(cases[c].e);
     token.n_log = n_log_of(k_len_t'(cases[c].k), e_len_t'(cases[c].e));
     token.buf_sel = buf_sel;
+    token.pbch = cases[c].pbch;
     if (int'(token.n_log) != int'(cases[c].n_log)) begin
       errors++;
       $display("case %0d: n_log_of gives %0d, the model %0d", c, token.n_log, cases[c].n_log);
     end
     while (!ready) @(posedge clk);
+    // The other context holds a different cell, which must not leak in
+    ctx_cfg[ctx].pbch.n_id <= NID_W'(cases[c].n_id);
+    ctx_cfg[ctx].pbch.lmax <= lmax_code_e'(cases[c].lmax);
+    ctx_cfg[ctx].pbch.known_mask <= cases[c].known_mask;
+    ctx_cfg[ctx].pbch.known_val <= cases[c].known_val;
+    ctx_cfg[~ctx].pbch.n_id <= NID_W'($urandom_range(0, NID_MAX));
+    ctx_cfg[~ctx].pbch.lmax <= lmax_code_e'($urandom_range(0, 2));
+    ctx_cfg[~ctx].pbch.known_mask <= $urandom;
+    ctx_cfg[~ctx].pbch.known_val <= $urandom;
     if (abort_after == 0) ctx_aborted[ctx] <= 1'b1;
     start <= 1'b1;
     job   <= token;
@@ -202,6 +272,7 @@ module tb_code;
     start = 1'b0;
     job = '0;
     ctx_aborted = '0;
+    ctx_cfg = '0;
     rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("build=%s", build)) build = "build/code";
