@@ -21,6 +21,7 @@ MODULES = [
     "test_vectors",
     "test_slots",
     "test_pbch",
+    "test_pbch_pkg",
 ]
 
 
