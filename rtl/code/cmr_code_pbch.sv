@@ -30,7 +30,6 @@ module cmr_code_pbch
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned SFN_BIT_2 = 25;
   localparam int unsigned SFN_BIT_1 = 26;
-  localparam int unsigned CHIP_W = $clog2(PBCH_CHIPS);
 
   // Stage 0: job and cell configuration
   logic      stage0_r;
@@ -112,12 +111,20 @@ module cmr_code_pbch
   assign job_chips   = o_pbch[buf_sel_r].chips;
   assign o_known_pos = o_pbch[buf_sel_r].known_pos;
 
+  // The chip index v' M + j is a constant for each L_max group and v', so
+  // every position picks its chip with an 8:1 multiplexer.
+  logic [PBCH_A-1:0][1:0][3:0] chip_choice;
+
   always_comb begin
     for (int m = 0; m < PBCH_A; m++) begin
-      logic [CHIP_W-1:0] chip_index;
-      chip_index = CHIP_W'(v_prime_r) * CHIP_W'(PBCH_M[scr_sel_r]) + CHIP_W'(PBCH_SCR_J[scr_sel_r][m]);
+      for (int group = 0; group < 2; group++) begin
+        for (int v_prime = 0; v_prime < 4; v_prime++) begin
+          chip_choice[m][group][v_prime] =
+              job_chips[v_prime*int'(PBCH_M[group])+int'(PBCH_SCR_J[group][m])];
+        end
+      end
       known_bits[m] = o_known_pos[m] &&
-          (value_r[m] ^ (PBCH_SCR_MASK[scr_sel_r][m] && job_chips[chip_index]));
+          (value_r[m] ^ (PBCH_SCR_MASK[scr_sel_r][m] && chip_choice[m][scr_sel_r][v_prime_r]));
     end
   end
 
