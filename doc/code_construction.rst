@@ -8,11 +8,14 @@ CRC column table ``crc_col`` and the initial syndrome ``crc_init``. It follows
 3GPP TS 38.212, "Multiplexing and channel coding", section 5.3.1 (polar
 coding), section 5.4.1 (rate matching for polar codes) and section 7.3.2
 (channel coding of DCI). There are no parity-check bits (n_PC = 0), no coded-bit
-interleaving and n_max = 9, so N is at most 512.
+interleaving and n_max = 9, so N is at most 512. A PBCH job uses the same code
+with A = 32 and E = 864 (section 7.1), and adds known bits (see PBCH jobs).
 
 The constant tables come from the installed py3gpp through
 ``scripts/gen_const_pkg.py``, which writes ``rtl/common/cmr_const_pkg.sv``. The
-names below are the package's.
+PBCH tables are computed from the standard by ``scripts/gen_pbch_pkg.py``, which
+checks them against py3gpp and writes ``rtl/common/cmr_pbch_pkg.sv``. The names
+below are the packages'.
 
 Mother code length
 ------------------
@@ -206,6 +209,56 @@ which gives pi = 1, 4, 6, 10, 11, 12, 0, 2, 5, 7, 13, 3, 8, 14, 9, 15, 16, ...,
 ``CMR_CRC_POW[10]`` = 0x340D6F, and information bit 5 (u = 63) is c(12) = p(0),
 with column 0x000001. ``crc_init`` is ``CMR_CRC_INIT[12]`` = 0xC5AD5E.
 
+PBCH jobs
+---------
+
+A PBCH job (``job_t.pbch`` set) has A = 32, K = 56, E = 864 and N = 512, so it is
+a repetition code with no pre-frozen positions and the same information set as
+a PDCCH job with A = 32 at AL 8. Its CRC has no leading ones and no RNTI. What
+differs is the known bits, which the host asserts through the PBCH fields of
+the slot's context snapshot (``i_ctx_cfg[job.ctx].pbch``).
+
+**Applied mask.** When a_25 and a_26 (the SFN bits that give v') are both in the
+known mask, the whole mask is applied. Otherwise only the mask bits of the
+unscrambled payload bits are applied: a_25, a_26 and a_28, and a_29 to a_31
+at L_max 64. A PDCCH job has an empty applied mask.
+
+**Positions and transmitted values.** Payload bit a_i is CRC-input bit c_m with
+m = ``PBCH_G_PERM[i]``. Its transmitted value is the asserted value XOR the
+first-scrambling chip c(v' M + j) when position m is scrambled
+(``PBCH_SCR_MASK``), with M from ``PBCH_M`` and j from ``PBCH_SCR_J``, and the
+asserted value otherwise. v' = 2 a_25 + a_26 is taken from the asserted values,
+which is safe because v' only matters when both bits are applied. The chips
+c(0) to c(115) of c_init = N_ID are ``PBCH_CHIP_X1`` XOR the parity of
+``PBCH_CHIP_NID[n]`` AND N_ID.
+
+**Extended frozen map.** Known CRC-input bit c_m sits at u = ``PBCH_U_POS[m]``,
+which is frozen. The node list is then built on the extended map, so k0 and the
+decoding index k count only the information bits that are not known. ``pi`` and
+``crc_col`` drop the entries of known positions and are compacted, so a job
+with n known bits has 56 - n entries. The columns of the remaining bits follow
+the PDCCH rule with A = 32 (``PBCH_CRC_COL`` holds the same columns).
+
+**Initial syndrome and flip pattern.** ``crc_init`` is the XOR of
+``PBCH_CRC_COL[m]`` over the known positions whose transmitted value is 1, since
+there are no leading ones. The flip pattern ``o_flip`` is s = u_known G_N, the
+XOR of ``PBCH_GN_ROW[m]`` over the same positions, with bit x for codeword
+position x. The SCL core negates channel LLR x where s is 1 and decodes with the
+known positions frozen at 0. Transmitted values are used in both places, never
+the asserted ones.
+
+**PBCH buffer.** ``o_pbch`` holds, for the result unit, L_max, the applied mask
+(bit i = a_i), ``known_pos`` and ``known_bits`` over c_0 to c_31, and the chips.
+For a PDCCH job ``o_flip`` is zero and ``o_pbch`` holds an empty mask.
+
+For example, N_ID = 2 at L_max 8 with the ten SFN bits and the half-frame bit
+known and SFN = 8 gives the applied mask 0x1F00007E. SFN bit 3 (a_24) is
+asserted 1 and lands on c_10, the eighth scrambled position from 0 (j = 8) at
+u = 375. With v' = 0 its chip is c(8) = 1, so it is sent as 0 and bit 10 of
+``known_bits`` is 0. The job gets ``known_pos`` = 0x418705C1, ``known_bits`` =
+0x40070100, 45 entries of ``pi``, ``crc_init`` = 0xDCE0C8, 28 nodes and a flip
+pattern with 192 ones.
+
 Hardware
 --------
 
@@ -222,19 +275,33 @@ port                 dir   meaning
 ``o_ready``          out   idle
 ``o_done``           out   one-cycle pulse, the job's buffer is complete
 ``i_ctx_aborted``    in    per context abort mark
+``i_ctx_cfg``        in    per context snapshot, only its PBCH fields are used
 ``o_frozen``         out   frozen mask per buffer
 ``o_nodes``          out   node list per buffer
 ``o_node_count``     out   node count per buffer
 ``o_crc_col``        out   CRC columns per buffer, by decoding index
 ``o_pi``             out   interleaver table per buffer, by decoding index
 ``o_crc_init``       out   initial syndrome per buffer
+``o_flip``           out   flip pattern s per buffer, by codeword position
+``o_pbch``           out   PBCH buffer per buffer (``pbch_buf_t``)
 ==================== ===== ==================================================
 
-Four blocks run per job:
+Five blocks run per job:
+
+* ``cmr_code_pbch`` takes the PBCH fields of the job's context in the
+  ``i_start`` cycle. One cycle later it writes the applied mask, the known
+  positions and the chips to ``o_pbch``, and clears the buffer's ``o_flip``. The
+  next cycle it writes ``known_bits``, where each position picks its chip from
+  eight fixed candidates by L_max group and v'. In the third cycle the known
+  syndrome replaces the zero ``crc_init`` of a PBCH job, and the flip pattern is
+  then accumulated eight G_N rows per cycle over four cycles. It is done long
+  before the scan, and the constructor waits for it as it does for the CRC
+  table.
 
 * ``cmr_code_info_scan`` computes the mode and thresholds, then streams
   ``CMR_Q_REL`` eight entries per cycle, most reliable first, through a
-  four-stage pipeline and clears the frozen bits of the information positions.
+  four-stage pipeline and clears the frozen bits of the information positions,
+  except those of known PBCH bits.
 * ``cmr_code_tree`` is combinational. It forms the all-frozen, all-information,
   repetition and parity flags of every subtree bottom-up from the frozen mask,
   marks the listed subtrees top-down, and gives kind and size at each node's
@@ -246,8 +313,9 @@ Four blocks run per job:
   list is banked by index modulo four, so each bank takes at most one write per
   cycle.
 * ``cmr_code_crc_table`` streams ``CMR_PI_IL_MAX`` two entries per cycle
-  through five stages and writes ``pi`` and ``crc_col``. It runs alongside the
-  scan and finishes first.
+  through six stages and writes ``pi`` and ``crc_col``. Its second stage drops
+  the entries of known CRC-input positions before the destination count. It
+  runs alongside the scan and finishes first.
 
 When the job's context is marked aborted, the constructor stops the blocks,
 pulses ``o_done`` and leaves the buffer partly written, which is allowed for an
@@ -259,3 +327,14 @@ setup, 64 scan cycles and 4 pipeline cycles, then 32 windows and the drain), and
 120 cycles. The unit testbench measures every N = 512 job it runs and prints the
 worst one. The ``cycles`` test (``+cases=cycles +mode=cycles``) also prints each
 job and fails above 120.
+
+A PBCH job takes 108 cycles plus one for every extra cycle that a window with
+more than four nodes costs the node writer. Known bits split subtrees into more
+nodes, so a PBCH job takes 108 to 114 cycles. The worst case is 114 cycles, for
+the known masks 0x26422101 and 0x26D22000, and the ``pbch_cycles`` test
+(``+cases=pbch_cycles +mode=cycles``, part of ``make test``) measured both at
+114 in both simulators. No mask can do worse. Only rate-0 nodes span more
+than 32 positions, so each aligned block of 32 positions adds its extra cycles
+independently. ``dv/unit/code/gen_cases.py --stats`` enumerates every set of
+known positions within each block on the model's frozen map and reports at
+most 6 extra cycles over all of them.

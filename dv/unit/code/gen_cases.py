@@ -231,30 +231,44 @@ def emit_extra(nodes):
 
 
 def pbch_stats():
+    # Any applied set of known positions, found through the u index of each payload bit
     import itertools
     both = (1 << 25) | (1 << 26)
     base = pbch_model.tables(0, 2, both, 0)["frozen"]
-    block_of = {}
+    plain = pbch_model.tables(0, 2, 0, 0)["frozen"]
+    u_of = {}
     for i in range(32):
         frozen = pbch_model.tables(0, 2, both | (1 << i), 0)["frozen"]
-        moved = [u for u in range(512) if frozen[u] != base[u]]
-        u = moved[0] if moved else None
         if i in (25, 26):
-            continue
-        block_of.setdefault(u // 32, []).append(i)
-    start = emit_extra(pbch_model.tables(0, 2, both, 0)["nodes"])
-    worst_mask = both
-    for block, bits in sorted(block_of.items()):
+            frozen = pbch_model.tables(0, 2, 1 << i, 0)["frozen"]
+            base_i = plain
+        else:
+            base_i = base
+        moved = [u for u in range(512) if frozen[u] != base_i[u]]
+        assert len(moved) == 1, i
+        u_of[i] = moved[0]
+    blocks = {}
+    for i, u in u_of.items():
+        blocks.setdefault(u // 32, []).append(i)
+    start = emit_extra(model.node_list(plain))
+    worst_mask = 0
+    for bits in blocks.values():
         best = (0, 0)
         for size in range(len(bits) + 1):
             for subset in itertools.combinations(bits, size):
-                mask = both | sum(1 << i for i in subset)
-                gain = emit_extra(pbch_model.tables(0, 2, mask, 0)["nodes"]) - start
+                frozen = [int(v) for v in plain]
+                for i in subset:
+                    frozen[u_of[i]] = 1
+                gain = emit_extra(model.node_list(frozen)) - start
                 if gain > best[0]:
-                    best = (gain, mask)
+                    best = (gain, sum(1 << i for i in subset))
         worst_mask |= best[1]
-    extra = emit_extra(pbch_model.tables(0, 2, worst_mask, 0)["nodes"])
-    print(f"PBCH known mask with the most extra node-writer cycles: {worst_mask:08x}, {extra} extra")
+    frozen = [int(v) for v in plain]
+    for i in range(32):
+        if (worst_mask >> i) & 1:
+            frozen[u_of[i]] = 1
+    extra = emit_extra(model.node_list(frozen))
+    print(f"PBCH known set with the most extra node-writer cycles: mask {worst_mask:08x}, {extra} extra")
 
 
 def main():
