@@ -6,7 +6,7 @@
 #define CMR_ID                      0x000u
 #define CMR_ID_RESET                0x434D5253u
 #define CMR_VERSION                 0x004u
-#define CMR_VERSION_RESET           0x00010000u
+#define CMR_VERSION_RESET           0x00010001u
 
 /* Control, write only */
 #define CMR_CTRL                    0x008u
@@ -34,7 +34,8 @@
 #define CMR_IRQ_COMMIT              (1u << 2)
 #define CMR_IRQ_ABORT_DONE          (1u << 3)
 #define CMR_IRQ_ERROR               (1u << 4)
-#define CMR_IRQ_ALL                 0x1Fu
+#define CMR_IRQ_PBCH                (1u << 5)
+#define CMR_IRQ_ALL                 0x3Fu
 
 /* Slot sequence number of the latest strobe */
 #define CMR_SLOT_SEQ                0x018u
@@ -58,6 +59,7 @@
 #define CMR_BEATS_DROPPED           0x030u
 #define CMR_PAIRS_SKIPPED           0x034u
 #define CMR_DEADLINE_JOBS           0x038u
+#define CMR_PBCHS                   0x03Cu
 
 /* The active bank reads at the shadow offset plus this, read only */
 #define CMR_ACTIVE_OFFSET           0x400u
@@ -119,5 +121,33 @@
 #define CMR_DESC_SIZE_MASK_MASK     (0xFu << CMR_DESC_SIZE_MASK_SHIFT)
 #define CMR_DESC_RNTI_MASK_SHIFT    24
 #define CMR_DESC_RNTI_MASK_MASK     (0xFFu << CMR_DESC_RNTI_MASK_SHIFT)
+
+/* Broadcast channel: cell identity, L_max and known payload bits (bit i is a_i) */
+#define CMR_PBCH_CFG                0x1C0u
+#define CMR_PBCH_CFG_RESET          0x00000000u
+#define CMR_PBCH_CFG_NID_SHIFT      0
+#define CMR_PBCH_CFG_NID_MASK       (0x3FFu << CMR_PBCH_CFG_NID_SHIFT)
+#define CMR_PBCH_CFG_NID_MAX        1007u
+#define CMR_PBCH_CFG_LMAX_SHIFT     16
+#define CMR_PBCH_CFG_LMAX_MASK      (0x3u << CMR_PBCH_CFG_LMAX_SHIFT)
+#define CMR_PBCH_CFG_LMAX_4         0u
+#define CMR_PBCH_CFG_LMAX_8         1u
+#define CMR_PBCH_CFG_LMAX_64        2u
+
+#define CMR_PBCH_KMASK              0x1C4u
+#define CMR_PBCH_KMASK_RESET        0x00000000u
+#define CMR_PBCH_KVAL               0x1C8u
+#define CMR_PBCH_KVAL_RESET         0x00000000u
+
+/* PBCH descriptors, CCE is the first of eight units */
+#define CMR_NUM_PBCH                4
+#define CMR_PBCH_DESC(i)            (0x1D0u + 4u * (i))
+#define CMR_PBCH_DESC_RESET         0x00000000u
+#define CMR_PBCH_DESC_VALID         (1u << 0)
+#define CMR_PBCH_DESC_CCE_SHIFT     4
+#define CMR_PBCH_DESC_CCE_MASK      (0x7Fu << CMR_PBCH_DESC_CCE_SHIFT)
+#define CMR_PBCH_DESC_CCE_MAX       88u
+#define CMR_PBCH_DESC_V_SHIFT       12
+#define CMR_PBCH_DESC_V_MASK        (0x7u << CMR_PBCH_DESC_V_SHIFT)
 
 #endif /* CMR_REGS_H */

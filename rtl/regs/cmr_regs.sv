@@ -39,13 +39,13 @@ module cmr_regs
 
   localparam int unsigned WORD_W = 10;
   localparam int unsigned INDEX_W = 8;
-  localparam int unsigned IRQ_W = 5;
+  localparam int unsigned IRQ_W = 6;
   localparam int unsigned ERR_W = 4;
   localparam int unsigned CNT_W = 32;
-  localparam int unsigned NUM_CNT = 7;
+  localparam int unsigned NUM_CNT = 8;
 
   localparam logic [31:0] ID_VALUE = 32'h434D_5253;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   // Word addresses of the global registers
   localparam logic [WORD_W-1:0] W_ID = 10'h000;
@@ -66,6 +66,10 @@ module cmr_regs
   localparam logic [INDEX_W-1:0] I_SIZE = 8'h18;
   localparam logic [INDEX_W-1:0] I_RNTI = 8'h20;
   localparam logic [INDEX_W-1:0] I_DESC = 8'h40;
+  localparam logic [INDEX_W-1:0] I_PBCH_CFG = 8'h70;
+  localparam logic [INDEX_W-1:0] I_PBCH_KMASK = 8'h71;
+  localparam logic [INDEX_W-1:0] I_PBCH_KVAL = 8'h72;
+  localparam logic [INDEX_W-1:0] I_PBCH_DESC = 8'h74;
 
   // CTRL bits
   localparam int unsigned CTRL_COMMIT = 0;
@@ -78,12 +82,13 @@ module cmr_regs
   localparam int unsigned IRQ_COMMIT = 2;
   localparam int unsigned IRQ_ABORT_DONE = 3;
   localparam int unsigned IRQ_ERROR = 4;
+  localparam int unsigned IRQ_PBCH = 5;
   localparam int unsigned ERR_BEATS = 0;
   localparam int unsigned ERR_SKIP = 1;
   localparam int unsigned ERR_SLOT = 2;
   localparam int unsigned ERR_DEADLINE = 3;
 
-  // Counter order, from SLOTS_OPENED at 0x020
+  // Counter order, from SLOTS_OPENED at 0x020 to PBCHS at 0x03C
   localparam int unsigned CNT_OPENED = 0;
   localparam int unsigned CNT_DROPPED = 1;
   localparam int unsigned CNT_RECORDS = 2;
@@ -91,6 +96,7 @@ module cmr_regs
   localparam int unsigned CNT_BEATS = 4;
   localparam int unsigned CNT_SKIPPED = 5;
   localparam int unsigned CNT_DEADLINE = 6;
+  localparam int unsigned CNT_PBCHS = 7;
 
   // Field limits
   localparam int unsigned DESC_CCE_MAX = MAX_CCE - 1;
@@ -221,6 +227,25 @@ module cmr_regs
         result.data[31:24] = bank.desc[d].rnti_mask;
       end
     end
+    if (idx == I_PBCH_CFG) begin
+      result.hit = 1'b1;
+      result.data[NID_W-1:0] = bank.pbch.n_id;
+      result.data[17:16] = bank.pbch.lmax;
+    end else if (idx == I_PBCH_KMASK) begin
+      result.hit  = 1'b1;
+      result.data = bank.pbch.known_mask;
+    end else if (idx == I_PBCH_KVAL) begin
+      result.hit  = 1'b1;
+      result.data = bank.pbch.known_val;
+    end
+    for (int p = 0; p < NUM_PBCH; p++) begin
+      if (idx == I_PBCH_DESC + INDEX_W'(p)) begin
+        result.hit = 1'b1;
+        result.data[0] = bank.pbch_desc[p].valid;
+        result.data[10:4] = bank.pbch_desc[p].cce;
+        result.data[14:12] = bank.pbch_desc[p].v;
+      end
+    end
     return result;
   endfunction
 
@@ -253,6 +278,19 @@ module cmr_regs
         result.desc[d].al = data[14:12];
         result.desc[d].size_mask = data[19:16];
         result.desc[d].rnti_mask = data[31:24];
+      end
+    end
+    if (index == I_PBCH_CFG) begin
+      result.pbch.n_id = data[NID_W-1:0];
+      result.pbch.lmax = lmax_code_e'(data[17:16]);
+    end
+    if (index == I_PBCH_KMASK) result.pbch.known_mask = data;
+    if (index == I_PBCH_KVAL) result.pbch.known_val = data;
+    for (int p = 0; p < NUM_PBCH; p++) begin
+      if (index == I_PBCH_DESC + INDEX_W'(p)) begin
+        result.pbch_desc[p].valid = data[0];
+        result.pbch_desc[p].cce = data[10:4];
+        result.pbch_desc[p].v = data[14:12];
       end
     end
     return result;
@@ -330,6 +368,12 @@ module cmr_regs
     if ((addr_index >= I_DESC) && (addr_index < I_DESC + INDEX_W'(NUM_DESC))) begin
       value_ok = (i_pwdata[10:4] <= 7'(DESC_CCE_MAX)) && (i_pwdata[14:12] <= 3'(DESC_AL_MAX));
     end
+    if (addr_index == I_PBCH_CFG) begin
+      value_ok = (i_pwdata[NID_W-1:0] <= NID_W'(NID_MAX)) && (i_pwdata[17:16] != LMAX_RSVD);
+    end
+    if ((addr_index >= I_PBCH_DESC) && (addr_index < I_PBCH_DESC + INDEX_W'(NUM_PBCH))) begin
+      value_ok = (i_pwdata[10:4] <= 7'(PBCH_CCE_MAX));
+    end
   end
 
   // Access checks
@@ -399,6 +443,7 @@ module cmr_regs
   assign irq_set[IRQ_COMMIT] = apply;
   assign irq_set[IRQ_ABORT_DONE] = i_events.abort_done;
   assign irq_set[IRQ_ERROR] = |err_set;
+  assign irq_set[IRQ_PBCH] = i_events.pbch;
 
   assign count_inc[CNT_OPENED] = i_events.slot_open;
   assign count_inc[CNT_DROPPED] = i_events.slot_drop;
@@ -407,6 +452,7 @@ module cmr_regs
   assign count_inc[CNT_BEATS] = i_events.err_beats;
   assign count_inc[CNT_SKIPPED] = i_events.err_skip;
   assign count_inc[CNT_DEADLINE] = i_events.err_deadline;
+  assign count_inc[CNT_PBCHS] = i_events.pbch;
 
   // Status bits, an event in the cycle of a W1C write wins
   always_comb begin
