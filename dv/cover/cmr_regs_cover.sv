@@ -14,7 +14,7 @@ module cmr_regs_cover (
     input logic        i_pending,
     input logic        i_abort_req,
     input logic [ 1:0] i_ctx_busy,
-    input logic [ 4:0] i_irq_set,
+    input logic [ 5:0] i_irq_set,
     input logic [ 3:0] i_err_set
 );
 
@@ -22,7 +22,12 @@ module cmr_regs_cover (
   localparam logic [11:0] IRQ_STATUS = 12'h010;
   localparam logic [11:0] ERR_STATUS = 12'h01C;
   localparam logic [11:0] SHADOW_FIRST = 12'h040;
-  localparam logic [11:0] SHADOW_LAST = 12'h1BC;
+  localparam logic [11:0] SHADOW_LAST = 12'h1DC;
+  localparam logic [11:0] PBCH_CFG = 12'h1C0;
+  localparam logic [11:0] PBCH_DESC_FIRST = 12'h1D0;
+  localparam logic [11:0] PBCH_DESC_LAST = 12'h1DC;
+  localparam int unsigned NID_MAX = 1007;
+  localparam int unsigned PBCH_CCE_MAX = 88;
 
   // Completed accesses
   logic access;
@@ -40,6 +45,14 @@ module cmr_regs_cover (
   assign cancel = ctrl_write && i_pwdata[1];
   assign apply = i_slot_strobe && i_slot_accept && i_pending;
   assign shadow_write = write_ok && (i_paddr >= SHADOW_FIRST) && (i_paddr <= SHADOW_LAST);
+
+  // PBCH field refusals, completed with PSLVERR
+  logic pbch_cfg_write;
+  logic pbch_desc_write;
+
+  assign pbch_cfg_write = access && i_pwrite && (i_paddr == PBCH_CFG);
+  assign pbch_desc_write = access && i_pwrite && (i_paddr >= PBCH_DESC_FIRST) &&
+      (i_paddr <= PBCH_DESC_LAST) && (i_paddr[1:0] == 2'b00);
 
   cp_commit_in_strobe_cycle :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) commit && i_slot_strobe);
@@ -71,6 +84,34 @@ module cmr_regs_cover (
   cp_w1c_with_err_event :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     write_ok && (i_paddr == ERR_STATUS) && ((i_pwdata[3:0] & i_err_set) != '0));
+
+  cp_pbch_nid_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbch_cfg_write && i_pslverr && !i_pending && (i_pwdata[9:0] > 10'(NID_MAX)) && (i_pwdata[17:16] != 2'd3));
+
+  cp_pbch_nid_max_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbch_cfg_write && !i_pslverr && (i_pwdata[9:0] == 10'(NID_MAX)));
+
+  cp_pbch_lmax_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbch_cfg_write && i_pslverr && !i_pending && (i_pwdata[17:16] == 2'd3) && (i_pwdata[9:0] <= 10'(NID_MAX)));
+
+  cp_pbch_cce_refused_valid :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbch_desc_write && i_pslverr && !i_pending && i_pwdata[0] && (i_pwdata[10:4] > 7'(PBCH_CCE_MAX)));
+
+  cp_pbch_cce_refused_invalid :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbch_desc_write && i_pslverr && !i_pending && !i_pwdata[0] && (i_pwdata[10:4] > 7'(PBCH_CCE_MAX)));
+
+  cp_pbch_cce_max_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbch_desc_write && !i_pslverr && (i_pwdata[10:4] == 7'(PBCH_CCE_MAX)));
+
+  cp_pbch_irq_w1c :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_ok && (i_paddr == IRQ_STATUS) && i_pwdata[5] && i_irq_set[5]);
 
 endmodule
 

@@ -1,8 +1,8 @@
 // Cover points of the same-cycle cases at the register ports
 module cmr_regs_ports_cover #(
     parameter int unsigned WORD_W  = 10,
-    parameter int unsigned IRQ_W   = 5,
-    parameter int unsigned NUM_CNT = 7
+    parameter int unsigned IRQ_W   = 6,
+    parameter int unsigned NUM_CNT = 8
 ) (
     input logic               i_clk,
     input logic               i_rst_n,

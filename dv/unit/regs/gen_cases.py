@@ -6,25 +6,28 @@ import os
 import random
 import re
 
-NUM_DESC, NUM_RNTI, NUM_SIZE, NUM_SEED = 48, 8, 4, 2
+NUM_DESC, NUM_RNTI, NUM_SIZE, NUM_SEED, NUM_PBCH = 48, 8, 4, 2, 4
 A_MIN, A_MAX = 12, 140
+NID_MAX, LMAX_RESERVED, PBCH_CCE_MAX = 1007, 3, 88
 ACTIVE = 0x400
 
 # Global registers: address, name, access, reset, writable bits
 GLOBAL = [
     (0x000, "ID", "ro", 0x434D5253, 0),
-    (0x004, "VERSION", "ro", 0x00010000, 0),
+    (0x004, "VERSION", "ro", 0x00010001, 0),
     (0x008, "CTRL", "wo", 0, 0x7),
     (0x00C, "STATUS", "ro", 0, 0),
-    (0x010, "IRQ_STATUS", "w1c", 0, 0x1F),
-    (0x014, "IRQ_ENABLE", "rw", 0, 0x1F),
+    (0x010, "IRQ_STATUS", "w1c", 0, 0x3F),
+    (0x014, "IRQ_ENABLE", "rw", 0, 0x3F),
     (0x018, "SLOT_SEQ", "ro", 0, 0),
     (0x01C, "ERR_STATUS", "w1c", 0, 0xF),
 ] + [(0x020 + 4 * i, name, "ro", 0, 0) for i, name in enumerate(
     ("SLOTS_OPENED", "SLOTS_DROPPED", "RECORDS", "DCIS", "BEATS_DROPPED", "PAIRS_SKIPPED",
-     "DEADLINE_JOBS"))]
+     "DEADLINE_JOBS", "PBCHS"))]
 
 DESC_MASK = 0x7 | (0x7F << 4) | (0x7 << 12) | (0xF << 16) | (0xFF << 24)
+PBCH_CFG_MASK = 0x3FF | (0x3 << 16)
+PBCH_DESC_MASK = 0x1 | (0x7F << 4) | (0x7 << 12)
 
 
 def bank_registers():
@@ -35,6 +38,10 @@ def bank_registers():
     regs += [(0x060 + 4 * i, f"DCI_SIZE{i}", 0, 0xFF) for i in range(NUM_SIZE)]
     regs += [(0x080 + 4 * i, f"RNTI{i}", 0, 0xFFFF) for i in range(NUM_RNTI)]
     regs += [(0x100 + 4 * i, f"DESC{i}", 0, DESC_MASK) for i in range(NUM_DESC)]
+    regs += [(0x1C0, "PBCH_CFG", 0, PBCH_CFG_MASK),
+             (0x1C4, "PBCH_KMASK", 0, 0xFFFFFFFF),
+             (0x1C8, "PBCH_KVAL", 0, 0xFFFFFFFF)]
+    regs += [(0x1D0 + 4 * i, f"PBCH_DESC{i}", 0, PBCH_DESC_MASK) for i in range(NUM_PBCH)]
     return regs
 
 
@@ -53,6 +60,10 @@ def legal(addr, data):
         return size == 0 or A_MIN <= size <= A_MAX
     if name.startswith("DESC"):
         return ((data >> 4) & 0x7F) <= 95 and ((data >> 12) & 0x7) <= 4
+    if name == "PBCH_CFG":
+        return (data & 0x3FF) <= NID_MAX and ((data >> 16) & 0x3) != LMAX_RESERVED
+    if name.startswith("PBCH_DESC"):
+        return ((data >> 4) & 0x7F) <= PBCH_CCE_MAX
     return True
 
 
@@ -83,6 +94,11 @@ def random_value(rng, addr, want_legal):
             data = (data & ~0xFF) | rng.choice((0, 11, 12, 13, 40, 64, 65, 139, 140, 141, 255))
         if name.startswith("DESC") and rng.random() < 0.7:
             data = (data & ~0x7FF0) | (rng.choice((0, 94, 95, 96, 127)) << 4) | (rng.randrange(8) << 12)
+        if name == "PBCH_CFG" and rng.random() < 0.7:
+            n_id = rng.choice((0, 1, 1006, 1007, 1008, 1023))
+            data = (data & ~0x303FF) | n_id | (rng.randrange(4) << 16)
+        if name.startswith("PBCH_DESC") and rng.random() < 0.7:
+            data = (data & ~0x7F0) | (rng.choice((0, 87, 88, 89, 95, 127)) << 4)
         if legal(addr, data) == want_legal:
             return data
     raise RuntimeError(f"no {'legal' if want_legal else 'illegal'} value for {addr:#x} mask {mask:#x}")
@@ -93,7 +109,8 @@ def write_cases(rng, count):
     shadow = {addr: reset for addr, (name, reset, mask) in BANK_BY_ADDR.items()}
     enable = 0
     cases = []
-    illegal_capable = [a for a in BANK_BY_ADDR if BANK_BY_ADDR[a][0].startswith(("CFG", "DCI", "DESC"))]
+    illegal_capable = [a for a in BANK_BY_ADDR
+                       if BANK_BY_ADDR[a][0].startswith(("CFG", "DCI", "DESC", "PBCH_CFG", "PBCH_DESC"))]
     for _ in range(count):
         kind = rng.choice(("shadow", "shadow", "shadow", "illegal", "strobe", "ro", "active",
                            "unmapped", "unaligned", "ctrl", "enable"))
@@ -129,7 +146,7 @@ def write_cases(rng, count):
         if not err and kind == "shadow":
             shadow[addr] = data & BANK_BY_ADDR[addr][2]
         if not err and kind == "enable":
-            enable = data & 0x1F
+            enable = data & 0x3F
         read_addr = addr & ~0x3
         if read_addr in BANK_BY_ADDR:
             expect = shadow[read_addr]
@@ -162,6 +179,16 @@ def bank_image(rng):
     for addr in BANK_BY_ADDR:
         writes[addr] = random_value(rng, addr, True) & BANK_BY_ADDR[addr][2]
     packer = Packer()
+    for p in reversed(range(NUM_PBCH)):
+        word = writes[0x1D0 + 4 * p]
+        packer.add(word & 1, 1)
+        packer.add((word >> 4) & 0x7F, 7)
+        packer.add((word >> 12) & 0x7, 3)
+    cfg = writes[0x1C0]
+    packer.add(cfg & 0x3FF, 10)
+    packer.add((cfg >> 16) & 0x3, 2)
+    packer.add(writes[0x1C4], 32)
+    packer.add(writes[0x1C8], 32)
     for d in reversed(range(NUM_DESC)):
         word = writes[0x100 + 4 * d]
         packer.add(word & 1, 1)
@@ -210,7 +237,7 @@ def read_header(path):
 # The counters share one reset value in the header, and CTRL has none
 HEADER_RESETS_OPTIONAL = {f"CMR_{name}_RESET" for name in (
     "CTRL", "SLOTS_OPENED", "SLOTS_DROPPED", "RECORDS", "DCIS", "BEATS_DROPPED", "PAIRS_SKIPPED",
-    "DEADLINE_JOBS")}
+    "DEADLINE_JOBS", "PBCHS")}
 
 
 def check_header(path):
@@ -221,10 +248,10 @@ def check_header(path):
         if f"CMR_{name}_RESET" in HEADER_RESETS_OPTIONAL:
             continue
         assert value(f"CMR_{name}_RESET") == reset, name
-    assert value("CMR_ID_RESET") == 0x434D5253 and value("CMR_VERSION_RESET") == 0x00010000
+    assert value("CMR_ID_RESET") == 0x434D5253 and value("CMR_VERSION_RESET") == 0x00010001
     assert value("CMR_ACTIVE_OFFSET") == ACTIVE
     for addr, name, reset, mask in BANK:
-        indexed = re.match(r"(CINIT|DCI_SIZE|RNTI|DESC)(\d+)$", name)
+        indexed = re.match(r"(CINIT|DCI_SIZE|RNTI|DESC|PBCH_DESC)(\d+)$", name)
         if indexed:
             base, index = indexed.groups()
             assert value(f"CMR_{base}", int(index)) == addr, name
@@ -237,6 +264,13 @@ def check_header(path):
         value("CMR_DESC_RNTI_MASK_MASK") == DESC_MASK
     assert value("CMR_CFG_LIST_MASK") | value("CMR_CFG_MU_MASK") | value("CMR_CFG_ET_EN") == \
         BANK_BY_ADDR[0x040][2]
+    assert value("CMR_PBCH_CFG_NID_MASK") | value("CMR_PBCH_CFG_LMAX_MASK") == PBCH_CFG_MASK
+    assert value("CMR_PBCH_CFG_NID_MAX") == NID_MAX
+    assert value("CMR_PBCH_DESC_VALID") | value("CMR_PBCH_DESC_CCE_MASK") | \
+        value("CMR_PBCH_DESC_V_MASK") == PBCH_DESC_MASK
+    assert value("CMR_PBCH_DESC_CCE_MAX") == PBCH_CCE_MAX
+    assert value("CMR_NUM_PBCH") == NUM_PBCH
+    assert value("CMR_IRQ_PBCH") == 1 << 5 and value("CMR_IRQ_ALL") == 0x3F
 
 
 def main():

@@ -15,6 +15,11 @@ module tb_regs;
   localparam logic [11:0] A_GUARD = 12'h044;
   localparam logic [11:0] A_RNTI0 = 12'h080;
   localparam logic [11:0] A_DESC0 = 12'h100;
+  localparam logic [11:0] A_PBCHS = 12'h03C;
+  localparam logic [11:0] A_PBCH_CFG = 12'h1C0;
+  localparam logic [11:0] A_PBCH_KMASK = 12'h1C4;
+  localparam logic [11:0] A_PBCH_KVAL = 12'h1C8;
+  localparam logic [11:0] A_PBCH_DESC0 = 12'h1D0;
   localparam logic [11:0] ACTIVE = 12'h400;
 
   localparam logic [31:0] COMMIT = 32'h1;
@@ -497,7 +502,7 @@ module tb_regs;
 
     // The line follows status AND enable
     expect_eq("irq with no enable", 64'(irq), 64'(0));
-    write_reg(A_IRQ_ENABLE, 32'hFFFF_FFE4, 1'b0);
+    write_reg(A_IRQ_ENABLE, 32'hFFFF_FFC4, 1'b0);
     check_reg(A_IRQ_ENABLE, 32'h04);
     expect_eq("irq with commit enabled only", 64'(irq), 64'(0));
     write_reg(A_IRQ_ENABLE, 32'h02, 1'b0);
@@ -836,7 +841,7 @@ module tb_regs;
     // Back-to-back reads of different registers
     check_reg(A_ID, 32'h434D_5253);
     check_reg(A_GUARD, 32'h800);
-    check_reg(A_ID + 12'h004, 32'h0001_0000);
+    check_reg(A_ID + 12'h004, 32'h0001_0001);
     check_reg(A_GUARD + ACTIVE, 32'h800);
   endtask
 
@@ -976,11 +981,202 @@ module tb_regs;
       check_reg(A_IRQ_STATUS, 32'h0);
       check_reg(A_IRQ_ENABLE, 32'h0);
       check_reg(A_GUARD + ACTIVE, 32'h800);
-      for (int c = 0; c < 7; c++) check_reg(A_COUNT + 12'(4 * c), 0);
+      for (int c = 0; c < 8; c++) check_reg(A_COUNT + 12'(4 * c), 0);
       expect_eq("generation after reset", 64'(generation), 64'(0));
       write_reg(A_GUARD, 32'h800, 1'b0);
     end
     check_reset_values();
+  endtask
+
+  // PBCH descriptor word with every reserved bit set
+  function automatic logic [31:0] pbch_desc_word(input bit valid, input int unsigned cce,
+                                                 input int unsigned v, input bit reserved);
+    logic [31:0] word;
+    word = reserved ? 32'hFFFF_880E : 32'h0;
+    word[0] = valid;
+    word[10:4] = 7'(cce);
+    word[14:12] = 3'(v);
+    return word;
+  endfunction
+
+  function automatic logic [31:0] pbch_cfg_word(input int unsigned n_id, input int unsigned lmax,
+                                                input bit reserved);
+    logic [31:0] word;
+    word = reserved ? 32'hFFFC_FC00 : 32'h0;
+    word[9:0] = 10'(n_id);
+    word[17:16] = 2'(lmax);
+    return word;
+  endfunction
+
+  // PBCH fields: limits, read-back, commit, the PBCHS counter and the PBCH cause
+  task automatic run_pbch();
+    event_t none;
+    event_t pbch_event;
+    logic [31:0] data;
+    bit err;
+    logic [11:0] desc_addr;
+    logic [31:0] patterns[4];
+    patterns = '{32'hFFFF_FFFF, 32'hA5A5_5A5A, 32'h0000_0001, 32'h8000_0000};
+    none = '0;
+    pbch_event = '{pbch: 1'b1, default: 1'b0};
+
+    // Reset values, the hole at 0x1CC and the end of the bank
+    foreach (regmap[i]) begin
+      if ((regmap[i].addr >= A_PBCH_CFG) && (regmap[i].addr < 12'h1E0)) begin
+        apb(1'b0, regmap[i].addr, '0, 4'h0, data, err);
+        expect_eq($sformatf("PBCH read error at %h", regmap[i].addr), 64'(err),
+                  64'(regmap[i].addr == 12'h1CC));
+        expect_eq($sformatf("PBCH reset value at %h", regmap[i].addr), 64'(data), 64'(0));
+        apb(1'b0, regmap[i].addr + ACTIVE, '0, 4'h0, data, err);
+        expect_eq($sformatf("PBCH active read error at %h", regmap[i].addr), 64'(err),
+                  64'(regmap[i].addr == 12'h1CC));
+        expect_eq($sformatf("PBCH active reset value at %h", regmap[i].addr), 64'(data), 64'(0));
+      end
+    end
+    write_reg(12'h1CC, 32'h1, 1'b1);
+    write_reg(12'h1E0, 32'h1, 1'b1);
+    write_reg(12'h5CC, 32'h1, 1'b1);
+    check_reg(A_PBCHS, 32'h0);
+    check_reg(12'h004, 32'h0001_0001);
+
+    // N_ID up to 1007 and LMAX codes 0 to 2, reserved bits dropped
+    write_reg(A_PBCH_CFG, pbch_cfg_word(1007, 1, 1'b0), 1'b0);
+    check_reg(A_PBCH_CFG, 32'h0001_03EF);
+    write_reg(A_PBCH_CFG, pbch_cfg_word(1008, 1, 1'b0), 1'b1);
+    write_reg(A_PBCH_CFG, pbch_cfg_word(1023, 0, 1'b0), 1'b1);
+    write_reg(A_PBCH_CFG, pbch_cfg_word(5, 3, 1'b0), 1'b1);
+    write_reg(A_PBCH_CFG, pbch_cfg_word(1008, 3, 1'b0), 1'b1);
+    check_reg(A_PBCH_CFG, 32'h0001_03EF);
+    for (int lmax = 0; lmax < 3; lmax++) begin
+      write_reg(A_PBCH_CFG, pbch_cfg_word(341 + lmax, lmax, 1'b1), 1'b0);
+      check_reg(A_PBCH_CFG, pbch_cfg_word(341 + lmax, lmax, 1'b0));
+    end
+    write_reg(A_PBCH_CFG, pbch_cfg_word(0, 0, 1'b1), 1'b0);
+    check_reg(A_PBCH_CFG, 32'h0);
+    write_reg(A_PBCH_CFG, pbch_cfg_word(1007, 3, 1'b1), 1'b1);
+    check_reg(A_PBCH_CFG, 32'h0);
+
+    // Known mask and values take all 32 bits
+    foreach (patterns[i]) begin
+      data = patterns[i];
+      write_reg(A_PBCH_KMASK, data, 1'b0);
+      write_reg(A_PBCH_KVAL, ~data, 1'b0);
+      check_reg(A_PBCH_KMASK, data);
+      check_reg(A_PBCH_KVAL, ~data);
+    end
+
+    // Descriptor CCE up to 88, checked whether VALID is set or not, and V never refused
+    for (int p = 0; p < NUM_PBCH; p++) begin
+      desc_addr = A_PBCH_DESC0 + 12'(4 * p);
+      write_reg(desc_addr, pbch_desc_word(1'b1, 88, 7 - p, 1'b1), 1'b0);
+      check_reg(desc_addr, pbch_desc_word(1'b1, 88, 7 - p, 1'b0));
+      write_reg(desc_addr, pbch_desc_word(1'b1, 89, 0, 1'b0), 1'b1);
+      write_reg(desc_addr, pbch_desc_word(1'b0, 89, 0, 1'b0), 1'b1);
+      write_reg(desc_addr, pbch_desc_word(1'b0, 127, 3, 1'b1), 1'b1);
+      write_reg(desc_addr, pbch_desc_word(1'b0, 95, 0, 1'b0), 1'b1);
+      check_reg(desc_addr, pbch_desc_word(1'b1, 88, 7 - p, 1'b0));
+      write_reg(desc_addr, pbch_desc_word(1'b0, 0, 0, 1'b1), 1'b0);
+      check_reg(desc_addr, 32'h0);
+    end
+
+    // Bit 2 of V is kept at L_max 4, whichever register is written last
+    write_reg(A_PBCH_DESC0, pbch_desc_word(1'b1, 8, 7, 1'b0), 1'b0);
+    write_reg(A_PBCH_CFG, pbch_cfg_word(3, 0, 1'b0), 1'b0);
+    check_reg(A_PBCH_DESC0, pbch_desc_word(1'b1, 8, 7, 1'b0));
+    write_reg(A_PBCH_DESC0 + 12'h4, pbch_desc_word(1'b1, 16, 5, 1'b0), 1'b0);
+    check_reg(A_PBCH_DESC0 + 12'h4, pbch_desc_word(1'b1, 16, 5, 1'b0));
+
+    // The active copies are read only and wait for the commit
+    write_reg(A_PBCH_CFG + ACTIVE, pbch_cfg_word(3, 0, 1'b0), 1'b1);
+    write_reg(A_PBCH_KMASK + ACTIVE, 32'h1, 1'b1);
+    write_reg(A_PBCH_DESC0 + ACTIVE, pbch_desc_word(1'b1, 8, 7, 1'b0), 1'b1);
+    check_reg(A_PBCH_CFG + ACTIVE, 32'h0);
+    check_reg(A_PBCH_DESC0 + ACTIVE, 32'h0);
+    expect_eq("active PBCH fields before commit", 64'({active.pbch, active.pbch_desc}), 64'(0));
+
+    // Commit of every PBCH field
+    write_reg(A_PBCH_CFG, pbch_cfg_word(1001, 2, 1'b0), 1'b0);
+    write_reg(A_PBCH_KMASK, 32'h1E00_0000, 1'b0);
+    write_reg(A_PBCH_KVAL, 32'h1200_00FF, 1'b0);
+    write_reg(A_PBCH_DESC0 + 12'h8, pbch_desc_word(1'b0, 80, 6, 1'b0), 1'b0);
+    write_reg(A_PBCH_DESC0 + 12'hC, pbch_desc_word(1'b1, 0, 2, 1'b0), 1'b0);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    write_reg(A_PBCH_CFG, pbch_cfg_word(2, 1, 1'b0), 1'b1);
+    write_reg(A_PBCH_KMASK, 32'h0, 1'b1);
+    write_reg(A_PBCH_KVAL, 32'h0, 1'b1);
+    write_reg(A_PBCH_DESC0, 32'h0, 1'b1);
+    expect_eq("active PBCH fields while pending", 64'({active.pbch, active.pbch_desc}), 64'(0));
+    strobe(1'b1);
+    check_reg(A_STATUS, 32'h0001_0000);
+    expect_eq("active N_ID", 64'(active.pbch.n_id), 64'(1001));
+    expect_eq("active LMAX", 64'(active.pbch.lmax), 64'(LMAX_64));
+    expect_eq("active known mask", 64'(active.pbch.known_mask), 64'(32'h1E00_0000));
+    expect_eq("active known values", 64'(active.pbch.known_val), 64'(32'h1200_00FF));
+    expect_eq("active PBCH_DESC0", 64'(active.pbch_desc[0]), 64'({1'b1, 7'd8, 3'd7}));
+    expect_eq("active PBCH_DESC1", 64'(active.pbch_desc[1]), 64'({1'b1, 7'd16, 3'd5}));
+    expect_eq("active PBCH_DESC2", 64'(active.pbch_desc[2]), 64'({1'b0, 7'd80, 3'd6}));
+    expect_eq("active PBCH_DESC3", 64'(active.pbch_desc[3]), 64'({1'b1, 7'd0, 3'd2}));
+    check_reg(A_PBCH_CFG + ACTIVE, pbch_cfg_word(1001, 2, 1'b0));
+    check_reg(A_PBCH_KMASK + ACTIVE, 32'h1E00_0000);
+    check_reg(A_PBCH_KVAL + ACTIVE, 32'h1200_00FF);
+    check_reg(A_PBCH_DESC0 + ACTIVE, pbch_desc_word(1'b1, 8, 7, 1'b0));
+    check_reg(A_PBCH_DESC0 + ACTIVE + 12'h4, pbch_desc_word(1'b1, 16, 5, 1'b0));
+    check_reg(A_PBCH_DESC0 + ACTIVE + 12'h8, pbch_desc_word(1'b0, 80, 6, 1'b0));
+    check_reg(A_PBCH_DESC0 + ACTIVE + 12'hC, pbch_desc_word(1'b1, 0, 2, 1'b0));
+    check_reg(A_PBCH_CFG, pbch_cfg_word(1001, 2, 1'b0));
+    check_reg(A_PBCH_DESC0, pbch_desc_word(1'b1, 8, 7, 1'b0));
+
+    // An illegal PBCH value is refused with a commit pending and without one
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    write_reg(A_PBCH_CFG, pbch_cfg_word(1008, 0, 1'b0), 1'b1);
+    write_reg(A_CTRL, CANCEL, 1'b0);
+    write_reg(A_PBCH_DESC0 + 12'h8, pbch_desc_word(1'b0, 100, 0, 1'b0), 1'b1);
+    write_reg(A_PBCH_CFG, pbch_cfg_word(7, 0, 1'b0), 1'b0);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    strobe(1'b1);
+    check_reg(A_STATUS, 32'h0002_0000);
+    check_reg(A_PBCH_CFG + ACTIVE, pbch_cfg_word(7, 0, 1'b0));
+    check_reg(A_PBCH_DESC0 + ACTIVE + 12'h8, pbch_desc_word(1'b0, 80, 6, 1'b0));
+    write_reg(A_IRQ_STATUS, 32'h3F, 1'b0);
+
+    // PBCHS counts the event one cycle after IRQ_STATUS.PBCH is set
+    check_around("PBCHS, event before setup", A_PBCHS, pbch_event, none, none, 32'd0);
+    check_reg(A_PBCHS, 32'd1);
+    check_around("IRQ_STATUS, PBCH event before setup", A_IRQ_STATUS, none, none, none, 32'h20);
+    check_around("PBCHS, event in setup", A_PBCHS, none, pbch_event, none, 32'd1);
+    check_around("PBCHS, event in access", A_PBCHS, none, none, pbch_event, 32'd2);
+    check_reg(A_PBCHS, 32'd2);
+    check_reg(A_PBCHS, 32'd3);
+    repeat (5) pulse(pbch_event);
+    idle(1);
+    check_reg(A_PBCHS, 32'd8);
+    for (int c = 0; c < 7; c++) check_reg(A_COUNT + 12'(4 * c), 0);
+    check_reg(A_ERR_STATUS, 32'h0);
+
+    // The PBCH cause drives the line only when enabled, and a W1C clears it
+    expect_eq("irq with PBCH not enabled", 64'(irq), 64'(0));
+    write_reg(A_IRQ_ENABLE, 32'hFFFF_FFFF, 1'b0);
+    check_reg(A_IRQ_ENABLE, 32'h3F);
+    expect_eq("irq with PBCH enabled", 64'(irq), 64'(1));
+    write_reg(A_IRQ_ENABLE, 32'h1F, 1'b0);
+    expect_eq("irq with PBCH disabled", 64'(irq), 64'(0));
+    write_reg(A_IRQ_ENABLE, 32'h20, 1'b0);
+    write_reg(A_IRQ_STATUS, 32'h1F, 1'b0);
+    check_reg(A_IRQ_STATUS, 32'h20);
+    write_reg(A_IRQ_STATUS, 32'h20, 1'b0);
+    check_reg(A_IRQ_STATUS, 32'h00);
+    expect_eq("irq after the PBCH clear", 64'(irq), 64'(0));
+    apb(1'b1, A_IRQ_STATUS, 32'h20, 4'hF, data, err, NONE, 1'b1, IN_ACCESS, pbch_event);
+    check_reg(A_IRQ_STATUS, 32'h20);
+    expect_eq("irq after PBCH set-wins", 64'(irq), 64'(1));
+    events = pbch_event;
+    #1;
+    expect_eq("irq in the PBCH event cycle", 64'(irq), 64'(1));
+    @(negedge clk);
+    events = '0;
+    write_reg(A_IRQ_STATUS, 32'h20, 1'b0);
+    expect_eq("irq after the second PBCH clear", 64'(irq), 64'(0));
+    check_reg(A_PBCHS, 32'd10);
   endtask
 
   initial begin
@@ -1021,6 +1217,7 @@ module tb_regs;
       "read_timing": run_read_timing();
       "read_reset": run_read_reset();
       "refusal_timing": run_refusal_timing();
+      "pbch": run_pbch();
       default: fail({"unknown test ", test});
     endcase
 
