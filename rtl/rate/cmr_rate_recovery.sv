@@ -160,6 +160,8 @@ module cmr_rate_recovery
       .i_rst_n(i_rst_n),
       .i_load ((state_r == ST_IDLE) && i_start),
       .i_cinit(i_job.cinit),
+      .i_pbch (i_job.pbch),
+      .i_v    (i_job.v),
       .i_step (accept),
       .o_chips(chips)
   );
@@ -291,5 +293,9 @@ module cmr_rate_recovery
       accept |-> (i_sb_rd_last == (left_r <= e_len_t'(SB_PER_BEAT))));
   a_done_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> !o_done);
+  a_pbch_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && i_job.pbch |-> (i_job.e == e_len_t'(PBCH_E))
+      && (i_job.n_log == n_log_t'(PBCH_NLOG)) && (i_job.k == k_len_t'(PBCH_K)));
 
 endmodule

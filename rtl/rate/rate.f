@@ -1,4 +1,5 @@
 rtl/common/cmr_pkg.sv
+rtl/common/cmr_pbch_pkg.sv
 rtl/common/cmr_const_pkg.sv
 rtl/rate/cmr_rate_gold.sv
 rtl/rate/cmr_rate_llr_buf.sv
