@@ -42,6 +42,21 @@ module cmr_rate_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     start && (e < code_len) && (k_x16 > e_x7) && (k_down_x16 <= e_x7));
 
+  // PBCH jobs at every v, and at both ends of the N_ID range
+  for (genvar v = 0; v < 8; v++) begin : g_pbch_v
+    cp_rate_pbch_v :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && i_job.pbch && (i_job.v == 3'(v)));
+  end
+
+  cp_rate_pbch_nid_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && i_job.pbch && (i_job.cinit == '0));
+
+  cp_rate_pbch_nid_max :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && i_job.pbch && (i_job.cinit == CINIT_W'(NID_MAX)));
+
 endmodule
 
 bind cmr_rate_recovery cmr_rate_cover u_cover (

@@ -11,18 +11,22 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 try:
     from cmrmodel import construct
+    from cmrmodel import pbch
     from cmrmodel import rate_recovery as model
 except ImportError as error:
-    sys.exit(f"gen_cases: the reference model cmrmodel.rate_recovery cannot be imported ({error})")
+    sys.exit(f"gen_cases: the reference model cannot be imported ({error})")
 
 if not hasattr(model, "recover"):
     sys.exit("gen_cases: cmrmodel.rate_recovery has no function recover(soft, c_init, k, e, n)")
+if not hasattr(pbch, "llrs"):
+    sys.exit("gen_cases: cmrmodel.pbch has no function llrs(soft864, n_id, v)")
 
 CRC_LEN = 24
 CCE_BITS = 108
 MAX_CCE = 96
 SLOT_BITS = CCE_BITS * MAX_CCE
 AGGREGATION = (1, 2, 4, 8, 16)
+PBCH_K, PBCH_E, PBCH_CCE_MAX, NID_MAX = 56, 864, 88, 1007
 SPREAD = (12, 13, 19, 24, 31, 40, 41, 56, 64, 72, 80, 99, 100, 111, 120, 127, 128, 139, 140)
 
 # Packet endings
@@ -60,10 +64,14 @@ class Writer:
         self.random = random.Random(seed)
         self.count = 0
 
-    def case(self, k, e, cce=None, length=None, end=END_TLAST, throttle=0, abort=0, late=0):
+    def case(self, k, e, cce=None, length=None, end=END_TLAST, throttle=0, abort=0, late=0,
+             n_id=None, v=0):
+        """One job, a PBCH job when n_id is given (its c_init is N_ID)."""
         rng = self.random
         n = 1 << construct.n_log(k, e)
         max_cce = (SLOT_BITS - e) // CCE_BITS
+        if n_id is not None:
+            max_cce = PBCH_CCE_MAX
         if cce is None:
             cce = rng.randint(0, max_cce)
         first = CCE_BITS * cce
@@ -73,11 +81,16 @@ class Writer:
         soft = [rng.randint(-32, 31) for _ in range(8 * length)]
         written = soft + [0] * max(0, first + e - len(soft))
         job_soft = written[first:first + e]
-        c_init = rng.randrange(1 << 31)
-        expected = model.recover(job_soft, c_init, k, e, n)
+        if n_id is None:
+            c_init = rng.randrange(1 << 31)
+            expected = model.recover(job_soft, c_init, k, e, n)
+        else:
+            c_init = n_id
+            expected = pbch.llrs(job_soft, n_id, v)
         ctx = rng.randint(0, 1)
         buf = rng.randint(0, 1)
-        fields = [cce, e, k, construct.n_log(k, e), c_init, length, end, ctx, buf, throttle, abort, late]
+        fields = [cce, e, k, construct.n_log(k, e), c_init, length, end, ctx, buf, throttle, abort, late,
+                  int(n_id is not None), v]
         self.handle.write("case " + " ".join(str(v) for v in fields) + "\n")
         for b in range(length):
             word = 0
@@ -148,6 +161,37 @@ def main():
         for a in (12, 60, 140):
             if a + CRC_LEN <= CCE_BITS * al:
                 writer.case(a + CRC_LEN, CCE_BITS * al, late=1)
+    writer.close()
+
+    # PBCH jobs at every v and at N_ID 0, 1007 and others, some in a full slot's last units
+    writer = Writer(os.path.join(args.build, "rate_pbch.txt"), 7)
+    n_ids = [0, 1007, 1, 511, 512, 1006] + writer.random.sample(range(2, 1006), 4)
+    for n_id in n_ids:
+        for v in range(8):
+            cce = writer.random.choice((0, PBCH_CCE_MAX, None))
+            writer.case(PBCH_K, PBCH_E, cce=cce, throttle=writer.random.randint(0, 2), n_id=n_id, v=v,
+                        late=writer.random.randint(0, 1))
+    for index in range(12):
+        writer.case(PBCH_K, PBCH_E, n_id=writer.random.randint(0, NID_MAX), v=index % 8,
+                    throttle=writer.random.randint(0, 3), abort=1 if index % 3 == 1 else 0)
+    # A short packet that stops inside the block, by TLAST and at a strobe
+    for end in (END_TLAST, END_STROBE):
+        cce = writer.random.randint(0, PBCH_CCE_MAX)
+        first = CCE_BITS * cce
+        length = writer.random.randint(first // 8, (first + PBCH_E) // 8)
+        writer.case(PBCH_K, PBCH_E, cce=cce, length=length, end=end, throttle=1,
+                    n_id=writer.random.randint(0, NID_MAX), v=writer.random.randrange(8))
+    writer.close()
+
+    # Cycle counts: each PBCH job follows an AL 8 PDCCH job at the same CCE, both started
+    # with their soft bits in the bank, and one pair at the end of a full slot
+    writer = Writer(os.path.join(args.build, "rate_pbch_cycles.txt"), 8)
+    for cce in (0, 1, 2, 3, 44, 87, PBCH_CCE_MAX):
+        for v in (0, 7, writer.random.randrange(8)):
+            writer.case(writer.random.choice((PBCH_K, 36, 164)), PBCH_E, cce=cce, late=1)
+            writer.case(PBCH_K, PBCH_E, cce=cce, late=1, n_id=writer.random.randint(0, NID_MAX), v=v)
+    writer.case(PBCH_K, PBCH_E, cce=PBCH_CCE_MAX)
+    writer.case(PBCH_K, PBCH_E, cce=PBCH_CCE_MAX, n_id=NID_MAX, v=7)
     writer.close()
 
 

@@ -1,6 +1,7 @@
 dv/tb/cmr_tb_pkg.sv
 -f rtl/softbit/softbit.f
 -f rtl/common/ram.f
+rtl/common/cmr_pbch_pkg.sv
 rtl/common/cmr_const_pkg.sv
 rtl/rate/cmr_rate_gold.sv
 rtl/rate/cmr_rate_llr_buf.sv

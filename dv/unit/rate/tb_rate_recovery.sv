@@ -120,6 +120,8 @@ module tb_rate_recovery;
   int unsigned case_throttle;
   int unsigned case_abort;
   int unsigned case_late;
+  int unsigned case_pbch;
+  int unsigned case_v;
   logic [63:0] beats[MAX_BEATS];
   int expected[NMAX];
 
@@ -185,6 +187,13 @@ module tb_rate_recovery;
     job.cinit = CINIT_W'(case_cinit);
     job.buf_sel = case_buf[0];
     job.list_code = LIST_8;
+    if (case_pbch != 0) begin
+      job.pbch = 1'b1;
+      job.v = 3'(case_v);
+      job.al = al_code_t'(PBCH_AL_CODE);
+      job.a = pay_len_t'(PBCH_A);
+      job.rnti_mask = rnti_mask_t'(1);
+    end
     @(posedge clk);
     start_cycle = cycle;
     @(negedge clk);
@@ -244,6 +253,10 @@ module tb_rate_recovery;
     longint unsigned worst;
     bit was_aborted;
     int unsigned mark;
+    longint unsigned al8_cycles[int unsigned];
+    longint unsigned job_cycles;
+    int pairs;
+    int min_pairs;
 
     rst_n = 1'b0;
     sb_tvalid = 1'b0;
@@ -262,6 +275,7 @@ module tb_rate_recovery;
 
     if (!$value$plusargs("build=%s", build)) build = "build/rate";
     if (!$value$plusargs("cases=%s", cases)) cases = "al";
+    if (!$value$plusargs("min_pairs=%d", min_pairs)) min_pairs = 0;
     path = {build, "/rate_", cases, ".txt"};
     fd   = $fopen(path, "r");
     if (fd == 0) fail({"cannot open ", path});
@@ -277,13 +291,14 @@ module tb_rate_recovery;
     worst = 0;
     overhead = '{0, 0};
     overhead_jobs = '{0, 0};
+    pairs = 0;
     while (1) begin
       if ($fscanf(fd, "%s", word) != 1) fail("case file ends without 'end'");
       if (word == "end") break;
       if (word != "case") fail({"unexpected word in case file: ", word});
       if ($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               case_cce,
               case_e,
               case_k,
@@ -295,8 +310,10 @@ module tb_rate_recovery;
               case_buf,
               case_throttle,
               case_abort,
-              case_late
-          ) != 12)
+              case_late,
+              case_pbch,
+              case_v
+          ) != 14)
         fail("bad case line");
       for (int unsigned b = 0; b < case_length; b++) begin
         if ($fscanf(fd, "%h", beats[b]) != 1) fail("bad beat line");
@@ -335,6 +352,23 @@ module tb_rate_recovery;
           extra = done_cycle - start_cycle - longint'((case_e + 7) / 8);
           overhead_jobs[size]++;
           if (extra > overhead[size]) overhead[size] = extra;
+
+          // A PBCH job takes as many cycles as an AL 8 PDCCH job at the same CCE
+          job_cycles = done_cycle - start_cycle;
+          if ((case_pbch == 0) && (case_e == PBCH_E) && (case_throttle == 0)) begin
+            al8_cycles[case_cce] = job_cycles;
+          end
+          if ((case_pbch != 0) && (case_throttle == 0) && al8_cycles.exists(case_cce)) begin
+            pairs++;
+            if (job_cycles != al8_cycles[case_cce])
+              fail($sformatf(
+                   "case %0d: PBCH job took %0d cycles, the AL 8 job at CCE %0d took %0d",
+                   count,
+                   job_cycles,
+                   case_cce,
+                   al8_cycles[case_cce]
+                   ));
+          end
         end
       end
       count++;
@@ -355,6 +389,10 @@ module tb_rate_recovery;
       $display("MEASURE rate_done_after_last_soft_bit N=512 jobs=%0d worst=%0d cycles (budget %0d)",
                measured, worst, LATENCY_BUDGET);
       if (worst > longint'(LATENCY_BUDGET)) fail("rate recovery finished later than its budget");
+    end
+    if (min_pairs != 0) begin
+      $display("MEASURE rate_pbch_cycles_equal_al8 pairs=%0d", pairs);
+      if (pairs < min_pairs) fail("too few PBCH jobs compared with an AL 8 job");
     end
     if (checked == 0) fail("no buffer was checked");
     $display("TEST PASSED");
