@@ -117,6 +117,17 @@ The fill pattern marks the interleaved positions from E on as shortened
 (+127) under shortening, mapped to natural order in the same way, and clears
 every other position. Punctured positions are never written, so they stay 0.
 
+A PBCH job (``job.pbch`` set) is rate recovered like a PDCCH job with E = 864
+and N = 512, except for the descrambling sequence. Its chips are c(864 v) to
+c(864 v + 863) of the sequence with c_init = N_ID, the second scrambling. At
+the start the generator loads x1 and x2 from the tables ``PBCH_X1_ADV`` and
+``PBCH_X2_ADV`` of ``cmr_pbch_pkg`` instead of the 1,600-chip tables. For each
+of the eight values of v the x1 state at chip 1600 + 864 v is a constant, and
+the x2 state is the XOR of the table columns of the N_ID bits that are set, so
+the load takes the same start cycle. v comes from the token, where the
+scheduler has already cleared bit 2 for L_max 4. For example, with N_ID = 1007
+and v = 7 the first beat is descrambled with c(6048) to c(6055).
+
 ``i_ctx_aborted`` of the job's context, seen while the stream runs, cancels
 the read and ends the job with ``o_done`` in the next cycle, leaving the buffer
 incomplete.
@@ -138,6 +149,8 @@ last soft bit transferred to ``o_done``, N = 512       16      6 to 7
 bank                                                           + 6
 ``i_start`` to ``o_done``, N of 128 or less, data in   \-      ceil(E/8)
 bank                                                           + 7
+``i_start`` to ``o_done``, PBCH job against an AL 8    equal   equal
+PDCCH job at the same CCE, data in bank
 ====================================================== ======= ==========
 
 The first figure is 6 cycles for a job that is already waiting on the write
@@ -147,9 +160,14 @@ reader stays one beat behind. Codes of 128 bits or less take the one extra
 cycle of the in-place deinterleaving. A job of AL 16 (E = 1,728) thus takes
 222 cycles from its start when all its soft bits are already in the bank.
 
+The PBCH row is measured by the ``pbch_cycles`` test, which compares 21 pairs
+and prints ``MEASURE rate_pbch_cycles_equal_al8``.
+
 The testbench checks every buffer word against ``rate_recovery.recover`` of
 the reference model for every aggregation level with payload sizes from 12 to
 140, for E one below, at and one above N and the 16K = 7E boundary, for codes
 of 32 and 64 bits (which need K below the PDCCH minimum), for short slots
 ended by TLAST or by a strobe, and for jobs that start before, while and after
-their soft bits are written.
+their soft bits are written. The ``pbch`` test checks PBCH jobs against
+``pbch.llrs`` of the model at every v with N_ID 0, 1, 511, 512, 1006, 1007 and
+four random values, with throttled, aborted and short packets.

@@ -33,10 +33,12 @@ testbench has a cycle watchdog that fails the test.
 =================== =========================================================
 Suite               What it covers
 =================== =========================================================
-dv/unit/regs        register map, reset values, PSLVERR rules, commit timing
+dv/unit/regs        register map, reset values, PSLVERR rules, commit timing,
+                    PBCH fields, PBCHS counter and PBCH interrupt cause
 dv/unit/sched       expansion, merging, issue order, deadline, abort, overrun
 dv/unit/softbit     stream framing, discards, read stream behind the writer
-dv/unit/rate        descrambling, combining, puncturing, shortening
+dv/unit/rate        descrambling, combining, puncturing, shortening, PBCH
+                    second descrambling at every v
 dv/unit/code        N, pre-freezing, information set, node list, CRC tables
 dv/unit/sorter      2L-to-L selection, ties, normalization
 dv/unit/tracker     syndromes, RNTI hypotheses, path deaths
