@@ -43,11 +43,29 @@ module cmr_rate_cover
     start && (e < code_len) && (k_x16 > e_x7) && (k_down_x16 <= e_x7));
 
   // PBCH jobs at every v, and at both ends of the N_ID range
-  for (genvar v = 0; v < 8; v++) begin : g_pbch_v
-    cp_rate_pbch_v :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      start && i_job.pbch && (i_job.v == 3'(v)));
-  end
+  cp_rate_pbch_v0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd0));
+
+  cp_rate_pbch_v1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd1));
+
+  cp_rate_pbch_v2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd2));
+
+  cp_rate_pbch_v3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd3));
+
+  cp_rate_pbch_v4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd4));
+
+  cp_rate_pbch_v5 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd5));
+
+  cp_rate_pbch_v6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd6));
+
+  cp_rate_pbch_v7 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd7));
 
   cp_rate_pbch_nid_zero :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
