@@ -4,6 +4,8 @@
 // descriptor and applies the skip rules, stage 1 compares its four pairs with
 // the list, and stage 2 merges or appends them. Stage 2 also checks the
 // previous descriptor's appends, which were not yet in the list for stage 1.
+// The valid PBCH descriptors keep the last entries free from the start and are
+// written behind the last descriptor's appends in its own stage-2 cycle.
 module cmr_sched_expand
   import cmr_pkg::*;
   import cmr_sched_pkg::*;
@@ -18,6 +20,8 @@ module cmr_sched_expand
     input  desc_t      [NUM_DESC-1:0]                 i_desc,
     input  pay_len_t   [NUM_SIZE-1:0]                 i_size,
     input  logic       [NUM_SEED-1:0][   CINIT_W-1:0] i_cinit,
+    input  pbch_desc_t [NUM_PBCH-1:0]                 i_pbch_desc,
+    input  pbch_cfg_t                                 i_pbch,
     output logic                                      o_running,
     output job_entry_t [         1:0][  LIST_LEN-1:0] o_jobs,
     output job_cnt_t   [         1:0]                 o_count,
@@ -29,8 +33,21 @@ module cmr_sched_expand
   localparam int unsigned LAST_DESC = DESC_LEN - 1;
   localparam int unsigned IDX_W = JOB_CNT_W + 1;
 
+  localparam int unsigned PBCH_CNT_W = $clog2(NUM_PBCH + 1);
+  localparam int unsigned RANK_W = $clog2(NUM_PBCH);
+
   typedef logic [NUM_SIZE-1:0] pair_vec_t;
   typedef logic [CINIT_W-1:0] cinit_t;
+  typedef logic [PBCH_CNT_W-1:0] pbch_cnt_t;
+
+  // PBCH jobs, compacted in descriptor order and held for the walk
+  pbch_cnt_t pbch_cnt;
+  logic [NUM_PBCH:0] pbch_cnt_oh;
+  job_entry_t [NUM_PBCH-1:0] pbch_entry;
+  pbch_cnt_t pbch_cnt_r;
+  logic [NUM_PBCH:0] pbch_cnt_oh_r;
+  logic [NUM_PBCH-1:0] pbch_live_r;
+  job_entry_t [NUM_PBCH-1:0] pbch_entry_r;
 
   // Descriptor walk
   logic running_r;
@@ -79,6 +96,7 @@ module cmr_sched_expand
   e_len_t s1_e;
   job_cnt_t s1_count;
   logic [LIST_LEN:0] s1_count_oh;
+  pair_vec_t s1_full;
 
   // Stage 2 registers
   logic s2_valid_r;
@@ -100,6 +118,7 @@ module cmr_sched_expand
   n_log_t [NUM_SIZE-1:0] s2_n_log_r;
   job_cnt_t s2_count_r;
   logic [LIST_LEN:0] s2_count_oh_r;
+  pair_vec_t s2_full_r;
 
   // Stage 2 merge and append
   job_cnt_t s2_count;
@@ -120,6 +139,13 @@ module cmr_sched_expand
   logic [2:0] s2_app_count;
   logic [2:0] s2_skip_count;
   logic [2:0] s2_skip_count_r;
+
+  // Stage 2 PBCH writes behind the last descriptor
+  logic [NUM_SIZE:0] s2_app_oh;
+  logic [LIST_LEN:0] s2_end_oh;
+  logic [LIST_LEN-1:0] s2_pbch_en;
+  logic [LIST_LEN-1:0][PBCH_CNT_W-1:0] s2_pbch_rank;
+  job_cnt_t s2_pbch_add;
 
   // Previous descriptor's appends
   pair_vec_t last_append_r;
@@ -158,6 +184,59 @@ module cmr_sched_expand
       end else begin
         desc_idx_r <= desc_idx_r + desc_idx_t'(1);
       end
+    end
+  end
+
+  // PBCH jobs of the active bank
+  always_comb begin
+    pbch_cnt   = '0;
+    pbch_entry = '0;
+    for (int i = 0; i < NUM_PBCH; i++) begin
+      if (i_pbch_desc[i].valid) begin
+        pbch_entry[pbch_cnt[RANK_W-1:0]].desc = desc_idx_t'(i);
+        pbch_entry[pbch_cnt[RANK_W-1:0]].cce = i_pbch_desc[i].cce;
+        pbch_entry[pbch_cnt[RANK_W-1:0]].v = i_pbch_desc[i].v;
+        pbch_cnt = pbch_cnt + pbch_cnt_t'(1);
+      end
+    end
+    for (int r = 0; r < NUM_PBCH; r++) begin
+      pbch_entry[r].css = 1'b0;
+      pbch_entry[r].al = al_code_t'(PBCH_AL_CODE);
+      pbch_entry[r].size_idx = '0;
+      pbch_entry[r].a = pay_len_t'(PBCH_A);
+      pbch_entry[r].n_log = n_log_t'(PBCH_NLOG);
+      pbch_entry[r].cinit = CINIT_W'(i_pbch.n_id);
+      pbch_entry[r].rnti_mask = rnti_mask_t'(1);
+      pbch_entry[r].pbch = 1'b1;
+      // Bit 2 of v is not sent at L_max 4
+      if (i_pbch.lmax == LMAX_4) begin
+        pbch_entry[r].v[2] = 1'b0;
+      end
+    end
+    for (int p = 0; p <= NUM_PBCH; p++) begin
+      pbch_cnt_oh[p] = (pbch_cnt == pbch_cnt_t'(p));
+    end
+  end
+
+  // The bank cannot change during the walk, so the last value stays valid for
+  // the two pipeline cycles after it, when the next walk may already run.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pbch_cnt_r <= '0;
+      pbch_cnt_oh_r <= (NUM_PBCH + 1)'(1);
+      pbch_live_r <= '0;
+    end else if (running_r) begin
+      pbch_cnt_r <= pbch_cnt;
+      pbch_cnt_oh_r <= pbch_cnt_oh;
+      for (int r = 0; r < NUM_PBCH; r++) begin
+        pbch_live_r[r] <= (pbch_cnt > pbch_cnt_t'(r));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (running_r) begin
+      pbch_entry_r <= pbch_entry;
     end
   end
 
@@ -254,6 +333,17 @@ module cmr_sched_expand
     for (int j = 0; j <= LIST_LEN; j++) begin
       s1_count_oh[j] = (s1_count == JOB_CNT_W'(j));
     end
+
+    // Pair k of this descriptor would reach the PBCH reservation
+    for (int k = 0; k < NUM_SIZE; k++) begin
+      s1_full[k] = 1'b0;
+      for (int p = 0; p <= NUM_PBCH; p++) begin
+        if ((LIST_LEN >= p + k) && pbch_cnt_oh_r[p] &&
+            s1_count_oh[(LIST_LEN>=p+k)?(LIST_LEN-p-k) : 0]) begin
+          s1_full[k] = 1'b1;
+        end
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -285,6 +375,7 @@ module cmr_sched_expand
     s2_n_log_r <= s1_n_log;
     s2_count_r <= s1_count;
     s2_count_oh_r <= s1_count_oh;
+    s2_full_r <= s1_full;
   end
 
   // Stage 2: merge or append in size order
@@ -300,10 +391,10 @@ module cmr_sched_expand
       s2_new[s] = s2_live[s] && !s2_dup[s] && !s2_hit_any_r[s] && !s2_prev_merge[s];
       s2_pre[s] = pre;
       s2_idx[s] = {1'b0, s2_count} + IDX_W'(pre);
-      // Room for job count + pre, from the one-hot count
+      // Room for job count + pre below the PBCH reservation
       s2_room[s] = 1'b1;
       for (int k = 0; k < NUM_SIZE; k++) begin
-        if ((3'(k) <= pre) && s2_count_oh_r[LIST_LEN-k]) begin
+        if ((3'(k) <= pre) && s2_full_r[k]) begin
           s2_room[s] = 1'b0;
         end
       end
@@ -358,6 +449,32 @@ module cmr_sched_expand
     end
   end
 
+  // PBCH jobs right behind the last descriptor's appends
+  always_comb begin
+    for (int m = 0; m <= NUM_SIZE; m++) begin
+      s2_app_oh[m] = (s2_app_count == 3'(m));
+    end
+    for (int i = 0; i <= LIST_LEN; i++) begin
+      s2_end_oh[i] = 1'b0;
+      for (int m = 0; m <= NUM_SIZE; m++) begin
+        if ((i >= m) && s2_app_oh[m] && s2_count_oh_r[(i>=m)?(i-m) : 0]) begin
+          s2_end_oh[i] = 1'b1;
+        end
+      end
+    end
+    for (int j = 0; j < LIST_LEN; j++) begin
+      s2_pbch_en[j]   = 1'b0;
+      s2_pbch_rank[j] = '0;
+      for (int r = 0; r < NUM_PBCH; r++) begin
+        if (s2_last_r && pbch_live_r[r] && (j >= r) && s2_end_oh[(j>=r)?(j-r) : 0]) begin
+          s2_pbch_en[j]   = 1'b1;
+          s2_pbch_rank[j] = PBCH_CNT_W'(r);
+        end
+      end
+    end
+    s2_pbch_add = s2_last_r ? job_cnt_t'(pbch_cnt_r) : '0;
+  end
+
   // Job list writes
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
@@ -372,6 +489,10 @@ module cmr_sched_expand
           jobs_r[s2_ctx_r][j].n_log <= s2_n_log_r[s2_app_pair[j]];
           jobs_r[s2_ctx_r][j].cinit <= s2_cinit_r;
           jobs_r[s2_ctx_r][j].rnti_mask <= s2_mask_r;
+          jobs_r[s2_ctx_r][j].pbch <= 1'b0;
+          jobs_r[s2_ctx_r][j].v <= '0;
+        end else if (s2_pbch_en[j]) begin
+          jobs_r[s2_ctx_r][j] <= pbch_entry_r[s2_pbch_rank[j][RANK_W-1:0]];
         end else if (s2_or_en[j]) begin
           jobs_r[s2_ctx_r][j].rnti_mask <= jobs_r[s2_ctx_r][j].rnti_mask | s2_mask_r;
         end
@@ -389,7 +510,7 @@ module cmr_sched_expand
       last_idx_r <= '0;
     end else begin
       if (s2_valid_r) begin
-        count_r[s2_ctx_r]   <= s2_count + JOB_CNT_W'(s2_app_count);
+        count_r[s2_ctx_r]   <= s2_count + JOB_CNT_W'(s2_app_count) + s2_pbch_add;
         skipped_r[s2_ctx_r] <= skipped_r[s2_ctx_r] + SKIP_CNT_W'(s2_skip_count);
         if (s2_last_r) begin
           done_r[s2_ctx_r] <= 1'b1;
@@ -435,6 +556,10 @@ module cmr_sched_expand
     end
   end
 
+  // Known bits are the result path's
+  logic unused_known;
+  assign unused_known = ^{i_pbch.known_mask, i_pbch.known_val};
+
   assign o_running = running_r;
   assign o_jobs = jobs_r;
   assign o_count = count_r;
@@ -443,6 +568,9 @@ module cmr_sched_expand
   assign o_skip_event = (skip_pend_r != '0);
 
 `ifndef SYNTHESIS
+  logic [IDX_W-1:0] pdcch_max;
+  assign pdcch_max = IDX_W'(LIST_LEN) - IDX_W'(pbch_cnt_r);
+
   // Expansion length and list bounds
   property p_length;
     @(posedge i_clk) disable iff (!i_rst_n) $rose(
@@ -489,15 +617,45 @@ module cmr_sched_expand
 
   a_append_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r |-> ((!s2_append[0] || (s2_idx[0] < IDX_W'(LIST_LEN))) &&
-                    (!s2_append[1] || (s2_idx[1] < IDX_W'(LIST_LEN))) &&
-                    (!s2_append[2] || (s2_idx[2] < IDX_W'(LIST_LEN))) &&
-                    (!s2_append[3] || (s2_idx[3] < IDX_W'(LIST_LEN))) &&
-                    (!s2_limit[0] || (s2_idx[0] >= IDX_W'(LIST_LEN))) &&
-                    (!s2_limit[1] || (s2_idx[1] >= IDX_W'(LIST_LEN))) &&
-                    (!s2_limit[2] || (s2_idx[2] >= IDX_W'(LIST_LEN))) &&
-                    (!s2_limit[3] || (s2_idx[3] >= IDX_W'(LIST_LEN)))))
-  else $error("append against the list bound differs");
+    s2_valid_r |-> ((!s2_append[0] || (s2_idx[0] < pdcch_max)) &&
+                    (!s2_append[1] || (s2_idx[1] < pdcch_max)) &&
+                    (!s2_append[2] || (s2_idx[2] < pdcch_max)) &&
+                    (!s2_append[3] || (s2_idx[3] < pdcch_max)) &&
+                    (!s2_limit[0] || (s2_idx[0] >= pdcch_max)) &&
+                    (!s2_limit[1] || (s2_idx[1] >= pdcch_max)) &&
+                    (!s2_limit[2] || (s2_idx[2] >= pdcch_max)) &&
+                    (!s2_limit[3] || (s2_idx[3] >= pdcch_max))))
+  else $error("append against the PBCH reservation differs");
+
+  a_full_carried :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> s2_full_r == {(IDX_W'(s2_count_r) + IDX_W'(3)) == pdcch_max,
+                                 (IDX_W'(s2_count_r) + IDX_W'(2)) == pdcch_max,
+                                 (IDX_W'(s2_count_r) + IDX_W'(1)) == pdcch_max,
+                                 IDX_W'(s2_count_r) == pdcch_max})
+  else $error("carried reservation flags out of step");
+
+  // PBCH jobs: written once, behind every PDCCH job, in descriptor order
+  a_pbch_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> ((s2_pbch_en & (s2_app_en | s2_or_en)) == '0))
+  else $error("PBCH entry written together with a PDCCH pair");
+
+  a_pbch_last_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r && !s2_last_r |-> (s2_pbch_en == '0))
+  else $error("PBCH entry written before the last descriptor");
+
+  a_pbch_all_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r && s2_last_r |-> ($countones(
+      s2_pbch_en
+  ) == int'(pbch_cnt_r)))
+  else $error("PBCH job lost");
+
+  a_pdcch_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> (IDX_W'(s2_count) + IDX_W'(s2_app_count) <= pdcch_max))
+  else $error("PDCCH jobs reach into the PBCH reservation");
 
   a_single_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -21,6 +21,8 @@ package cmr_sched_pkg;
     n_log_t             n_log;
     logic [CINIT_W-1:0] cinit;
     rnti_mask_t         rnti_mask;
+    logic               pbch;
+    logic [2:0]         v;
   } job_entry_t;
 
 endpackage

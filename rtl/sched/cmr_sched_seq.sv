@@ -104,6 +104,8 @@ module cmr_sched_seq
     token.rnti_mask = entry.rnti_mask;
     token.list_code = i_ctx_cfg[cur_r].glob.list_code;
     token.et_en = i_ctx_cfg[cur_r].glob.et_en;
+    token.pbch = entry.pbch;
+    token.v = entry.v;
     token.buf_sel = buf_r;
   end
 

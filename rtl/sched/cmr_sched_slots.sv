@@ -15,6 +15,7 @@ module cmr_sched_slots
     output slot_seq_t                  o_slot_seq,
     input  glob_cfg_t                  i_glob,
     input  rnti_t     [  NUM_RNTI-1:0] i_rnti,
+    input  pbch_cfg_t                  i_pbch,
     input  gen_t                       i_generation,
     input  logic                       i_expanding,
     input  logic                       i_abort_req,
@@ -156,6 +157,7 @@ module cmr_sched_slots
       cfg_r[snap_ctx_r].slot_seq <= snap_seq_r;
       cfg_r[snap_ctx_r].glob <= i_glob;
       cfg_r[snap_ctx_r].rnti <= i_rnti;
+      cfg_r[snap_ctx_r].pbch <= i_pbch;
     end
   end
 
