@@ -2,27 +2,28 @@
 module cmr_sched_cover
   import cmr_pkg::*;
 (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic                 i_slot_strobe,
-    input logic                 i_slot_accept,
-    input logic                 i_open_ctx,
-    input logic                 i_expanding,
-    input logic                 i_abort_req,
-    input logic      [1:0]      i_expired,
-    input logic      [1:0]      i_ctx_busy,
-    input logic      [1:0]      i_ctx_free,
-    input overrun_t  [1:0]      i_overrun,
-    input slot_cfg_t [1:0]      i_ctx_cfg,
-    input glob_cfg_t            i_glob,
-    input logic      [1:0][5:0] i_job_count,
-    input logic                 i_close_push,
-    input close_t               i_close_token,
-    input logic                 i_close_valid,
-    input logic                 i_close_ready,
-    input close_t               i_close,
-    input logic                 i_deadline_load,
-    input logic                 i_deadline_ctx
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic                           i_slot_strobe,
+    input logic                           i_slot_accept,
+    input logic                           i_open_ctx,
+    input logic                           i_expanding,
+    input logic                           i_abort_req,
+    input logic       [         1:0]      i_expired,
+    input logic       [         1:0]      i_ctx_busy,
+    input logic       [         1:0]      i_ctx_free,
+    input overrun_t   [         1:0]      i_overrun,
+    input slot_cfg_t  [         1:0]      i_ctx_cfg,
+    input glob_cfg_t                      i_glob,
+    input pbch_desc_t [NUM_PBCH-1:0]      i_pbch_desc,
+    input logic       [         1:0][5:0] i_job_count,
+    input logic                           i_close_push,
+    input close_t                         i_close_token,
+    input logic                           i_close_valid,
+    input logic                           i_close_ready,
+    input close_t                         i_close,
+    input logic                           i_deadline_load,
+    input logic                           i_deadline_ctx
 );
 
   // Slot opened in the previous cycle, whose snapshot is taken now
@@ -125,6 +126,55 @@ module cmr_sched_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     deadline_retire && (deadline_mu_r[i_close_token.ctx] == 2'd3));
 
+  // PBCH jobs: a full list with four of them, and bit 2 of v dropped at L_max 4
+  logic [1:0][2:0] pbch_count_r;
+  pbch_desc_t [1:0][NUM_PBCH-1:0] pbch_desc_r;
+  logic [2:0] pbch_count;
+  logic close_take;
+  pbch_desc_t close_pdesc;
+
+  always_comb begin
+    pbch_count = '0;
+    for (int i = 0; i < NUM_PBCH; i++) begin
+      pbch_count = pbch_count + 3'(i_pbch_desc[i].valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (opened_r) begin
+      pbch_count_r[opened_ctx_r] <= pbch_count;
+      pbch_desc_r[opened_ctx_r]  <= i_pbch_desc;
+    end
+  end
+
+  assign close_take  = i_close_valid && i_close_ready;
+  assign close_pdesc = pbch_desc_r[i_close.ctx][i_close.job.desc[1:0]];
+
+  cp_pbch_full_list :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_take && (i_close.kind == CLOSE_SUMMARY) && (i_close.jobs == job_idx_t'(MAX_JOBS)) &&
+    (pbch_count_r[i_close.ctx] == 3'(NUM_PBCH)));
+
+  cp_pbch_skip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_take && (i_close.kind == CLOSE_SUMMARY) && (i_close.skipped != '0) &&
+    (pbch_count_r[i_close.ctx] != '0));
+
+  cp_pbch_lmax4_v2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_take && (i_close.kind != CLOSE_SUMMARY) && i_close.job.pbch &&
+    (i_ctx_cfg[i_close.ctx].pbch.lmax == LMAX_4) && close_pdesc.v[2]);
+
+  cp_pbch_deadline :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_take && (i_close.kind == CLOSE_RETIRE) && (i_close.status == ST_DEADLINE) &&
+    i_close.job.pbch);
+
+  cp_pbch_aborted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_take && (i_close.kind == CLOSE_RETIRE) && (i_close.status == ST_ABORTED) &&
+    i_close.job.pbch);
+
   cp_two_overruns_pending :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_overrun[0].pending && i_overrun[1].pending);
@@ -145,6 +195,7 @@ bind cmr_sched cmr_sched_cover u_cover (
     .i_overrun      (o_overrun),
     .i_ctx_cfg      (ctx_cfg),
     .i_glob         (i_active.glob),
+    .i_pbch_desc    (i_active.pbch_desc),
     .i_job_count    (job_count),
     .i_close_push   (close_push),
     .i_close_token  (close_token),

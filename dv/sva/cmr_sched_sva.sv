@@ -3,31 +3,33 @@ module cmr_sched_sva
   import cmr_pkg::*;
   import cmr_sched_pkg::*;
 (
-    input logic            i_clk,
-    input logic            i_rst_n,
-    input logic            i_slot_strobe,
-    input glob_cfg_t       i_glob,
-    input logic            i_slot_accept,
-    input logic            i_open_ctx,
-    input slot_seq_t       i_strobe_seq,
-    input gen_t            i_generation,
-    input logic            i_abort_req,
-    input slot_cfg_t [1:0] i_ctx_cfg,
-    input logic      [1:0] i_ctx_busy,
-    input logic      [1:0] i_ctx_aborted,
-    input logic            i_expanding,
-    input job_cnt_t  [1:0] i_count,
-    input logic      [1:0] i_exp_done,
-    input logic            i_prep_start,
-    input job_t            i_prep_job,
-    input logic            i_core_start,
-    input job_t            i_core_job,
-    input logic            i_llr_release,
-    input logic            i_cc_release,
-    input logic            i_close_valid,
-    input logic            i_close_ready,
-    input close_t          i_close,
-    input logic      [1:0] i_ctx_free
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_slot_strobe,
+    input glob_cfg_t                 i_glob,
+    input pbch_desc_t [NUM_PBCH-1:0] i_pbch_desc,
+    input pbch_cfg_t                 i_pbch,
+    input logic                      i_slot_accept,
+    input logic                      i_open_ctx,
+    input slot_seq_t                 i_strobe_seq,
+    input gen_t                      i_generation,
+    input logic                      i_abort_req,
+    input slot_cfg_t  [         1:0] i_ctx_cfg,
+    input logic       [         1:0] i_ctx_busy,
+    input logic       [         1:0] i_ctx_aborted,
+    input logic                      i_expanding,
+    input job_cnt_t   [         1:0] i_count,
+    input logic       [         1:0] i_exp_done,
+    input logic                      i_prep_start,
+    input job_t                      i_prep_job,
+    input logic                      i_core_start,
+    input job_t                      i_core_job,
+    input logic                      i_llr_release,
+    input logic                      i_cc_release,
+    input logic                      i_close_valid,
+    input logic                      i_close_ready,
+    input close_t                    i_close,
+    input logic       [         1:0] i_ctx_free
 );
 
   // Slots in opening order, each until its context is released
@@ -112,6 +114,93 @@ module cmr_sched_sva
     close_take && open_live_r[head] |-> i_close.generation == open_gen_r[head])
   else $error("close token with another generation than its slot");
 
+  // PBCH jobs: behind every PDCCH job of their slot, in descriptor order, one
+  // per valid descriptor of the slot's bank, with the PBCH code fields
+  logic [1:0][2:0] pbch_want_r;
+  pbch_desc_t [1:0][NUM_PBCH-1:0] pbch_desc_r;
+  pbch_cfg_t [1:0] pbch_cfg_r;
+  logic pbch_seen_r;
+  desc_idx_t pbch_last_r;
+  logic [2:0] pbch_closed_r;
+  logic [2:0] pbch_valid_cnt;
+  logic close_pbch;
+  pbch_desc_t close_pdesc;
+  logic [2:0] close_v;
+
+  always_comb begin
+    pbch_valid_cnt = '0;
+    for (int i = 0; i < NUM_PBCH; i++) begin
+      pbch_valid_cnt = pbch_valid_cnt + 3'(i_pbch_desc[i].valid);
+    end
+  end
+
+  // The bank of the snapshot cycle is the one that expansion reads
+  always_ff @(posedge i_clk) begin
+    if (opened_r) begin
+      pbch_want_r[opened_ctx_r] <= pbch_valid_cnt;
+      pbch_desc_r[opened_ctx_r] <= i_pbch_desc;
+      pbch_cfg_r[opened_ctx_r]  <= i_pbch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pbch_seen_r   <= 1'b0;
+      pbch_last_r   <= '0;
+      pbch_closed_r <= '0;
+    end else if (close_summary) begin
+      pbch_seen_r   <= 1'b0;
+      pbch_closed_r <= '0;
+    end else if (close_pbch) begin
+      pbch_seen_r   <= 1'b1;
+      pbch_last_r   <= i_close.job.desc;
+      pbch_closed_r <= pbch_closed_r + 3'd1;
+    end
+  end
+
+  assign close_pbch = close_job && i_close.job.pbch;
+  assign close_pdesc = pbch_desc_r[head][i_close.job.desc[1:0]];
+  assign close_v = close_pdesc.v & ((pbch_cfg_r[head].lmax == LMAX_4) ? 3'b011 : 3'b111);
+
+  s_pbch_after_pdcch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_job && !i_close.job.pbch |-> !pbch_seen_r)
+  else $error("PDCCH job after a PBCH job of its slot");
+
+  s_pbch_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_pbch && pbch_seen_r |-> i_close.job.desc > pbch_last_r)
+  else $error("PBCH jobs out of descriptor order");
+
+  s_pbch_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_summary && open_live_r[head] |-> pbch_closed_r == pbch_want_r[head])
+  else $error("PBCH job missing or extra in its slot");
+
+  s_pbch_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_summary && open_live_r[head] |->
+      (i_close.jobs - job_idx_t'(pbch_closed_r)) <= job_idx_t'(MAX_JOBS) - job_idx_t'(pbch_want_r[head]))
+  else $error("PDCCH jobs reach into the PBCH reservation");
+
+  s_pbch_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_pbch && open_live_r[head] |->
+      (i_close.job.desc < desc_idx_t'(NUM_PBCH)) && close_pdesc.valid &&
+      (i_close.job.cce == close_pdesc.cce) && (i_close.job.v == close_v) &&
+      !i_close.job.css && (i_close.job.size_idx == '0) &&
+      (i_close.job.al == al_code_t'(PBCH_AL_CODE)) && (i_close.job.a == pay_len_t'(PBCH_A)) &&
+      (i_close.job.k == k_len_t'(PBCH_K)) && (i_close.job.e == e_len_t'(PBCH_E)) &&
+      (i_close.job.n_log == n_log_t'(PBCH_NLOG)) &&
+      (i_close.job.cinit == CINIT_W'(pbch_cfg_r[head].n_id)) &&
+      (i_close.job.rnti_mask == rnti_mask_t'(1)))
+  else $error("PBCH token fields differ from its descriptor");
+
+  s_pdcch_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_job && !i_close.job.pbch |-> i_close.job.v == '0)
+  else $error("PDCCH token with a nonzero v");
+
   // Lists only grow during expansion and hold afterwards
   for (genvar c = 0; c < 2; c++) begin : g_list
     s_list_final :
@@ -124,7 +213,8 @@ module cmr_sched_sva
     s_snapshot_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       open_live_r[c] && open_valid_r[c] |-> i_ctx_cfg[c].generation == open_gen_r[c] &&
-                                            i_ctx_cfg[c].slot_seq == open_seq_r[c])
+                                            i_ctx_cfg[c].slot_seq == open_seq_r[c] &&
+                                            i_ctx_cfg[c].pbch == pbch_cfg_r[c])
     else $error("snapshot of an open slot changed");
   end
 
@@ -289,6 +379,8 @@ bind cmr_sched cmr_sched_sva u_sched_sva (
     .i_rst_n      (i_rst_n),
     .i_slot_strobe(i_slot_strobe),
     .i_glob       (i_active.glob),
+    .i_pbch_desc  (i_active.pbch_desc),
+    .i_pbch       (i_active.pbch),
     .i_slot_accept(o_slot_accept),
     .i_open_ctx   (o_open_ctx),
     .i_strobe_seq (o_strobe_seq),
