@@ -13,7 +13,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from cmrmodel import construct, slots  # noqa: E402
 from cmrmodel.slots import (CFG, CINIT0, CINIT1, CYCLES_PER_MS, DCI_SIZE0,  # noqa: E402
-                            DEADLINE_GUARD, DESC0, RNTI0, Bank, desc_word)
+                            DEADLINE_GUARD, DESC0, NUM_PBCH, PBCH_CFG, PBCH_DESC0, PBCH_KMASK,
+                            PBCH_KVAL, RNTI0, Bank, desc_word, pbch_cfg_word, pbch_desc_word)
 
 # Deadline far beyond any test
 LONG_CPMS = 400000
@@ -21,7 +22,8 @@ LONG_GUARD = 2048
 
 
 def make_bank(descs, sizes, cinits=(0x1234, 0x5678), rntis=None, list_code=3, mu=0, et_en=0,
-              cpms=LONG_CPMS, guard=LONG_GUARD):
+              cpms=LONG_CPMS, guard=LONG_GUARD, pbch=None):
+    """pbch: (n_id, lmax, mask, kval, [(valid, cce, v), ...]) or None for none."""
     bank = Bank()
     bank.image[CFG] = list_code | mu << 4 | et_en << 8
     bank.image[DEADLINE_GUARD] = guard
@@ -35,6 +37,13 @@ def make_bank(descs, sizes, cinits=(0x1234, 0x5678), rntis=None, list_code=3, mu
         bank.image[RNTI0 + 4 * i] = rntis[i]
     for i in range(48):
         bank.image[DESC0 + 4 * i] = descs.get(i, 0)
+    if pbch is not None:
+        n_id, lmax, mask, kval, pdescs = pbch
+        bank.image[PBCH_CFG] = pbch_cfg_word(n_id, lmax)
+        bank.image[PBCH_KMASK] = mask
+        bank.image[PBCH_KVAL] = kval
+        for i, (valid, cce, v) in enumerate(pdescs):
+            bank.image[PBCH_DESC0 + 4 * i] = pbch_desc_word(valid, cce, v)
     return bank
 
 
@@ -49,12 +58,15 @@ def write_banks(path, banks):
             out.write(" ".join(str(c) for c in bank.cinits) + "\n")
             out.write(" ".join(str(r) for r in bank.rntis) + "\n")
             out.write(" ".join(str(image[DESC0 + 4 * i]) for i in range(48)) + "\n")
+            out.write(f"{bank.n_id} {bank.lmax} {bank.known_mask:x} {bank.known_val:x}\n")
+            out.write(" ".join(str(image.get(PBCH_DESC0 + 4 * i, 0)) for i in range(NUM_PBCH))
+                      + "\n")
             jobs, skipped = slots.expand(bank)
             out.write(f"{len(jobs)} {skipped}\n")
             for job in jobs:
                 out.write(f"{job.desc} {job.css} {job.cce} {job.al_code} {job.size_index} "
                           f"{job.a} {construct.n_log(job.k, job.e)} {job.c_init} "
-                          f"{job.rnti_mask}\n")
+                          f"{job.rnti_mask} {int(job.pbch)} {job.v}\n")
 
 
 def directed():
@@ -162,6 +174,86 @@ def small_bank(rng, jobs, css=2, **kwargs):
     return make_bank(descs, [40, 0, 0, 0], **kwargs)
 
 
+def pbch_directed():
+    banks = []
+    four = [(1, 0, 1), (1, 8, 6), (1, 16, 3), (1, 88, 7)]
+    # Order: both passes, then the four PBCH jobs in descriptor order
+    banks.append(make_bank({
+        0: desc_word(css=0, cce=0, al_code=0, size_mask=0b0011, rnti_mask=0x04),
+        1: desc_word(css=1, cce=8, al_code=2, size_mask=0b1001, rnti_mask=0x01),
+        2: desc_word(css=0, cce=4, al_code=1, size_mask=0b0100, rnti_mask=0x08),
+        47: desc_word(css=1, cce=32, al_code=4, size_mask=0b0001, rnti_mask=0x01),
+    }, [40, 56, 24, 72], pbch=(517, 1, 0, 0, four)))
+    # Gaps between valid PBCH descriptors, L_max 4 drops bit 2 of v
+    banks.append(make_bank({
+        5: desc_word(css=1, cce=0, al_code=2, size_mask=0b0001, rnti_mask=0x01),
+    }, [40, 0, 0, 0], pbch=(1007, 0, 0x0F000000, 0x05000000,
+                            [(0, 0, 7), (1, 24, 5), (0, 40, 4), (1, 48, 7)])))
+    # L_max 64 keeps bit 2, one PBCH job and no PDCCH job
+    banks.append(make_bank({}, [40, 0, 0, 0], pbch=(0, 2, 0, 0, [(0, 0, 0), (0, 0, 0), (1, 80, 6), (0, 0, 0)])))
+    # Four PBCH jobs and no PDCCH job
+    banks.append(make_bank({}, [0, 0, 0, 0], pbch=(3, 0, 0, 0, four)))
+    # Full list: 36 PDCCH jobs and four PBCH jobs, the reservation reached
+    # inside a descriptor with repeated sizes, and merges after it
+    descs = {i: desc_word(cce=2 * i, al_code=1, size_mask=0b0011, rnti_mask=0x01) for i in range(17)}
+    descs[17] = desc_word(cce=34, al_code=1, size_mask=0b0001, rnti_mask=0x02)
+    descs[18] = desc_word(cce=36, al_code=1, size_mask=0b1111, rnti_mask=0x04)
+    descs[19] = desc_word(cce=36, al_code=1, size_mask=0b1000, rnti_mask=0x08)
+    descs[20] = desc_word(cce=0, al_code=1, size_mask=0b0001, rnti_mask=0x80)
+    banks.append(make_bank(descs, [30, 20, 20, 30], pbch=(17, 1, 0, 0, four)))
+    # Two PBCH jobs: PDCCH pairs stop at 38
+    descs = dict(descs)
+    descs[21] = desc_word(cce=40, al_code=1, size_mask=0b0011, rnti_mask=0x10)
+    banks.append(make_bank(descs, [30, 20, 20, 30],
+                           pbch=(17, 1, 0, 0, [(1, 0, 0), (0, 0, 0), (0, 0, 0), (1, 8, 1)])))
+    # Full list in the CSS pass, so the whole second pass is skipped
+    descs = {i: desc_word(css=1, cce=i, al_code=0, size_mask=0b0001, rnti_mask=0x01)
+             for i in range(40)}
+    descs.update({40 + i: desc_word(css=0, cce=60 + i, al_code=0, size_mask=0b0011,
+                                     rnti_mask=0x02) for i in range(8)})
+    banks.append(make_bank(descs, [40, 41, 0, 0], pbch=(100, 1, 0, 0, four)))
+    # A PDCCH pair with the key of a PBCH job (CCE, AL 8, A = 32, c_init =
+    # N_ID) is not merged with it, and neither are two equal PBCH descriptors
+    banks.append(make_bank({
+        3: desc_word(css=1, cce=16, al_code=3, size_mask=0b0001, rnti_mask=0x01),
+        47: desc_word(css=0, seed=1, cce=8, al_code=3, size_mask=0b0001, rnti_mask=0x02),
+    }, [32, 0, 0, 0], cinits=(33, 33), pbch=(33, 1, 0, 0,
+                                             [(1, 8, 2), (1, 8, 2), (1, 16, 0), (0, 0, 0)])))
+    # The last descriptor appends four pairs, the PBCH jobs go right behind them
+    banks.append(make_bank({
+        46: desc_word(css=0, cce=0, al_code=2, size_mask=0b0001, rnti_mask=0x01),
+        47: desc_word(css=0, cce=8, al_code=2, size_mask=0b1111, rnti_mask=0x02),
+    }, [20, 30, 40, 50], pbch=(9, 1, 0, 0, four[:3] + [(0, 0, 0)])))
+    # The last descriptor reaches the reservation: two of its four pairs fit
+    descs = {i: desc_word(css=0, cce=2 * i, al_code=1, size_mask=0b0011, rnti_mask=0x01)
+             for i in range(17)}
+    descs[47] = desc_word(css=0, cce=40, al_code=1, size_mask=0b1111, rnti_mask=0x04)
+    banks.append(make_bank(descs, [20, 30, 40, 50], pbch=(9, 1, 0, 0, four)))
+    return banks
+
+
+def pbch_random(rng):
+    """A random bank with random PBCH descriptors."""
+    pdescs = [(int(rng.random() < 0.6), rng.randint(0, 88), rng.randint(0, 7))
+              for _ in range(NUM_PBCH)]
+    pbch = (rng.randint(0, 1007), rng.randint(0, 2), rng.getrandbits(32), rng.getrandbits(32),
+            pdescs)
+    bank = random_bank(rng)
+    full = make_bank({}, [0, 0, 0, 0], pbch=pbch)
+    for address in (PBCH_CFG, PBCH_KMASK, PBCH_KVAL):
+        bank.image[address] = full.image[address]
+    for i in range(NUM_PBCH):
+        bank.image[PBCH_DESC0 + 4 * i] = full.image[PBCH_DESC0 + 4 * i]
+    return bank
+
+
+def pbch_small(rng, jobs, **kwargs):
+    four = [(1, 8 * i, rng.randint(0, 7)) for i in range(NUM_PBCH)]
+    descs = {i: desc_word(css=int(i < 2), seed=i % 2, cce=(4 * i) % 96, al_code=2,
+                          size_mask=0b0001, rnti_mask=rng.randint(1, 255)) for i in range(jobs)}
+    return make_bank(descs, [40, 0, 0, 0], pbch=(rng.randint(0, 1007), 0, 0, 0, four), **kwargs)
+
+
 # Summaries back to back: slot A's summary waits and is taken in cycle T, and
 # slot B's summary is presented in T + 1. Beats are discarded while A's summary
 # waits, in T and in T + 1. A beat belongs to the first summary presented after
@@ -227,6 +319,16 @@ def main():
     ])
     write_banks(os.path.join(out, "spill.txt"), [make_bank({}, [40, 0, 0, 0])])
     write_spill_plans(os.path.join(out, "spill_plan.txt"))
+    # PBCH cases draw from their own generator, so the cases above stay as they were
+    prng = random.Random(1007)
+    write_banks(os.path.join(out, "pbch.txt"), pbch_directed())
+    write_banks(os.path.join(out, "pbch_random.txt"), [pbch_random(prng) for _ in range(24)])
+    # Abort (bank 0), deadline (bank 1) and a deadline below 1 (bank 2)
+    write_banks(os.path.join(out, "pbch_basic.txt"), [
+        pbch_small(prng, 12),
+        pbch_small(prng, 30, cpms=3000, mu=1, guard=1000),
+        pbch_small(prng, 20, cpms=1000, mu=0, guard=1200),
+    ])
     write_banks(os.path.join(out, "basic.txt"), [
         small_bank(rng, 12),
         small_bank(rng, 30, cpms=3000, mu=1, guard=1000),

@@ -117,11 +117,13 @@ module tb_sched;
   int ex_nlog[MAX_BANKS][MAX_JOBS];
   longint ex_cinit[MAX_BANKS][MAX_JOBS];
   int ex_mask[MAX_BANKS][MAX_JOBS];
+  int ex_pbch[MAX_BANKS][MAX_JOBS];
+  int ex_v[MAX_BANKS][MAX_JOBS];
 
   task automatic load_cases(string path);
     int fd;
     int code;
-    int v[9];
+    int v[11];
     int word;
     fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open %s", path));
@@ -158,12 +160,24 @@ module tb_sched;
         banks[b].desc[i].size_mask = word[19:16];
         banks[b].desc[i].rnti_mask = word[31:24];
       end
+      code = $fscanf(fd, "%d %d %h %h", v[0], v[1], v[2], v[3]);
+      if (code != 4) fail("bad PBCH line");
+      banks[b].pbch.n_id = NID_W'(v[0]);
+      banks[b].pbch.lmax = lmax_code_e'(v[1]);
+      banks[b].pbch.known_mask = PBCH_A'(v[2]);
+      banks[b].pbch.known_val = PBCH_A'(v[3]);
+      for (int i = 0; i < NUM_PBCH; i++) begin
+        code = $fscanf(fd, "%d", word);
+        banks[b].pbch_desc[i].valid = word[0];
+        banks[b].pbch_desc[i].cce = word[10:4];
+        banks[b].pbch_desc[i].v = word[14:12];
+      end
       code = $fscanf(fd, "%d %d", ex_count[b], ex_skip[b]);
       if (code != 2) fail("bad count line");
       for (int j = 0; j < ex_count[b]; j++) begin
-        code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6],
-                       v[7], v[8]);
-        if (code != 9) fail("bad job line");
+        code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5],
+                       v[6], v[7], v[8], v[9], v[10]);
+        if (code != 11) fail("bad job line");
         ex_desc[b][j] = v[0];
         ex_css[b][j] = v[1];
         ex_cce[b][j] = v[2];
@@ -173,6 +187,8 @@ module tb_sched;
         ex_nlog[b][j] = v[6];
         ex_cinit[b][j] = longint'(unsigned'(v[7]));
         ex_mask[b][j] = v[8];
+        ex_pbch[b][j] = v[9];
+        ex_v[b][j] = v[10];
       end
     end
     $fclose(fd);
@@ -307,6 +323,9 @@ module tb_sched;
   int ev_abort_done;
   int exp_skip_total;
   int n_deadline_closes;
+  int n_pbch_aborted;
+  int n_pbch_deadline;
+  int n_list_checks;
 
   // Soft-bit buffer status, driven from the monitor
   longint freeze_at[2];
@@ -348,6 +367,15 @@ module tb_sched;
         tok.a
         ));
     check(longint'(tok.cinit) == ex_cinit[b][j], $sformatf("slot %0d job %0d: c_init", seq, j));
+    check(int'(tok.pbch) == ex_pbch[b][j] && int'(tok.v) == ex_v[b][j], $sformatf(
+          "slot %0d job %0d: pbch %0d v %0d, expected %0d %0d",
+          seq,
+          j,
+          tok.pbch,
+          tok.v,
+          ex_pbch[b][j],
+          ex_v[b][j]
+          ));
     check(
         int'(tok.k) == ex_a[b][j] + 24 && int'(tok.e) == 108 * (1 << ex_al[b][j]) &&
           int'(tok.n_log) == ex_nlog[b][j],
@@ -571,6 +599,22 @@ module tb_sched;
         n_strobes++;
       end
 
+      // Expansion length: the list of the latest slot, PBCH jobs included, is
+      // complete exactly 99 cycles after its strobe
+      if (have_open && mode != "reset") begin
+        if (cyc == last_accept_cyc + 98) begin
+          check(!dut.exp_done[last_open_ctx], $sformatf(
+                "slot %0d list final 98 cycles after the strobe", last_open_seq));
+        end
+        if (cyc == last_accept_cyc + 99) begin
+          check(dut.exp_done[last_open_ctx] &&
+                int'(dut.job_count[last_open_ctx]) == ex_count[sl_bank[last_open_seq]],
+                $sformatf(
+                "slot %0d list not final 99 cycles after the strobe", last_open_seq));
+          n_list_checks++;
+        end
+      end
+
       // Discarded beats for the next cycle
       disc_open <= 1'b0;
       disc_drop <= 1'b0;
@@ -726,6 +770,8 @@ module tb_sched;
         end
         if (tok.status == ST_ABORTED) sl_aborted_records[seq]++;
         else sl_deadline_records[seq]++;
+        if (tok.job.pbch && tok.status == ST_ABORTED) n_pbch_aborted++;
+        if (tok.job.pbch && tok.status == ST_DEADLINE) n_pbch_deadline++;
         sl_closed[seq]++;
       end
       default: begin
@@ -907,6 +953,13 @@ module tb_sched;
     check(sum_summary_beats + sum_overrun_beats == n_disc, $sformatf(
           "discarded beats %0d + %0d, expected %0d", sum_summary_beats, sum_overrun_beats, n_disc));
     check(!ab_busy, "abort still busy");
+    if ($test$plusargs("want_pbch_deadline")) begin
+      check(n_pbch_deadline > 0, "no PBCH job retired for its deadline");
+    end
+    if ($test$plusargs("want_pbch_aborted")) begin
+      check(n_pbch_aborted > 0, "no PBCH job retired as ABORTED");
+    end
+    check(n_list_checks > 0 || mode == "reset", "no list completion checked");
     check(prep_q.size() == 0 && core_res_q.size() == 0, "tokens left over");
     $display(
         "slots %0d opened %0d dropped, %0d deadline retirements, %0d aborted records, %0d overrun entries",
@@ -954,6 +1007,9 @@ module tb_sched;
     exp_abort_done = 0;
     exp_skip_total = 0;
     n_deadline_closes = 0;
+    n_pbch_aborted = 0;
+    n_pbch_deadline = 0;
+    n_list_checks = 0;
     n_overrun_posted = 0;
     n_disc = 0;
     sum_summary_beats = 0;
