@@ -175,8 +175,21 @@ module tb_sched;
       code = $fscanf(fd, "%d %d", ex_count[b], ex_skip[b]);
       if (code != 2) fail("bad count line");
       for (int j = 0; j < ex_count[b]; j++) begin
-        code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5],
-                       v[6], v[7], v[8], v[9], v[10]);
+        code = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %d %d %d",
+            v[0],
+            v[1],
+            v[2],
+            v[3],
+            v[4],
+            v[5],
+            v[6],
+            v[7],
+            v[8],
+            v[9],
+            v[10]
+        );
         if (code != 11) fail("bad job line");
         ex_desc[b][j] = v[0];
         ex_css[b][j] = v[1];
@@ -463,7 +476,9 @@ module tb_sched;
         // Its soft bits are read from the next cycle, which must be before the expiry
         check(cyc + 1 < sl_expire[seq], $sformatf(
               "slot %0d job prepared in cycle %0d, its read would start at or after the expiry",
-              seq, cyc));
+              seq,
+              cyc
+              ));
         check(!tb_aborted[prep_job.ctx], "job of an aborted context started");
         check(rr_ready && cc_ready, "preparation without ready");
         tb_buf = 1 - tb_buf;
@@ -607,10 +622,10 @@ module tb_sched;
                 "slot %0d list final 98 cycles after the strobe", last_open_seq));
         end
         if (cyc == last_accept_cyc + 99) begin
-          check(dut.exp_done[last_open_ctx] &&
+          check(
+              dut.exp_done[last_open_ctx] &&
                 int'(dut.job_count[last_open_ctx]) == ex_count[sl_bank[last_open_seq]],
-                $sformatf(
-                "slot %0d list not final 99 cycles after the strobe", last_open_seq));
+              $sformatf("slot %0d list not final 99 cycles after the strobe", last_open_seq));
           n_list_checks++;
         end
       end
