@@ -15,6 +15,8 @@ module cmr_sched_expand
     input  desc_t      [NUM_DESC-1:0]                 i_desc,
     input  pay_len_t   [NUM_SIZE-1:0]                 i_size,
     input  logic       [NUM_SEED-1:0][   CINIT_W-1:0] i_cinit,
+    input  pbch_desc_t [NUM_PBCH-1:0]                 i_pbch_desc,
+    input  pbch_cfg_t                                 i_pbch,
     output logic                                      o_running,
     output job_entry_t [         1:0][  LIST_LEN-1:0] o_jobs,
     output job_cnt_t   [         1:0]                 o_count,
@@ -26,7 +28,7 @@ module cmr_sched_expand
   localparam int unsigned LAST_DESC = DESC_LEN - 1;
 
   // Solver choices, read from the harness inputs
-  logic [2:0] grow;
+  logic [3:0] grow;
   assign grow = cmr_fv_sched.i_list_grow;
 
   // Descriptor walk, as in the real module
@@ -86,12 +88,15 @@ module cmr_sched_expand
     s2_ctx_r <= s1_ctx_r;
   end
 
-  // Lists grow by up to four jobs per stage-2 cycle, never past LIST_LEN
+  // Lists grow by up to four jobs per stage-2 cycle, and by up to four more
+  // PBCH jobs in the last one, never past LIST_LEN
   job_cnt_t [1:0] count_r;
   logic [1:0] done_r;
   logic [JOB_CNT_W:0] grown;
+  logic [3:0] grow_max;
 
   assign grown = {1'b0, count_r[s2_ctx_r]} + (JOB_CNT_W + 1)'(grow);
+  assign grow_max = s2_last_r ? 4'(4 + NUM_PBCH) : 4'd4;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -99,7 +104,7 @@ module cmr_sched_expand
       done_r  <= '0;
     end else begin
       if (s2_valid_r) begin
-        if ((grow <= 3'd4) && (grown <= (JOB_CNT_W + 1)'(LIST_LEN))) begin
+        if ((grow <= grow_max) && (grown <= (JOB_CNT_W + 1)'(LIST_LEN))) begin
           count_r[s2_ctx_r] <= grown[JOB_CNT_W-1:0];
         end
         if (s2_last_r) begin
@@ -121,6 +126,6 @@ module cmr_sched_expand
   assign o_skip_event = 1'b0;
 
   logic unused;
-  assign unused = ^{i_desc, i_size, i_cinit};
+  assign unused = ^{i_desc, i_size, i_cinit, i_pbch_desc, i_pbch};
 
 endmodule

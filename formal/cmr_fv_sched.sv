@@ -24,9 +24,11 @@ module cmr_fv_sched
     input logic [NUM_SEED-1:0] i_cinit,
     input logic [3:0] i_cycles_per_ms,
     input logic [1:0] i_guard,
+    input logic [NUM_PBCH-1:0] i_pbch_valid,
+    input logic [1:0] i_pbch_nid,
 
     // Expansion model
-    input logic [2:0] i_list_grow,
+    input logic [3:0] i_list_grow,
     input job_entry_t [1:0][LIST_LEN-1:0] i_list_entries,
 
     // Soft-bit buffer
@@ -93,6 +95,10 @@ module cmr_fv_sched
     bank_any.glob.list_code = LIST_8;
     bank_any.glob.cycles_per_ms = CPMS_W'(i_cycles_per_ms);
     bank_any.glob.deadline_guard = GUARD_W'(i_guard);
+    for (int i = 0; i < NUM_PBCH; i++) begin
+      bank_any.pbch_desc[i].valid = i_pbch_valid[i];
+    end
+    bank_any.pbch.n_id = NID_W'(i_pbch_nid);
   end
 
   // Scheduler
@@ -418,7 +424,37 @@ module cmr_fv_sched
     end
   end
 
+  // A PBCH entry has the fixed PBCH fields, as expand.sby proves
+  for (genvar c = 0; c < 2; c++) begin : g_pbch_shape
+    for (genvar j = 0; j < LIST_LEN; j++) begin : g_entry
+      a_pbch_entry :
+      assume property (@(posedge i_clk)
+        !i_list_entries[c][j].pbch ||
+        ((i_list_entries[c][j].a == pay_len_t'(PBCH_A)) &&
+         (i_list_entries[c][j].al == al_code_t'(PBCH_AL_CODE)) &&
+         (i_list_entries[c][j].n_log == n_log_t'(PBCH_NLOG)) &&
+         (i_list_entries[c][j].rnti_mask == rnti_mask_t'(1))));
+    end
+  end
+
   // Properties
+
+  // PBCH tokens: the PBCH code and the entry's v, to preparation and the core
+  f_pbch_prep :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !prep_start || !prep_job.pbch ||
+    ((prep_job.k == k_len_t'(PBCH_K)) && (prep_job.e == e_len_t'(PBCH_E)) &&
+     (prep_job.n_log == n_log_t'(PBCH_NLOG)) && (prep_job.rnti_mask == rnti_mask_t'(1)) &&
+     (prep_job.v == i_list_entries[prep_job.ctx][prep_job.job].v)));
+
+  f_pbch_core :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !core_start || !core_job.pbch ||
+    ((core_job.k == k_len_t'(PBCH_K)) && (core_job.e == e_len_t'(PBCH_E))));
+
+  f_pbch_close :
+  assert property (@(posedge i_clk)
+    !push_job || (pushed.job.pbch == i_list_entries[pushed.job.ctx][pushed.job.job].pbch));
 
   // Close tokens: each slot's jobs in job order, then its summary, slots in order
   f_close_slot :
