@@ -16,8 +16,8 @@ Module                    Contents
 ``cmr_sched_slots``       strobe acceptance, sequence numbers, busy flags, snapshot,
                           deadline counters and preparation stop flags, abort
                           flags, overrun entries, beat count
-``cmr_sched_expand``      descriptor walk, three-stage merge pipeline, job lists of
-                          both contexts (flops), skipped-pair counts
+``cmr_sched_expand``      descriptor walk, three-stage merge pipeline, PBCH jobs,
+                          job lists of both contexts (flops), skipped-pair counts
 ``cmr_sched_seq``         in-order issue, buffer accounting, prepared-token queue,
                           core start, close tokens
 ``cmr_sched_close_queue`` four-entry queue of close tokens to the result unit
@@ -74,7 +74,9 @@ combinationally when the context it needs is free (its busy flag is a
 register, so a context released in cycle t is free from t+1) and no expansion
 is running. The register file applies a pending commit at the end of an
 accepting strobe cycle, so we take the snapshot and read the first descriptor
-in the next cycle, from the updated active bank. Nothing but an accepted strobe
+in the next cycle, from the updated active bank. The snapshot holds the
+generation, the sequence number, the global settings, the RNTI table and the
+PBCH configuration (N_ID, L_max and the known bits). Nothing but an accepted strobe
 can change the active bank, and no strobe is accepted during the 96 expansion
 cycles, so every job of a slot sees one bank.
 
@@ -89,6 +91,7 @@ s+4        first job visible to the sequencer, earliest preparation
 s+48       last descriptor of the CSS pass read
 s+96       last descriptor of the second pass read
 s+97       first cycle in which a strobe can open a slot again
+s+98       last descriptor's appends and the PBCH jobs written
 s+99       job list final, earliest core start
 ========== =========================================================
 
@@ -138,6 +141,57 @@ and the ``err_skip`` event is sent one pulse per cycle from a backlog counter
 (12 bits, saturating), so PAIRS_SKIPPED can follow expansion by up to a few
 hundred cycles.
 
+PBCH jobs
+---------
+
+Every PBCH descriptor with VALID set becomes one job, placed behind all the
+PDCCH jobs of the slot and in descriptor order. PBCH jobs take no expansion
+cycle of their own. Their P entries (P = number of valid PBCH descriptors) are
+reserved when the walk starts, so a PDCCH pair is skipped, and counted as
+skipped, once the list holds 40 - P jobs. Then the PBCH jobs are written in
+the stage-2 cycle of the last descriptor, right behind whatever that
+descriptor appends, and the list is final at s+99 as before. A PBCH job is
+never merged: no PDCCH pair is compared with it, because it enters the list
+after the last compare, and two PBCH descriptors with the same CCE and V still
+give two jobs.
+
+The walk copies the PBCH descriptors of the active bank into registers, with
+the valid ones packed in descriptor order, and holds them when the walk ends.
+The next walk can start at s+98, while stage 2 of this one still needs them,
+and only then does it overwrite the copy. The reservation is applied in stage
+1: instead of comparing the list length with 40 - k for the k-th new pair of a
+descriptor, stage 1 compares it with 40 - P - k and passes four flags to stage
+2, so the room check of stage 2 is as deep as before. The PBCH write enables
+take the list length after the last descriptor's appends from the one-hot
+length and the number of appends (0 to 4).
+
+A PBCH job's entry and token hold:
+
+============== =========================================================
+Field          Value
+============== =========================================================
+desc           PBCH descriptor index (0 to 3)
+css            0
+cce            the descriptor's CCE
+al             3 (eight CCE units, E = 864)
+size_idx       0
+a, k, n_log    32, 56, 9
+cinit          N_ID
+rnti_mask      8'h01
+pbch           1
+v              the descriptor's V, with bit 2 cleared at L_max 4
+============== =========================================================
+
+PDCCH tokens carry ``pbch`` = 0 and ``v`` = 0. The sequencer, the deadline and
+abort handling and the summary treat PBCH jobs as any other job: they are
+prepared, retired (DEADLINE or ABORTED) and counted in the summary's job count
+in job order.
+
+Example, with four valid PBCH descriptors and descriptors that would give 37
+PDCCH jobs: the 36th PDCCH job fills the reserved limit, the 37th pair is
+skipped, and the PBCH jobs become jobs 36 to 39. With P = 2 the same
+descriptors give 37 PDCCH jobs and PBCH jobs 37 and 38.
+
 Issue
 -----
 
@@ -155,9 +209,9 @@ job order. In each cycle it does at most one of these for the current slot:
   ended and the packet is frozen, and then moves on to the next slot.
 
 The token fields are K = A + 24, E = 108 x AL and log2 N (computed in stage 1
-and stored in the list), c_init from the list entry, list size and early
-termination from the snapshot, and ``buf_sel``, which toggles with every
-prepared token. A buffer pair is marked busy when its token is prepared. The
+and stored in the list), c_init, ``pbch`` and ``v`` from the list entry, list
+size and early termination from the snapshot, and ``buf_sel``, which toggles
+with every prepared token. A buffer pair is marked busy when its token is prepared. The
 LLR buffer is freed by ``i_core_llr_release`` and the code-table buffer by
 ``i_res_cc_release``, each counted in token order. Preparation can run back to
 back, so at most two tokens hold buffers at any time.
@@ -263,6 +317,25 @@ counts and that every discarded beat is counted once. A directed case
 previous one was taken while beats are discarded, and checks the BEATS of
 both summaries and of the next one against counts that ``gen_cases.py``
 derives from the rule of the interface specification.
+
+The PBCH tests (``pbch_*``) take each bank's PBCH fields and each job's
+``pbch`` and ``v`` from the same model. The directed banks (``pbch_expand``)
+cover the append order, gaps between valid descriptors, V at L_max 4 and 64,
+a full list of 36 PDCCH and four PBCH jobs, the 40 - P limit reached inside a
+descriptor and by the last descriptor, a PDCCH pair with a PBCH job's key and
+two equal PBCH descriptors. Random banks with random PBCH fields run through
+random traffic and commits, and the deadline and abort runs fail unless a PBCH
+job is retired with DEADLINE or ABORTED. Every run checks that the list of the
+latest slot is final exactly 99 cycles after its strobe, with the PBCH jobs
+in it.
+
+The formal expansion contract (``expand.sby``) also proves, at 4 entries and
+one or two descriptors, that the PDCCH jobs stay below LIST_LEN - P during the
+walk and that a finished list ends with exactly the P PBCH entries, in
+descriptor order, with the fields of the table above. The scheduler proof
+(``sched.sby``) checks the PBCH token fields. Their order in the close stream
+follows from the two proofs together: expansion gives PBCH jobs the highest
+job indices, and the sequencer closes jobs in job order.
 
 The deadline check is one-sided: a preparation in the cycle before the
 predicted expiry or later fails the test, because its soft-bit read would start
