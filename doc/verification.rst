@@ -242,7 +242,8 @@ property-directed reachability engine (``abc pdr``), and join them by contract:
 
 * The scheduler proof replaces the expansion with a model
   (``formal/cmr_fv_expand_model.sv``) that keeps the walk and pipeline timing
-  and lets the solver grow each list by up to four jobs in a stage-2 cycle.
+  and lets the solver grow each list by up to four jobs in a stage-2 cycle,
+  and by up to four PBCH jobs more in the last one.
   ``expand.sby`` proves that the real expansion meets this contract.
 * The scheduler proof checks close tokens where the sequencer pushes them.
   ``close_queue.sby`` proves that the queue hands them on unchanged and in
@@ -355,9 +356,19 @@ instantiates those units.
      - 4 jobs, 1 descriptor
      - bounded, 18 cycles
      - pass
-   * - Expansion contract: list emptied at the open, growing by at most four jobs in a stage-2 cycle up to its length, done at a fixed time, final list unchanged
+   * - Expansion contract: list emptied at the open, growing by at most four jobs in a stage-2 cycle (four more PBCH jobs in the last) up to its length, done at a fixed time, final list unchanged
      - expansion
      - 4 jobs, 2 and 1 descriptors
+     - unbounded
+     - pass
+   * - PDCCH jobs stay below the list length minus P during the walk, and a finished list ends with exactly the P PBCH entries, in descriptor order, with their fields
+     - expansion
+     - 4 jobs, 2 and 1 descriptors, 4 PBCH descriptors
+     - unbounded
+     - pass
+   * - A PBCH entry's preparation token carries K = 56, E = 864, log2 N = 9, RNTI mask 8'h01 and the entry's v, its core token K and E, and its close token the entry's PBCH flag
+     - scheduler
+     - 4 jobs, 2 descriptors
      - unbounded
      - pass
    * - The active bank and generation change only after an accepting strobe, the generation by one
