@@ -218,8 +218,8 @@ module cmr_sched_expand
     end
   end
 
-  // The bank cannot change during the walk, so the last value stays valid for
-  // the two pipeline cycles after it, when the next walk may already run.
+  // Copied only during a walk. The next walk can start at s+98, while stage 2
+  // of this one still reads the copy, and overwrites it at the end of that cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pbch_cnt_r <= '0;
