@@ -41,13 +41,21 @@ module cmr_sched_expand
   typedef logic [PBCH_CNT_W-1:0] pbch_cnt_t;
 
   // PBCH jobs, compacted in descriptor order and held for the walk
+  typedef struct packed {
+    logic [RANK_W-1:0] desc;
+    cce_t              cce;
+    logic [2:0]        v;
+  } pbch_rank_t;
+
   pbch_cnt_t pbch_cnt;
   logic [NUM_PBCH:0] pbch_cnt_oh;
-  job_entry_t [NUM_PBCH-1:0] pbch_entry;
+  pbch_rank_t [NUM_PBCH-1:0] pbch_rank;
   pbch_cnt_t pbch_cnt_r;
   logic [NUM_PBCH:0] pbch_cnt_oh_r;
   logic [NUM_PBCH-1:0] pbch_live_r;
-  job_entry_t [NUM_PBCH-1:0] pbch_entry_r;
+  pbch_rank_t [NUM_PBCH-1:0] pbch_rank_r;
+  logic [NID_W-1:0] pbch_nid_r;
+  job_entry_t [NUM_PBCH-1:0] pbch_entry;
 
   // Descriptor walk
   logic running_r;
@@ -189,28 +197,18 @@ module cmr_sched_expand
 
   // PBCH jobs of the active bank
   always_comb begin
-    pbch_cnt   = '0;
-    pbch_entry = '0;
+    pbch_cnt  = '0;
+    pbch_rank = '0;
     for (int i = 0; i < NUM_PBCH; i++) begin
       if (i_pbch_desc[i].valid) begin
-        pbch_entry[pbch_cnt[RANK_W-1:0]].desc = desc_idx_t'(i);
-        pbch_entry[pbch_cnt[RANK_W-1:0]].cce = i_pbch_desc[i].cce;
-        pbch_entry[pbch_cnt[RANK_W-1:0]].v = i_pbch_desc[i].v;
+        pbch_rank[pbch_cnt[RANK_W-1:0]].desc = RANK_W'(i);
+        pbch_rank[pbch_cnt[RANK_W-1:0]].cce = i_pbch_desc[i].cce;
+        pbch_rank[pbch_cnt[RANK_W-1:0]].v = i_pbch_desc[i].v;
+        // Bit 2 of v is not sent at L_max 4
+        if (i_pbch.lmax == LMAX_4) begin
+          pbch_rank[pbch_cnt[RANK_W-1:0]].v[2] = 1'b0;
+        end
         pbch_cnt = pbch_cnt + pbch_cnt_t'(1);
-      end
-    end
-    for (int r = 0; r < NUM_PBCH; r++) begin
-      pbch_entry[r].css = 1'b0;
-      pbch_entry[r].al = al_code_t'(PBCH_AL_CODE);
-      pbch_entry[r].size_idx = '0;
-      pbch_entry[r].a = pay_len_t'(PBCH_A);
-      pbch_entry[r].n_log = n_log_t'(PBCH_NLOG);
-      pbch_entry[r].cinit = CINIT_W'(i_pbch.n_id);
-      pbch_entry[r].rnti_mask = rnti_mask_t'(1);
-      pbch_entry[r].pbch = 1'b1;
-      // Bit 2 of v is not sent at L_max 4
-      if (i_pbch.lmax == LMAX_4) begin
-        pbch_entry[r].v[2] = 1'b0;
       end
     end
     for (int p = 0; p <= NUM_PBCH; p++) begin
@@ -236,7 +234,24 @@ module cmr_sched_expand
 
   always_ff @(posedge i_clk) begin
     if (running_r) begin
-      pbch_entry_r <= pbch_entry;
+      pbch_rank_r <= pbch_rank;
+      pbch_nid_r  <= i_pbch.n_id;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_PBCH; r++) begin
+      pbch_entry[r].desc = desc_idx_t'(pbch_rank_r[r].desc);
+      pbch_entry[r].css = 1'b0;
+      pbch_entry[r].cce = pbch_rank_r[r].cce;
+      pbch_entry[r].al = al_code_t'(PBCH_AL_CODE);
+      pbch_entry[r].size_idx = '0;
+      pbch_entry[r].a = pay_len_t'(PBCH_A);
+      pbch_entry[r].n_log = n_log_t'(PBCH_NLOG);
+      pbch_entry[r].cinit = CINIT_W'(pbch_nid_r);
+      pbch_entry[r].rnti_mask = rnti_mask_t'(1);
+      pbch_entry[r].pbch = 1'b1;
+      pbch_entry[r].v = pbch_rank_r[r].v;
     end
   end
 
@@ -492,7 +507,7 @@ module cmr_sched_expand
           jobs_r[s2_ctx_r][j].pbch <= 1'b0;
           jobs_r[s2_ctx_r][j].v <= '0;
         end else if (s2_pbch_en[j]) begin
-          jobs_r[s2_ctx_r][j] <= pbch_entry_r[s2_pbch_rank[j][RANK_W-1:0]];
+          jobs_r[s2_ctx_r][j] <= pbch_entry[s2_pbch_rank[j][RANK_W-1:0]];
         end else if (s2_or_en[j]) begin
           jobs_r[s2_ctx_r][j].rnti_mask <= jobs_r[s2_ctx_r][j].rnti_mask | s2_mask_r;
         end
