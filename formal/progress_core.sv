@@ -364,6 +364,7 @@ module cmr_progress_formal
     input logic [1:0][K_MAX-1:0][CRC_W-1:0] i_crc_col,
     input logic [1:0][K_MAX-1:0][7:0] i_pi,
     input logic [1:0][CRC_W-1:0] i_crc_init,
+    input logic [1:0][NMAX-1:0] i_flip,
     input logic i_res_ready
 );
 
@@ -394,6 +395,7 @@ module cmr_progress_formal
       .i_crc_col    (i_crc_col),
       .i_pi         (i_pi),
       .i_crc_init   (i_crc_init),
+      .i_flip       (i_flip),
       .o_res_valid  (res_valid),
       .i_res_ready  (i_res_ready),
       .o_res        (res)

@@ -18,6 +18,7 @@ module cmr_tracker_spacing_fv
     input logic      [         1:0][     K_MAX-1:0][CRC_W-1:0] i_crc_col,
     input logic      [         1:0][     K_MAX-1:0][      7:0] i_pi,
     input logic      [         1:0][     CRC_W-1:0]            i_crc_init,
+    input logic      [         1:0][      NMAX-1:0]            i_flip,
     input logic                                                i_res_ready
 );
 
@@ -51,6 +52,7 @@ module cmr_tracker_spacing_fv
       .i_crc_col    (i_crc_col),
       .i_pi         (i_pi),
       .i_crc_init   (i_crc_init),
+      .i_flip       (i_flip),
       .o_res_valid  (res_valid),
       .i_res_ready  (i_res_ready),
       .o_res        (res)

@@ -32,6 +32,7 @@ module cmr_scl_core
     input logic  [1:0][     K_MAX-1:0][CRC_W-1:0] i_crc_col,
     input logic  [1:0][     K_MAX-1:0][      7:0] i_pi,
     input logic  [1:0][     CRC_W-1:0]            i_crc_init,
+    input logic  [1:0][      NMAX-1:0]            i_flip,
 
     // Result
     output logic      o_res_valid,
@@ -59,6 +60,11 @@ module cmr_scl_core
   logic early_term;
   logic abort_seen;
   logic res_valid_r;
+
+  // Channel sign flips
+  logic [1:0][LLR_WORDS-1:0][LLR_WORD-1:0] flip_words;
+  logic [LLR_WORD-1:0] flip_lo;
+  logic [LLR_WORD-1:0] flip_hi;
 
   // Datapath
   lane_word_t [LMAX-1:0] operand_lo;
@@ -110,6 +116,7 @@ module cmr_scl_core
   logic [LMAX-1:0] alive;
   rnti_mask_t [LMAX-1:0] rnti_mask;
   logic any_alive;
+  rnti_t [NUM_RNTI-1:0] job_rnti;
 
   // Cycle count
   logic [CYC_W-1:0] cycles_r;
@@ -153,6 +160,11 @@ module cmr_scl_core
   assign o_llr_addr0 = LLR_ADDR_W'(step_a.beat);
   assign o_llr_addr1 = LLR_ADDR_W'(step_a.beat) + LLR_ADDR_W'(step_a.beats);
 
+  // Sign flips of the same words
+  assign flip_words  = i_flip;
+  assign flip_lo     = flip_words[job.buf_sel][o_llr_addr0];
+  assign flip_hi     = flip_words[job.buf_sel][o_llr_addr1];
+
   // Beat pipeline: A issue, B operands and PEs, C node capture and RAM write
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
@@ -176,6 +188,8 @@ module cmr_scl_core
       .i_step_a     (step_a),
       .i_chan_lo    (i_llr_data0),
       .i_chan_hi    (i_llr_data1),
+      .i_flip_lo    (flip_lo),
+      .i_flip_hi    (flip_hi),
       .i_step_b     (step_b_r),
       .o_lo         (operand_lo),
       .o_hi         (operand_hi),
@@ -309,6 +323,9 @@ module cmr_scl_core
     end
   end
 
+  // Every RNTI hypothesis of a PBCH job is 0, so all 24 CRC rows must be zero
+  assign job_rnti = job.pbch ? '0 : i_ctx_cfg[job.ctx].rnti;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) tracker_start_r <= 1'b0;
     else tracker_start_r <= job_begin;
@@ -320,7 +337,7 @@ module cmr_scl_core
       .i_start      (tracker_start_r),
       .i_crc_init   (i_crc_init[job.buf_sel]),
       .i_rnti_mask  (job.rnti_mask),
-      .i_rnti       (i_ctx_cfg[job.ctx].rnti),
+      .i_rnti       (job_rnti),
       .i_a          (job.a),
       .i_ev_valid   (ev_valid_r),
       .o_ev_ready   (ev_ready),
@@ -389,6 +406,9 @@ module cmr_scl_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_valid_r |-> ev_ready);
   a_ready_only_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> !o_res_valid);
+  a_flip_pbch_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (step_a.valid && step_a.root && !job.pbch) |-> ((flip_lo | flip_hi) == '0));
   a_occupied_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((occupied_r + LMAX'(1)) & occupied_r) == '0);

@@ -14,6 +14,8 @@ module cmr_scl_llr_mem
     input step_t                i_step_a,
     input llr_t  [LLR_WORD-1:0] i_chan_lo,
     input llr_t  [LLR_WORD-1:0] i_chan_hi,
+    input logic  [LLR_WORD-1:0] i_flip_lo,
+    input logic  [LLR_WORD-1:0] i_flip_hi,
 
     // Operands, cycle B
     input  step_t                 i_step_b,
@@ -64,6 +66,10 @@ module cmr_scl_llr_mem
   // Channel words
   lane_word_t chan_lo_r;
   lane_word_t chan_hi_r;
+  logic [LANES-1:0] flip_lo_r;
+  logic [LANES-1:0] flip_hi_r;
+  lane_word_t chan_lo;
+  lane_word_t chan_hi;
 
   // Read addresses
   assign ram_re = i_step_a.valid && !i_step_a.root && (i_step_a.stage >= STAGE_W'(RAM_STAGE_MIN));
@@ -76,6 +82,19 @@ module cmr_scl_llr_mem
         chan_lo_r[lane] <= (i_chan_lo[lane] == llr_t'(-128)) ? -llr_t'(LLR_MAX) : i_chan_lo[lane];
         chan_hi_r[lane] <= (i_chan_hi[lane] == llr_t'(-128)) ? -llr_t'(LLR_MAX) : i_chan_hi[lane];
       end
+      flip_lo_r <= i_flip_lo;
+      flip_hi_r <= i_flip_hi;
+    end
+  end
+
+  // Sign flips of the job, cycle B. We negate here rather than in cycle A,
+  // whose path already runs through the buffer's read mux. In cycle B the
+  // root leg is shorter than the RAM leg beside it. The words are clipped to
+  // -127 to 127, so the negation cannot overflow.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      chan_lo[lane] = flip_lo_r[lane] ? -chan_lo_r[lane] : chan_lo_r[lane];
+      chan_hi[lane] = flip_hi_r[lane] ? -chan_hi_r[lane] : chan_hi_r[lane];
     end
   end
 
@@ -184,8 +203,8 @@ module cmr_scl_llr_mem
       o_lo[q] = '0;
       o_hi[q] = '0;
       if (i_step_b.root) begin
-        o_lo[q] = chan_lo_r;
-        o_hi[q] = chan_hi_r;
+        o_lo[q] = chan_lo;
+        o_hi[q] = chan_hi;
       end else begin
         case (i_step_b.stage)
           4'd1: begin
