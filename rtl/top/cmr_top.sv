@@ -95,6 +95,8 @@ module cmr_top
   logic [1:0][K_MAX-1:0][CRC_W-1:0] cc_crc_col;
   logic [1:0][K_MAX-1:0][7:0] cc_pi;
   logic [1:0][CRC_W-1:0] cc_crc_init;
+  logic [1:0][NMAX-1:0] cc_flip;
+  pbch_buf_t [1:0] cc_pbch;
 
   // Results
   logic core_res_valid;
@@ -236,12 +238,15 @@ module cmr_top
       .o_ready       (cc_ready),
       .o_done        (cc_done),
       .i_ctx_aborted (ctx_aborted),
+      .i_ctx_cfg     (ctx_cfg),
       .o_frozen      (cc_frozen),
       .o_nodes       (cc_nodes),
       .o_node_count  (cc_node_count),
       .o_crc_col     (cc_crc_col),
       .o_pi          (cc_pi),
-      .o_crc_init    (cc_crc_init)
+      .o_crc_init    (cc_crc_init),
+      .o_flip        (cc_flip),
+      .o_pbch        (cc_pbch)
   );
 
   cmr_scl_core u_scl_core (
@@ -263,6 +268,7 @@ module cmr_top
       .i_crc_col     (cc_crc_col),
       .i_pi          (cc_pi),
       .i_crc_init    (cc_crc_init),
+      .i_flip        (cc_flip),
       .o_res_valid   (core_res_valid),
       .i_res_ready   (core_res_ready),
       .o_res         (core_res)
@@ -278,6 +284,7 @@ module cmr_top
       .o_core_ready  (core_res_ready),
       .i_core_res    (core_res),
       .i_pi          (cc_pi),
+      .i_pbch        (cc_pbch),
       .o_cc_release  (res_cc_release),
       .i_ctx_aborted (ctx_aborted),
       .i_ctx_cfg     (ctx_cfg),
