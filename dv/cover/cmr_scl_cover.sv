@@ -26,6 +26,10 @@ module cmr_scl_cover
     input logic i_ev_valid,
     input logic i_ev_ready,
 
+    // PBCH jobs and their sign flips
+    input logic i_pbch,
+    input logic i_flip_read,
+
     // Abort and the sorter's second stage
     input logic i_aborted,
     input logic i_abort_seen,
@@ -79,6 +83,13 @@ module cmr_scl_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_aborted && !i_abort_seen && i_sort_stage2 && i_node_busy && i_last_round &&
       (i_nodes_left == '0));
+
+  // PBCH flips and results
+  cp_pbch_flipped_word :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flip_read);
+  cp_pbch_decoded :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_valid && i_pbch && !i_res_aborted && !i_res_early_term && (i_res_alive != '0));
 
   // Node kinds at each list size
   cp_node_rate0_l2 :
@@ -143,6 +154,8 @@ bind cmr_scl_core cmr_scl_cover u_scl_cover (
     .i_alive_nxt     (u_tracker.alive_nxt),
     .i_ev_valid      (ev_valid_r),
     .i_ev_ready      (ev_ready),
+    .i_pbch          (job.pbch),
+    .i_flip_read     (step_a.valid && step_a.root && ((flip_lo | flip_hi) != '0)),
     .i_aborted       (i_ctx_aborted[job.ctx]),
     .i_abort_seen    (u_ctrl.abort_r),
     .i_sort_stage2   (u_sorter.s1_valid_r),
