@@ -82,9 +82,10 @@ def case_lines(gen, spec):
     budget = BUDGET.get(code["k"], 0) if (code["n"] == 512 and list_size == 8 and not et_en) else 0
     lines = [
         f"case {code['n_log']} {a} {code['k']} {LIST_CODE[list_size]} {et_en} {rnti_mask} "
-        f"{abort_after} {budget if spec.get('budget') else 0}",
+        f"{abort_after} {budget if spec.get('budget') else 0} 0 {code['k']}",
         "rnti " + " ".join(str(r) for r in rntis),
         "llr " + " ".join(str(int(v)) for v in buffer[: code["n"]]),
+        "flip 0",
         f"nodes {len(code['nodes'])}",
     ]
     for kind, size_log, start, k0 in code["nodes"]:

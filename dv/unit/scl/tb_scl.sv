@@ -29,6 +29,7 @@ module tb_scl;
   logic [1:0][K_MAX-1:0][CRC_W-1:0] crc_col;
   logic [1:0][K_MAX-1:0][7:0] pi;
   logic [1:0][CRC_W-1:0] crc_init;
+  logic [1:0][NMAX-1:0] flip;
   logic res_valid;
   logic res_ready;
   core_res_t res;
@@ -55,6 +56,7 @@ module tb_scl;
       .i_crc_col    (crc_col),
       .i_pi         (pi),
       .i_crc_init   (crc_init),
+      .i_flip       (flip),
       .o_res_valid  (res_valid),
       .i_res_ready  (res_ready),
       .o_res        (res)
@@ -104,6 +106,8 @@ module tb_scl;
     int rnti_mask;
     int abort_after;
     int budget;
+    int pbch;
+    int tabs;
     int aborted;
     int early_term;
     int offset;
@@ -145,11 +149,16 @@ module tb_scl;
     c.rnti_mask = read_int();
     c.abort_after = read_int();
     c.budget = read_int();
+    c.pbch = read_int();
+    c.tabs = read_int();
     expect_word("rnti");
     for (int h = 0; h < NUM_RNTI; h++) ctx_cfg[buffer].rnti[h] = rnti_t'(read_int());
     expect_word("llr");
     for (int i = 0; i < NMAX; i++) chan[buffer][i] = '0;
     for (int i = 0; i < (1 << c.n_log); i++) chan[buffer][i] = llr_t'(read_int());
+    expect_word("flip");
+    code = $fscanf(fd, "%h", flip[buffer]);
+    if (code != 1) fail("case file: flip expected");
     expect_word("nodes");
     count = read_int();
     if (count > NODE_MAX)
@@ -168,7 +177,8 @@ module tb_scl;
       pi[buffer][i] = '0;
       crc_col[buffer][i] = '0;
     end
-    for (int i = 0; i < c.k; i++) begin
+    if (c.tabs > K_MAX) fail($sformatf("case with %0d table entries", c.tabs));
+    for (int i = 0; i < c.tabs; i++) begin
       expect_word("tab");
       pi[buffer][i] = 8'(read_int());
       crc_col[buffer][i] = CRC_W'(read_int());
@@ -304,6 +314,7 @@ module tb_scl;
     crc_col = '0;
     pi = '0;
     crc_init = '0;
+    flip = '0;
     rst_n = 1'b0;
 
     if (!$value$plusargs("build=%s", build)) build = "build/scl/cases";
@@ -340,6 +351,7 @@ module tb_scl;
       job_want.rnti_mask = rnti_mask_t'(c.rnti_mask);
       job_want.list_code = list_code_e'(c.list_code);
       job_want.et_en = 1'(c.et_en);
+      job_want.pbch = 1'(c.pbch);
       job_want.buf_sel = 1'(buffer);
 
       waited = 0;
@@ -363,9 +375,10 @@ module tb_scl;
 
       run_job(index, buffer, c.abort_after, r);
       check(index, c, r);
-      $display("CYCLES test=%s case=%0d N=%0d K=%0d L=%0d et=%0d early=%0b aborted=%0b cycles=%0d",
-               test_name, index, 1 << c.n_log, c.k, list_size(list_code_e'(c.list_code)), c.et_en,
-               r.early_term, r.aborted, r.cycles);
+      $display(
+          "CYCLES test=%s case=%0d N=%0d K=%0d L=%0d et=%0d pbch=%0d early=%0b aborted=%0b cycles=%0d",
+          test_name, index, 1 << c.n_log, c.k, list_size(list_code_e'(c.list_code)), c.et_en,
+          c.pbch, r.early_term, r.aborted, r.cycles);
       if (c.budget != 0 && r.cycles > CYC_W'(c.budget))
         fail($sformatf("%s case %0d: %0d cycles, budget %0d", test_name, index, r.cycles, c.budget
              ));
