@@ -40,8 +40,9 @@ Channel LLRs
 
 The channel LLR buffer holds the N LLRs of the mother codeword in natural
 order, ``y[0]`` to ``y[N-1]``, N = 2^n with n = ``job.n_log`` (5 to 9). The
-core reads them as they are, except that a value of -128 is taken as -127.
-Words past N are never read.
+core reads them as they are, except that a value of -128 is taken as -127 and
+that ``y[x]`` is negated where bit x of the job's flip pattern is 1 (see
+Broadcast channel jobs). Words past N are never read.
 
 The polar transform is ``x = u F^{(x)n}`` with ``F = [[1, 0], [1, 1]]`` and no
 bit reversal. Node ``v`` of the tree at stage ``s`` covers the u indices
@@ -176,8 +177,9 @@ which it descends, through all the node's rounds) takes:
 
    * ``row < 8``: the path dies unless syndrome bit ``row`` is 0,
    * ``row >= 8``: every hypothesis ``h`` whose RNTI bit ``23 - row`` (of
-     RNTI register ``h`` of the job's context) differs from syndrome bit
-     ``row`` leaves the mask, and the path dies if the mask becomes empty.
+     RNTI register ``h`` of the job's context, or 0 for a PBCH job) differs
+     from syndrome bit ``row`` leaves the mask, and the path dies if the mask
+     becomes empty.
 
 A dead path keeps its slot and metric and still competes in later sorts. Its
 children are dead. Unoccupied slots are not alive. Because the CRC interleaver
@@ -190,6 +192,43 @@ List sizes
 ``job.list_code`` gives L = 2, 4 or 8. Only slots 0 to L - 1 take part, and
 slots L and above stay unoccupied. Rate-1 and parity nodes use L in their
 round counts.
+
+Broadcast channel jobs
+----------------------
+
+A PBCH job (``job.pbch`` = 1) is decoded like any other job with N = 512. Its
+known payload bits are handled by the code constructor and by one step in the
+core, so node decoders, sorter, tracker and early termination run unchanged.
+
+The constructor freezes the u positions of the applied known bits, so they
+appear in the node list as frozen positions and take no decoding index. The
+information bits of the job are the remaining ones, so ``info`` holds 56 minus
+the number of known bits and the rest of it stays 0. A known bit whose
+transmitted value is 1 would need a frozen bit of value 1, which the node
+decoders do not have. We remove it from the channel instead. The constructor
+gives the flip pattern ``s = u_known G_N``, where ``u_known`` holds the
+transmitted known values at their u positions and ``G_N`` is the polar
+transform above, so ``s`` is the codeword part of the known bits. The core
+negates ``y[x]`` wherever ``s[x]`` is 1, after the -128 rule, and then decodes
+with every known position frozen at 0. Because ``x = u G_N`` is linear, the
+flipped LLRs describe the codeword with the known part taken out. Since ``f``,
+``g`` and the penalties change only in sign with their inputs, the metrics
+equal those of a decoder that froze the known bits at their values, and so do
+the decisions, except where an LLR of exactly 0 is decided.
+
+For example, a known bit at u position 5 (binary 101) with transmitted value 1
+sets ``s`` at the x positions whose binary digits lie within 101, namely 0, 1,
+4 and 5, because row i of ``G_N`` has its ones at the positions whose bits are
+a subset of the bits of i. For a PDCCH job the pattern is all zero.
+
+The CRC bits of a known bit are handled the same way. The constructor adds the
+CRC columns of the known bits of transmitted value 1 into ``crc_init``, so the
+syndrome starts from their share. PBCH has no leading ones and no RNTI, so the
+token carries ``rnti_mask`` = 8'h01 and the tracker compares rows 8 to 23 with
+0 instead of an RNTI register. Hypothesis 0 leaves the mask at the first
+mismatch, so a path dies as soon as any of its 24 CRC rows is 1, and a path is
+alive at the end only when all 24 rows passed. The report of such a path has
+``rnti_mask`` 1.
 
 Early termination and abort
 ---------------------------
@@ -227,8 +266,9 @@ field             value
 ``alive``         per slot, tracker alive flag (0 for unoccupied slots)
 ``rnti_mask``     per slot, tracker hypothesis mask (0 for unoccupied slots)
 ``metric``        per slot, stored metric (0 for unoccupied slots)
-``info``          per slot, information bit k in bit k for k below K, the
-                  rest 0 (all 0 for unoccupied slots)
+``info``          per slot, information bit k in bit k for k below the
+                  number of information bits of the node list, the rest 0
+                  (all 0 for unoccupied slots)
 ================  ==========================================================
 
 Worked examples
