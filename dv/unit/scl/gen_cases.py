@@ -13,11 +13,12 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 try:
-    from cmrmodel import channel, construct, decoder, encode, rate_recovery
+    from cmrmodel import channel, construct, decoder, encode, pbch, rate_recovery
 except ImportError as error:
     sys.exit(f"gen_cases.py: reference model cmrmodel not importable ({error})")
 
 LMAX = 8
+NMAX = 512
 LIST_CODE = {2: 1, 4: 2, 8: 3}
 RNTIS = [0x4601, 0xFFFF, 0x1234, 0xBEEF, 0x0001, 0x8000, 0x5A5A, 0xC3C3]
 # 0x4601 and the same value with one bit inverted (bits 7, 11, 13, 14, 15)
@@ -25,6 +26,10 @@ TIE_RNTIS = [0x4601, 0x4681, 0x4E01, 0x6601, 0x0601, 0xC601, 0x1234, 0xBEEF]
 
 # Core cycle budgets for N = 512, L = 8, early termination off
 BUDGET = {64: 650, 164: 800}
+PBCH_BUDGET = 650
+
+# Known payload bits: the ten SFN bits and the half-frame bit
+PBCH_SFN_HALF_FRAME = sum(1 << i for i in pbch.SFN_BITS + (pbch.HALF_FRAME,))
 
 
 def job_channel(gen, a, al, rnti, snr_db, noise_only, c_init, tie_rnti=None):
@@ -85,7 +90,7 @@ def case_lines(gen, spec):
         f"{abort_after} {budget if spec.get('budget') else 0} 0 {code['k']}",
         "rnti " + " ".join(str(r) for r in rntis),
         "llr " + " ".join(str(int(v)) for v in buffer[: code["n"]]),
-        "flip 0",
+        "flip " + " ".join(["0"] * (NMAX // 32)),
         f"nodes {len(code['nodes'])}",
     ]
     for kind, size_log, start, k0 in code["nodes"]:
@@ -99,6 +104,120 @@ def case_lines(gen, spec):
         info = decoder.info_word(report["info"][s])
         lines.append(f"slot {report['alive'][s]} {report['mask'][s]} {report['metric'][s]} {info:x}")
     return lines
+
+
+def sfn_payload_bits(sfn):
+    """Payload bits of a 10-bit SFN: a_1 to a_6 its six MSBs, a_24 to a_27 its four LSBs."""
+    bits = sum(((sfn >> (10 - i)) & 1) << i for i in range(1, 7))
+    return bits | sum(((sfn >> (27 - i)) & 1) << i for i in range(24, 28))
+
+
+def pbch_case_lines(gen, spec):
+    """One PBCH job: payload, channel, flip pattern and tables from the model.
+
+    The RNTI registers hold nonzero values, which a PBCH job must ignore.
+    """
+    n_id = spec.get("n_id", int(gen.integers(0, pbch.N_ID_MAX + 1)))
+    lmax = spec.get("lmax", int(gen.integers(0, 3)))
+    v = spec.get("v", int(gen.integers(0, 8)))
+    payload = spec.get("payload", int(gen.integers(0, 1 << 32)))
+    mask = spec.get("mask", 0)
+    kval = (payload ^ spec.get("wrong", 0)) & mask
+    list_size = spec.get("list_size", 8)
+    et_en = spec.get("et_en", 0)
+    snr = spec.get("snr")
+    if spec.get("noise_only"):
+        llr = gen.normal(0.0, 1.0, pbch.E) * 4.0
+    else:
+        bits = pbch.encode(payload, n_id, lmax, v)
+        if snr is None:
+            llr = np.where(np.asarray(bits) == 1, -8.0, 8.0)
+        else:
+            llr = channel.qpsk_awgn_llr(bits, snr, gen)
+    soft = channel.quantize(llr)
+    result = pbch.decode(soft, n_id, lmax, v, mask, kval, list_size, et_en)
+    tabs = result.tabs
+    if spec.get("need_one_chips"):
+        buf = tabs["pbch_buf"]
+        chip_ones = [m for m in range(pbch.A) if (buf["known_pos"] >> m) & 1
+                     and ((buf["known_bits"] >> m) & 1) != ((kval >> pbch.G_INVERSE[m]) & 1)]
+        if not chip_ones or buf["known_bits"] == 0:
+            sys.exit("gen_cases.py: PBCH case lacks a known bit under a chip of 1")
+    if spec.get("must_find") and not (result.found and result.payload == payload):
+        sys.exit(f"gen_cases.py: model misses a clean PBCH payload {payload:08x}")
+    report = result.report
+    flip = sum(int(b) << x for x, b in enumerate(tabs["flip"]))
+    budget = PBCH_BUDGET if spec.get("budget") else 0
+    lines = [
+        f"case {pbch.N_LOG} {pbch.A} {pbch.K} {LIST_CODE[list_size]} {et_en} 1 -1 {budget} 1 "
+        f"{tabs['k']}",
+        "rnti " + " ".join(str(r) for r in RNTIS),
+        "llr " + " ".join(str(int(value)) for value in result.channel),
+        "flip " + " ".join(f"{(flip >> (32 * w)) & 0xFFFFFFFF:x}" for w in range(NMAX // 32)),
+        f"nodes {len(tabs['nodes'])}",
+    ]
+    for kind, size_log, start, k0 in tabs["nodes"]:
+        lines.append(f"{kind} {size_log} {start} {k0}")
+    lines.append(f"crc_init {int(tabs['crc_init'])}")
+    for k in range(tabs["k"]):
+        lines.append(f"tab {int(tabs['pi'][k])} {int(tabs['crc_col'][k])}")
+    occupied = sum(int(value) << slot for slot, value in enumerate(report["occupied"]))
+    lines.append(f"exp {report['aborted']} {report['early_term']} {report['offset']} {occupied}")
+    for slot in range(LMAX):
+        info = decoder.info_word(report["info"][slot])
+        lines.append(f"slot {report['alive'][slot]} {report['mask'][slot]} "
+                     f"{report['metric'][slot]} {info:x}")
+    return lines
+
+
+def pbch_suite():
+    """PBCH test name -> list of case specs."""
+    tests = {}
+    sfn = PBCH_SFN_HALF_FRAME
+    tests["pbch_plain"] = [dict(lmax=lmax, list_size=8, snr=snr, must_find=snr is None)
+                           for lmax, snr in [(0, None), (1, None), (2, None), (1, -6.0),
+                                             (2, -8.0), (0, -10.0)]]
+    tests["pbch_sfn"] = [dict(lmax=lmax, mask=sfn, list_size=ls, snr=snr,
+                              must_find=snr is None)
+                         for lmax, ls, snr in [(1, 8, None), (0, 4, None), (2, 2, None),
+                                               (1, 8, -8.0), (2, 4, -7.0), (0, 2, -6.0),
+                                               (1, 2, -9.0), (2, 8, -10.0)]]
+    # Known bits whose first-scrambling chip is 1, so their transmitted value
+    # differs from the asserted one (N_ID 2, L_max 8, SFN 8)
+    sfn8 = sfn_payload_bits(8)
+    tests["pbch_chips"] = [dict(n_id=2, lmax=1, v=v, mask=sfn, list_size=ls, snr=snr,
+                                payload=(payload & ~sfn) | sfn8, need_one_chips=True,
+                                must_find=snr is None)
+                           for v, ls, snr, payload in [(3, 8, None, 0x00A5C3F0),
+                                                       (0, 4, None, 0x0F0F0F0F),
+                                                       (5, 2, None, 0x12345678),
+                                                       (7, 8, -8.0, 0x00FFFF00),
+                                                       (1, 4, -7.0, 0x00C0FFEE)]]
+    tests["pbch_et"] = [dict(noise_only=True, et_en=et, mask=mask, list_size=ls)
+                        for et, mask, ls in [(1, 0, 8), (0, 0, 8), (1, sfn, 4), (0, sfn, 2)]]
+    tests["pbch_et"] += [dict(snr=None, et_en=1, mask=sfn, list_size=8, must_find=True),
+                         dict(snr=-8.0, et_en=1, list_size=4),
+                         dict(snr=None, et_en=1, mask=sfn, wrong=1 << 24, list_size=8),
+                         dict(snr=None, et_en=0, mask=sfn, wrong=1 << 3, list_size=2)]
+    tests["pbch_budget"] = [dict(lmax=lmax, mask=mask, snr=snr, list_size=8, budget=True)
+                            for lmax, mask, snr in [(1, 0, None), (1, sfn, None), (2, 0, -8.0),
+                                                    (0, sfn, -8.0), (2, 0xFFFFFFFF, None)]]
+    return tests
+
+
+def mixed_cases(gen):
+    """PDCCH and PBCH jobs in turn, so that each runs beside the other's buffer."""
+    lines = []
+    count = 0
+    for index in range(6):
+        if index % 2:
+            lines += pbch_case_lines(gen, dict(mask=PBCH_SFN_HALF_FRAME, snr=-7.0,
+                                               list_size=[2, 4, 8][index // 2]))
+        else:
+            lines += case_lines(gen, dict(a=40, al=8, snr=1.0, rnti_index=index % 4,
+                                          list_size=[8, 4, 2][index // 2]))
+        count += 1
+    return count, lines
 
 
 def suite():
@@ -172,6 +291,14 @@ def main(argv):
         for spec in specs:
             lines += case_lines(gen, spec)
         (folder / f"scl_{name}.txt").write_text("\n".join(lines) + "\n")
+    for name, specs in pbch_suite().items():
+        gen = channel.rng(f"scl-unit-{name}")
+        lines = [f"cases {len(specs)}"]
+        for spec in specs:
+            lines += pbch_case_lines(gen, spec)
+        (folder / f"scl_{name}.txt").write_text("\n".join(lines) + "\n")
+    count, lines = mixed_cases(channel.rng("scl-unit-pbch-mixed"))
+    (folder / "scl_pbch_mixed.txt").write_text("\n".join([f"cases {count}"] + lines) + "\n")
 
 
 if __name__ == "__main__":

@@ -156,9 +156,15 @@ module tb_scl;
     expect_word("llr");
     for (int i = 0; i < NMAX; i++) chan[buffer][i] = '0;
     for (int i = 0; i < (1 << c.n_log); i++) chan[buffer][i] = llr_t'(read_int());
+    // Flip pattern as 32-bit words, lowest first, because Verilator read one
+    // 512-bit hex number as zero
     expect_word("flip");
-    code = $fscanf(fd, "%h", flip[buffer]);
-    if (code != 1) fail("case file: flip expected");
+    for (int w = 0; w < NMAX / 32; w++) begin
+      logic [31:0] word;
+      code = $fscanf(fd, "%h", word);
+      if (code != 1) fail("case file: flip word expected");
+      flip[buffer][32*w+:32] = word;
+    end
     expect_word("nodes");
     count = read_int();
     if (count > NODE_MAX)
