@@ -204,18 +204,18 @@ Per unit:
   every RNTI hypothesis value is 0, so the tracker's rows 8 to 23 are checked
   against zero and all 24 rows are checked outright. Node decoders, sorter and
   early termination are unchanged.
+
+  The core selects the flip bits of both channel words in the issue cycle,
+  with the same addresses as the words, and registers them beside the words.
+  The negation is applied to the root operands in the PE cycle, where the
+  channel leg of the operand mux is shorter than the leg from the LLR RAM. A
+  PBCH decode at L = 8 with early termination off takes 469 cycles with no
+  known bits, 464 with the SFN and half-frame bits known and 303 with all 32
+  payload bits known, within the 650-cycle budget of the (512, 64) decode
+  (``make test``, test ``pbch_budget`` of ``dv/unit/scl``).
 * ``cmr_result`` gains the input ``i_pbch``. For a PBCH result it places the
   decided bits through ``pi``, overlays ``known_bits`` at ``known_pos``, reads
   v' from the decoded a_25 and a_26 (CRC-input positions 6 and 24),
   undoes the first scrambling with ``chips`` and the payload interleaving, posts
   the PBCH record and then pulses ``o_cc_release``. It counts FOUND PBCH records
   in the summary's PBCHS field and pulses ``event_t.pbch`` for each.
-
-The core selects the flip bits of both channel words in the issue cycle, with
-the same addresses as the words, and registers them beside the words. The
-negation is applied to the root operands in the PE cycle, where the channel leg
-of the operand mux is shorter than the leg from the LLR RAM. A PBCH decode at
-L = 8 with early termination off takes 469 cycles with no known bits, 464 with
-the SFN and half-frame bits known and 303 with all 32 payload bits known,
-within the 650-cycle budget of the (512, 64) decode (``make test``, test
-``pbch_budget`` of ``dv/unit/scl``).
