@@ -268,6 +268,7 @@ module cmr_top
       .i_crc_col     (cc_crc_col),
       .i_pi          (cc_pi),
       .i_crc_init    (cc_crc_init),
+      .i_flip        (cc_flip),
       .o_res_valid   (core_res_valid),
       .i_res_ready   (core_res_ready),
       .o_res         (core_res)
@@ -283,6 +284,7 @@ module cmr_top
       .o_core_ready  (core_res_ready),
       .i_core_res    (core_res),
       .i_pi          (cc_pi),
+      .i_pbch        (cc_pbch),
       .o_cc_release  (res_cc_release),
       .i_ctx_aborted (ctx_aborted),
       .i_ctx_cfg     (ctx_cfg),
