@@ -3,7 +3,8 @@
 // stage reduces to a status, metric and payload. Every record is built whole
 // and enters the FIFO in one cycle once there is room for all its beats, and
 // the abort flag of its context is checked in that cycle. After a summary we
-// post the context's overrun entry, if any, and then release the context.
+// post the context's overrun entry, if any, and then release the context. A
+// PBCH job yields a three-beat PBCH record in place of its job record.
 module cmr_result
   import cmr_pkg::*;
 #(
@@ -22,6 +23,7 @@ module cmr_result
     output logic                            o_core_ready,
     input  core_res_t                       i_core_res,
     input  logic      [1:0][K_MAX-1:0][7:0] i_pi,
+    input  pbch_buf_t [1:0]                 i_pbch,
     output logic                            o_cc_release,
 
     // Contexts
@@ -44,6 +46,7 @@ module cmr_result
   localparam int unsigned WCOUNT_W = $clog2(REC_MAX_BEATS + 1);
   localparam int unsigned FREE_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned SUM_CNT_W = 6;
+  localparam int unsigned PBCH_CNT_W = 3;
   localparam logic [3:0] NO_RNTI_INDEX = 4'hF;
 
   // Extract stage
@@ -57,11 +60,13 @@ module cmr_result
   logic [METRIC_OUT_W-1:0] ext_metric;
   logic [CYC_W-1:0] ext_cycles;
   logic [PAY_BEATS-1:0][RES_W-1:0] ext_payload;
+  logic [PBCH_A-1:0] ext_pbch_mask;
 
   // Record under construction
   logic is_decode;
   logic is_retire;
   logic is_summary;
+  logic is_pbch;
   job_t job;
   logic job_ctx;
   logic sum_ctx;
@@ -73,6 +78,11 @@ module cmr_result
   logic [CYC_W-1:0] cycles;
   logic [RES_W-1:0] job_beat0;
   logic [RES_W-1:0] job_beat1;
+  logic [RES_W-1:0] pbch_beat0;
+  logic [RES_W-1:0] pbch_beat1;
+  logic [RES_W-1:0] pbch_beat2;
+  logic [PBCH_A-1:0] pbch_payload;
+  logic [PBCH_A-1:0] pbch_mask;
   logic [RES_W-1:0] sum_beat0;
   logic [RES_W-1:0] sum_beat1;
   logic [RES_W-1:0] ovr_beat0;
@@ -90,6 +100,7 @@ module cmr_result
   logic [1:0][SUM_CNT_W-1:0] dci_count_r;
   logic [1:0][SUM_CNT_W-1:0] deadline_count_r;
   logic [1:0][SUM_CNT_W-1:0] abort_count_r;
+  logic [1:0][PBCH_CNT_W-1:0] pbch_count_r;
   logic ovr_pend_r;
   logic ovr_ctx_r;
   gen_t ovr_gen_r;
@@ -108,6 +119,7 @@ module cmr_result
       .o_core_ready(o_core_ready),
       .i_core_res  (i_core_res),
       .i_pi        (i_pi),
+      .i_pbch      (i_pbch),
       .i_ctx_cfg   (i_ctx_cfg),
       .o_cc_release(o_cc_release),
       .o_done      (ext_done),
@@ -119,7 +131,8 @@ module cmr_result
       .o_rnti      (ext_rnti),
       .o_metric    (ext_metric),
       .o_cycles    (ext_cycles),
-      .o_payload   (ext_payload)
+      .o_payload   (ext_payload),
+      .o_pbch_mask (ext_pbch_mask)
   );
 
   // Head token
@@ -127,6 +140,7 @@ module cmr_result
   assign is_retire = (i_close.kind == CLOSE_RETIRE);
   assign is_summary = !is_decode && !is_retire;
   assign job = is_decode ? ext_job : i_close.job;
+  assign is_pbch = job.pbch;
   assign job_ctx = job.ctx;
   assign sum_ctx = i_close.ctx;
 
@@ -143,12 +157,12 @@ module cmr_result
     metric = '0;
     cycles = '0;
     pay_beats = '0;
-    if (status == ST_DCI) begin
+    if ((status == ST_DCI) && !is_pbch) begin
       rnti_index = ext_rnti_index;
       rnti = ext_rnti;
-      metric = ext_metric;
       pay_beats = (job.a > pay_len_t'(2 * RES_W)) ? 2'd3 : (job.a > pay_len_t'(RES_W)) ? 2'd2 : 2'd1;
     end
+    if (status == ST_DCI) metric = ext_metric;
     if ((status == ST_DCI) || (status == ST_NO_DCI)) cycles = ext_cycles;
   end
 
@@ -173,6 +187,32 @@ module cmr_result
     job_beat1[15:0] = cycles;
   end
 
+  // PBCH record, payload and mask with a_i at bit 31 - i
+  always_comb begin
+    for (int i = 0; i < PBCH_A; i++) begin
+      pbch_payload[PBCH_A-1-i] = (status == ST_DCI) && ext_payload[0][RES_W-1-i];
+      pbch_mask[PBCH_A-1-i] = ((status == ST_DCI) || (status == ST_NO_DCI)) && ext_pbch_mask[i];
+    end
+
+    pbch_beat0 = '0;
+    pbch_beat0[63:60] = REC_PBCH;
+    pbch_beat0[59:58] = status;
+    pbch_beat0[55:40] = i_ctx_cfg[job_ctx].slot_seq;
+    pbch_beat0[39:24] = i_ctx_cfg[job_ctx].generation;
+    pbch_beat0[23:18] = job.job;
+    pbch_beat0[13:12] = job.desc[1:0];
+    pbch_beat0[11:5] = job.cce;
+    pbch_beat0[2:0] = job.v;
+
+    pbch_beat1 = '0;
+    pbch_beat1[63:56] = job.a;
+    pbch_beat1[53:52] = i_ctx_cfg[job_ctx].pbch.lmax;
+    pbch_beat1[35:16] = metric;
+    pbch_beat1[15:0] = cycles;
+
+    pbch_beat2 = {pbch_payload, pbch_mask};
+  end
+
   // Slot summary
   always_comb begin
     sum_beat0 = '0;
@@ -189,6 +229,7 @@ module cmr_result
     sum_beat1 = '0;
     sum_beat1[63:48] = i_close.beats;
     sum_beat1[47:38] = i_close.skipped;
+    sum_beat1[34:32] = pbch_count_r[sum_ctx];
   end
 
   // Overrun summary, read from the entry in its own cycle. The scheduler keeps
@@ -218,6 +259,12 @@ module cmr_result
       rec_count   = WCOUNT_W'(2);
       rec_data[0] = sum_beat0;
       rec_data[1] = sum_beat1;
+    end else if (is_pbch) begin
+      rec_valid   = i_close_valid && (is_retire || ext_done);
+      rec_count   = WCOUNT_W'(PBCH_REC_BEATS);
+      rec_data[0] = pbch_beat0;
+      rec_data[1] = pbch_beat1;
+      rec_data[2] = pbch_beat2;
     end else begin
       rec_valid   = i_close_valid && (is_retire || ext_done);
       rec_count   = WCOUNT_W'(2) + WCOUNT_W'(pay_beats);
@@ -250,13 +297,15 @@ module cmr_result
       dci_count_r <= '0;
       deadline_count_r <= '0;
       abort_count_r <= '0;
+      pbch_count_r <= '0;
       ovr_pend_r <= 1'b0;
       ovr_ctx_r <= 1'b0;
       ovr_gen_r <= '0;
       events_r <= '0;
     end else begin
       if (job_fire) begin
-        if (status == ST_DCI) dci_count_r[job_ctx] <= dci_count_r[job_ctx] + 1'b1;
+        if ((status == ST_DCI) && !is_pbch) dci_count_r[job_ctx] <= dci_count_r[job_ctx] + 1'b1;
+        if ((status == ST_DCI) && is_pbch) pbch_count_r[job_ctx] <= pbch_count_r[job_ctx] + 1'b1;
         if (status == ST_DEADLINE) deadline_count_r[job_ctx] <= deadline_count_r[job_ctx] + 1'b1;
         if (status == ST_ABORTED) abort_count_r[job_ctx] <= abort_count_r[job_ctx] + 1'b1;
       end
@@ -264,6 +313,7 @@ module cmr_result
         dci_count_r[sum_ctx] <= '0;
         deadline_count_r[sum_ctx] <= '0;
         abort_count_r[sum_ctx] <= '0;
+        pbch_count_r[sum_ctx] <= '0;
         ovr_pend_r <= i_overrun[sum_ctx].pending;
         ovr_ctx_r <= sum_ctx;
         ovr_gen_r <= i_close.generation;
@@ -272,7 +322,8 @@ module cmr_result
       events_r <= '0;
       events_r.summary <= sum_fire || ovr_fire;
       events_r.record <= job_fire;
-      events_r.dci <= job_fire && (status == ST_DCI);
+      events_r.dci <= job_fire && (status == ST_DCI) && !is_pbch;
+      events_r.pbch <= job_fire && (status == ST_DCI) && is_pbch;
     end
   end
 
@@ -305,8 +356,10 @@ module cmr_result
   logic unused_close;
   assign unused_close = ^{job.css, job.k, job.e, job.n_log, job.cinit, job.rnti_mask,
                           job.list_code, job.et_en, job.buf_sel, i_overrun[0].pending,
-                          i_overrun[1].pending, i_ctx_cfg[0].glob,
-                          i_ctx_cfg[1].glob};
+                          i_overrun[1].pending, i_ctx_cfg[0].glob, i_ctx_cfg[1].glob,
+                          i_ctx_cfg[0].pbch.n_id, i_ctx_cfg[1].pbch.n_id,
+                          i_ctx_cfg[0].pbch.known_mask, i_ctx_cfg[1].pbch.known_mask,
+                          i_ctx_cfg[0].pbch.known_val, i_ctx_cfg[1].pbch.known_val};
 
 `ifndef SYNTHESIS
   // Result stream
@@ -351,6 +404,12 @@ module cmr_result
   a_overrun_still_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    ovr_pend_r |-> i_overrun[ovr_ctx_r].pending);
+  a_pbch_record_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   job_fire && is_pbch |-> rec_count == WCOUNT_W'(PBCH_REC_BEATS));
+  a_pbch_desc_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   job_fire && is_pbch |-> job.desc < desc_idx_t'(NUM_PBCH));
   a_ctx_free_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ctx_free));
 `endif

@@ -3,8 +3,12 @@
 // slots, ties to the lower slot) is kept. We then walk the constructor's pi
 // table PI_PER_CYCLE entries per cycle and scatter each information bit to its
 // payload position, release the code tables and hold the result until taken.
+// A PBCH result takes two more cycles: the known bits are laid over the
+// CRC-input bits and v' is read from them, then the first scrambling and the
+// payload interleaving are undone.
 module cmr_result_extract
   import cmr_pkg::*;
+  import cmr_pbch_pkg::*;
 #(
     localparam int unsigned PAY_BEATS = REC_MAX_BEATS - 2
 ) (
@@ -18,6 +22,7 @@ module cmr_result_extract
 
     // Code tables and slot configuration
     input  logic      [1:0][K_MAX-1:0][7:0] i_pi,
+    input  pbch_buf_t [1:0]                 i_pbch,
     input  slot_cfg_t [1:0]                 i_ctx_cfg,
     output logic                            o_cc_release,
 
@@ -31,20 +36,25 @@ module cmr_result_extract
     output rnti_t                               o_rnti,
     output logic  [METRIC_OUT_W-1:0]            o_metric,
     output logic  [       CYC_W-1:0]            o_cycles,
-    output logic  [   PAY_BEATS-1:0][RES_W-1:0] o_payload
+    output logic  [   PAY_BEATS-1:0][RES_W-1:0] o_payload,
+    output logic  [      PBCH_A-1:0]            o_pbch_mask
 );
 
   localparam int unsigned PI_PER_CYCLE = 16;
   localparam int unsigned NUM_CHUNK = (K_MAX + PI_PER_CYCLE - 1) / PI_PER_CYCLE;
   localparam int unsigned CHUNK_W = $clog2(NUM_CHUNK);
   localparam int unsigned SUM_W = OFFSET_W + 1;
+  localparam int unsigned KNOWN_CNT_W = $clog2(PBCH_A + 1);
+  localparam int unsigned NUM_VPRIME = 4;
   localparam logic [3:0] NO_RNTI_INDEX = 4'hF;
 
-  typedef enum logic [1:0] {
-    ST_IDLE    = 2'd0,
-    ST_SUM     = 2'd1,
-    ST_SCATTER = 2'd2,
-    ST_DONE    = 2'd3
+  typedef enum logic [2:0] {
+    ST_IDLE       = 3'd0,
+    ST_SUM        = 3'd1,
+    ST_SCATTER    = 3'd2,
+    ST_KNOWN      = 3'd3,
+    ST_UNSCRAMBLE = 3'd4,
+    ST_DONE       = 3'd5
   } state_e;
 
   state_e state_r;
@@ -57,6 +67,10 @@ module cmr_result_extract
   logic [PM_W-1:0] win_metric;
   rnti_mask_t win_mask;
   logic [A_MAX-1:0] a_mask_nxt;
+  logic [PBCH_A-1:0] accept_known_pos;
+  logic [PBCH_A-1:0] accept_mask;
+  logic [KNOWN_CNT_W-1:0] known_count;
+  k_len_t k_used_nxt;
 
   job_t job_r;
   logic aborted_r;
@@ -67,6 +81,8 @@ module cmr_result_extract
   rnti_mask_t mask_r;
   logic [K_MAX-1:0] info_r;
   logic [A_MAX-1:0] a_mask_r;
+  k_len_t k_used_r;
+  logic [PBCH_A-1:0] pbch_mask_r;
 
   // Sums of the SUM cycle
   logic [SUM_W-1:0] metric_sum;
@@ -85,6 +101,17 @@ module cmr_result_extract
   logic [A_MAX-1:0] place;
   logic [A_MAX-1:0] payload_r;
   logic release_r;
+
+  // PBCH restore
+  pbch_buf_t job_pbch;
+  logic [PBCH_A-1:0] crc_in;
+  logic [1:0] vprime_nxt;
+  logic [1:0] vprime_r;
+  logic scr_sel;
+  logic [NUM_VPRIME-1:0][PBCH_A-1:0] chip_of_v;
+  logic [PBCH_A-1:0] chip;
+  logic [PBCH_A-1:0] unscrambled;
+  logic [PBCH_A-1:0] pbch_payload;
 
   logic accept;
 
@@ -116,9 +143,24 @@ module cmr_result_extract
         win_mask   = win_mask | i_core_res.rnti_mask[s];
       end
     end
+  end
+
+  // Payload positions to fill and decided bits to read. A PBCH path decides
+  // only the bits that are not known, so its pi table is that much shorter.
+  assign accept_known_pos = i_pbch[i_core_res.job.buf_sel].known_pos;
+  assign accept_mask = i_pbch[i_core_res.job.buf_sel].mask;
+
+  always_comb begin
+    known_count = '0;
+    for (int m = 0; m < PBCH_A; m++) begin
+      known_count = known_count + KNOWN_CNT_W'(accept_known_pos[m]);
+    end
     for (int i = 0; i < A_MAX; i++) begin
       a_mask_nxt[i] = (i < int'(i_core_res.job.a));
+      if (i_core_res.job.pbch && (i < PBCH_A)) a_mask_nxt[i] = !accept_known_pos[i];
     end
+    if (i_core_res.job.pbch) k_used_nxt = i_core_res.job.k - k_len_t'(known_count);
+    else k_used_nxt = i_core_res.job.k;
   end
 
   // Metric and RNTI index
@@ -139,7 +181,7 @@ module cmr_result_extract
       for (int c = 0; c < NUM_CHUNK; c++) begin
         if ((chunk_r == CHUNK_W'(c)) && (c * PI_PER_CYCLE + j < K_MAX)) begin
           pi_chunk[j] = i_pi[job_r.buf_sel][c*PI_PER_CYCLE+j];
-          k_ok[j] = ((c * PI_PER_CYCLE + j) < int'(job_r.k));
+          k_ok[j] = ((c * PI_PER_CYCLE + j) < int'(k_used_r));
         end
       end
     end
@@ -155,9 +197,38 @@ module cmr_result_extract
     end
   end
 
-  // Chunks for K information bits
-  assign chunk_count = CHUNK_W'((int'(job_r.k) + PI_PER_CYCLE - 1) / PI_PER_CYCLE);
-  assign chunk_last  = (chunk_r + 1'b1 >= chunk_count);
+  // Chunks for the decided bits
+  assign chunk_count = CHUNK_W'((int'(k_used_r) + PI_PER_CYCLE - 1) / PI_PER_CYCLE);
+  assign chunk_last = (chunk_r + 1'b1 >= chunk_count);
+
+  // Known bits over the CRC-input bits, and v' from the unscrambled a_25, a_26
+  assign job_pbch = i_pbch[job_r.buf_sel];
+
+  always_comb begin
+    crc_in = payload_r[PBCH_A-1:0] | (job_pbch.known_bits & job_pbch.known_pos);
+    vprime_nxt = {crc_in[PBCH_G_PERM[25]], crc_in[PBCH_G_PERM[26]]};
+  end
+
+  // First descrambling: a chip for each of the four values of v', then a mux
+  // per bit on the registered v'
+  assign scr_sel = (job_pbch.lmax == LMAX_64);
+
+  always_comb begin
+    for (int v = 0; v < NUM_VPRIME; v++) begin
+      for (int m = 0; m < PBCH_A; m++) begin
+        chip_of_v[v][m] = 1'b0;
+        for (int s = 0; s < 2; s++) begin
+          if ((scr_sel == 1'(s)) && PBCH_SCR_MASK[s][m] &&
+              (v * int'(PBCH_M[s]) + int'(PBCH_SCR_J[s][m]) < PBCH_CHIPS)) begin
+            chip_of_v[v][m] = job_pbch.chips[v*int'(PBCH_M[s])+int'(PBCH_SCR_J[s][m])];
+          end
+        end
+      end
+    end
+    chip = chip_of_v[vprime_r];
+    unscrambled = payload_r[PBCH_A-1:0] ^ chip;
+    for (int i = 0; i < PBCH_A; i++) pbch_payload[i] = unscrambled[PBCH_G_PERM[i]];
+  end
 
   // Sequence
   always_comb begin
@@ -165,7 +236,9 @@ module cmr_result_extract
     case (state_r)
       ST_IDLE: if (i_core_valid) state_nxt = ST_SUM;
       ST_SUM: state_nxt = found_r ? ST_SCATTER : ST_DONE;
-      ST_SCATTER: if (chunk_last) state_nxt = ST_DONE;
+      ST_SCATTER: if (chunk_last) state_nxt = job_r.pbch ? ST_KNOWN : ST_DONE;
+      ST_KNOWN: state_nxt = ST_UNSCRAMBLE;
+      ST_UNSCRAMBLE: state_nxt = ST_DONE;
       ST_DONE: if (i_take) state_nxt = ST_IDLE;
       default: state_nxt = ST_IDLE;
     endcase
@@ -193,6 +266,8 @@ module cmr_result_extract
       mask_r <= win_mask;
       info_r <= win_info;
       a_mask_r <= a_mask_nxt;
+      k_used_r <= k_used_nxt;
+      pbch_mask_r <= i_core_res.job.pbch ? accept_mask : '0;
       payload_r <= '0;
       chunk_r <= '0;
     end
@@ -206,6 +281,11 @@ module cmr_result_extract
       info_r <= info_r >> PI_PER_CYCLE;
       chunk_r <= chunk_r + 1'b1;
     end
+    if (state_r == ST_KNOWN) begin
+      payload_r[PBCH_A-1:0] <= crc_in;
+      vprime_r <= vprime_nxt;
+    end
+    if (state_r == ST_UNSCRAMBLE) payload_r[PBCH_A-1:0] <= pbch_payload;
   end
 
   // Outputs
@@ -219,6 +299,7 @@ module cmr_result_extract
   assign o_rnti = rnti_r;
   assign o_metric = metric_out_r;
   assign o_cycles = cycles_r;
+  assign o_pbch_mask = pbch_mask_r;
 
   // Payload bit a_i goes to beat i/64, bit 63 - i mod 64
   always_comb begin
@@ -228,18 +309,22 @@ module cmr_result_extract
     end
   end
 
-  // Fields of the core result that selection does not use
+  // Fields of the core result that selection does not use, and the mask that
+  // is read at accept
   logic unused_core;
-  assign unused_core = i_core_res.early_term;
+  assign unused_core = ^{i_core_res.early_term, job_pbch.mask};
 
 `ifndef SYNTHESIS
   logic [A_MAX-1:0] written_r;
   logic [A_MAX-1:0] written_now;
   logic [PI_PER_CYCLE-1:0] pi_in_range;
+  logic [PBCH_A-1:0] mask_through_g;
 
   always_comb begin
     for (int i = 0; i < A_MAX; i++) written_now[i] = a_mask_r[i] && |hit[i];
     for (int j = 0; j < PI_PER_CYCLE; j++) pi_in_range[j] = !k_ok[j] || (pi_chunk[j] < job_r.k);
+    mask_through_g = '0;
+    for (int i = 0; i < PBCH_A; i++) mask_through_g[PBCH_G_PERM[i]] = accept_mask[i];
   end
 
   always_ff @(posedge i_clk) begin
@@ -266,6 +351,9 @@ module cmr_result_extract
                    state_r == ST_SCATTER && chunk_last |=> (written_r == a_mask_r));
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cc_release |-> o_done);
+  a_pbch_known_is_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && i_core_res.job.pbch |-> (accept_known_pos == mask_through_g));
 `endif
 
 endmodule
