@@ -12,7 +12,9 @@ module cmr_result_cover
     input logic   [         1:0] i_ctx_aborted,
     input logic                  i_rec_valid,
     input logic                  i_rec_fire,
-    input logic   [WCOUNT_W-1:0] i_rec_count
+    input logic   [WCOUNT_W-1:0] i_rec_count,
+    input logic   [   RES_W-1:0] i_rec_beat0,
+    input logic   [   RES_W-1:0] i_rec_beat2
 );
 
   // Job record entering the FIFO, and its context's abort flag at that edge
@@ -45,6 +47,39 @@ module cmr_result_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rec_valid && !i_rec_fire && (i_rec_count > WCOUNT_W'(2)));
 
+  // PBCH records by status, and the v' read from a found block (a_25, a_26)
+  logic pbch_enter;
+  status_e pbch_status;
+  logic [1:0] vprime;
+
+  assign pbch_enter = i_rec_fire && (i_rec_beat0[63:60] == REC_PBCH);
+  assign pbch_status = status_e'(i_rec_beat0[59:58]);
+  assign vprime = i_rec_beat2[38:37];
+
+  cp_pbch_found :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pbch_enter && (pbch_status == ST_DCI));
+  cp_pbch_not_found :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pbch_enter && (pbch_status == ST_NO_DCI));
+  cp_pbch_deadline :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbch_enter && (pbch_status == ST_DEADLINE));
+  cp_pbch_aborted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbch_enter && (pbch_status == ST_ABORTED));
+
+  cp_pbch_vprime_0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbch_enter && (pbch_status == ST_DCI) && (vprime == 2'd0));
+  cp_pbch_vprime_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbch_enter && (pbch_status == ST_DCI) && (vprime == 2'd1));
+  cp_pbch_vprime_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbch_enter && (pbch_status == ST_DCI) && (vprime == 2'd2));
+  cp_pbch_vprime_3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbch_enter && (pbch_status == ST_DCI) && (vprime == 2'd3));
+
 endmodule
 
 bind cmr_result cmr_result_cover u_cover (
@@ -56,5 +91,7 @@ bind cmr_result cmr_result_cover u_cover (
     .i_ctx_aborted(i_ctx_aborted),
     .i_rec_valid  (rec_valid),
     .i_rec_fire   (fire),
-    .i_rec_count  (rec_count)
+    .i_rec_count  (rec_count),
+    .i_rec_beat0  (rec_data[0]),
+    .i_rec_beat2  (rec_data[2])
 );

@@ -23,7 +23,9 @@ module cmr_result_sva
 
   logic [RES_W-1:0] beat0;
   logic [RES_W-1:0] beat1;
+  logic [RES_W-1:0] beat2;
   logic rec_job;
+  logic rec_pbch;
   logic rec_summary;
   logic rec_overrun;
   status_e status;
@@ -33,7 +35,9 @@ module cmr_result_sva
 
   assign beat0 = i_beats[0][RES_W-1:0];
   assign beat1 = i_beats[1][RES_W-1:0];
+  assign beat2 = i_beats[2][RES_W-1:0];
   assign rec_job = i_fire && (beat0[63:60] == REC_JOB);
+  assign rec_pbch = i_fire && (beat0[63:60] == REC_PBCH);
   assign rec_summary = i_fire && (beat0[63:60] == REC_SUMMARY) && !beat0[57];
   assign rec_overrun = i_fire && (beat0[63:60] == REC_SUMMARY) && beat0[57];
   assign status = status_e'(beat0[59:58]);
@@ -56,6 +60,7 @@ module cmr_result_sva
   logic [1:0][5:0] dci_r;
   logic [1:0][5:0] deadline_r;
   logic [1:0][5:0] aborted_r;
+  logic [1:0][2:0] pbch_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -65,6 +70,7 @@ module cmr_result_sva
       dci_r <= '0;
       deadline_r <= '0;
       aborted_r <= '0;
+      pbch_r <= '0;
     end else begin
       if (rec_summary) begin
         owed_r <= i_overrun[head_ctx].pending;
@@ -73,10 +79,12 @@ module cmr_result_sva
         dci_r[head_ctx] <= '0;
         deadline_r[head_ctx] <= '0;
         aborted_r[head_ctx] <= '0;
+        pbch_r[head_ctx] <= '0;
       end
       if (rec_overrun) owed_r <= 1'b0;
-      if (rec_job) begin
-        if (status == ST_DCI) dci_r[head_ctx] <= dci_r[head_ctx] + 6'd1;
+      if (rec_job && (status == ST_DCI)) dci_r[head_ctx] <= dci_r[head_ctx] + 6'd1;
+      if (rec_pbch && (status == ST_DCI)) pbch_r[head_ctx] <= pbch_r[head_ctx] + 3'd1;
+      if (rec_job || rec_pbch) begin
         if (status == ST_DEADLINE) deadline_r[head_ctx] <= deadline_r[head_ctx] + 6'd1;
         if (status == ST_ABORTED) aborted_r[head_ctx] <= aborted_r[head_ctx] + 6'd1;
       end
@@ -91,15 +99,17 @@ module cmr_result_sva
 
   r_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fire |-> rec_job || rec_summary || rec_overrun)
+    i_fire |-> rec_job || rec_pbch || rec_summary || rec_overrun)
   else $error("record of unknown type");
 
   r_token_per_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rec_job || rec_summary) |-> take)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rec_job || rec_pbch || rec_summary) |-> take)
   else $error("record without its close token");
 
   r_record_per_token :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> rec_job || rec_summary)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take |-> rec_job || rec_pbch || rec_summary)
   else $error("close token taken without its record");
 
   r_overrun_due :
@@ -108,8 +118,24 @@ module cmr_result_sva
 
   r_job_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_job |-> (i_close.kind != CLOSE_SUMMARY) && (beat0[23:18] == i_close.job.job))
+    rec_job || rec_pbch |-> (i_close.kind != CLOSE_SUMMARY) && (beat0[23:18] == i_close.job.job))
   else $error("job record out of token order");
+
+  r_record_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_job || rec_pbch |-> (rec_pbch == i_close.job.pbch))
+  else $error("PBCH job without a PBCH record, or the reverse");
+
+  // Three beats, beat 2 zero for DEADLINE and ABORTED and PAYLOAD zero unless FOUND
+  r_pbch_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_pbch |-> (i_count == WCOUNT_W'(PBCH_REC_BEATS)) &&
+                 (beat0[13:12] == i_close.job.desc[1:0]) && (beat0[2:0] == i_close.job.v) &&
+                 (beat1[63:56] == pay_len_t'(PBCH_A)) &&
+                 ((status == ST_DCI) || (beat2[63:32] == '0)) &&
+                 (((status != ST_DEADLINE) && (status != ST_ABORTED)) || (beat2 == '0)) &&
+                 ((status == ST_DCI) || (beat1[35:16] == '0)))
+  else $error("PBCH record fields");
 
   r_decode_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -118,7 +144,7 @@ module cmr_result_sva
 
   r_abort_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_job && i_ctx_aborted[i_close.job.ctx] |-> status == ST_ABORTED)
+    (rec_job || rec_pbch) && i_ctx_aborted[i_close.job.ctx] |-> status == ST_ABORTED)
   else $error("record of an aborted context posted with a result");
 
   r_summary_record :
@@ -126,7 +152,7 @@ module cmr_result_sva
     rec_summary |-> (i_close.kind == CLOSE_SUMMARY) && (beat0[55:40] == i_close.slot_seq) &&
                     (beat0[39:24] == i_close.generation) && (beat0[23:18] == i_close.jobs) &&
                     (beat0[17:12] == dci_r[head_ctx]) && (beat0[11:6] == deadline_r[head_ctx]) &&
-                    (beat0[5:0] == aborted_r[head_ctx]))
+                    (beat0[5:0] == aborted_r[head_ctx]) && (beat1[34:32] == pbch_r[head_ctx]))
   else $error("summary does not match its slot's records");
 
   r_overrun_record :
@@ -141,9 +167,6 @@ module cmr_result_sva
     i_ctx_free == ((rec_summary && !i_overrun[head_ctx].pending) ? (2'b01 << head_ctx) :
                    rec_overrun ? (2'b01 << owed_ctx_r) : 2'b00))
   else $error("context released before or after its last record");
-
-  logic unused;
-  assign unused = ^beat1;
 
 endmodule
 
