@@ -12,6 +12,7 @@ module cmr_fv_result
     input close_kind_e       i_kind,
     input logic              i_deadline,
     input logic        [1:0] i_pay_pick,
+    input logic              i_pbch_job,
     input logic              i_short,
     input logic              i_abort,
     input logic              i_drop,
@@ -27,6 +28,7 @@ module cmr_fv_result
     input logic [LMAX-1:0][PM_W-1:0] i_core_metric,
     input logic [LMAX-1:0][K_MAX-1:0] i_core_info,
     input logic [1:0][K_MAX-1:0][7:0] i_pi,
+    input pbch_buf_t [1:0] i_pbch,
 
     // Result sink
     input logic i_res_tready
@@ -72,6 +74,7 @@ module cmr_fv_result
       .o_core_ready (core_ready),
       .i_core_res   (core_res),
       .i_pi         (i_pi),
+      .i_pbch       (i_pbch),
       .o_cc_release (cc_release),
       .i_ctx_aborted(ctx_aborted_r),
       .i_ctx_cfg    (i_ctx_cfg),
@@ -120,6 +123,13 @@ module cmr_fv_result
       default: token.job.a = pay_len_t'(140);
     endcase
     token.job.k = token.job.a + k_len_t'(CRC_W);
+    if (i_pbch_job) begin
+      token.job.pbch = 1'b1;
+      token.job.desc = desc_idx_t'(i_pay_pick);
+      token.job.a = pay_len_t'(PBCH_A);
+      token.job.k = k_len_t'(PBCH_K);
+      token.job.v = {1'b0, i_pay_pick};
+    end
     token.job.buf_sel = buf_r;
     token.status = (i_kind == CLOSE_RETIRE) ? (i_deadline ? ST_DEADLINE : ST_ABORTED) : ST_DCI;
     if (i_kind == CLOSE_SUMMARY) begin
@@ -248,6 +258,7 @@ module cmr_fv_result
   logic [RES_W-1:0] beat0;
   logic [RES_W-1:0] beat1;
   logic rec_job;
+  logic rec_pbch;
   logic rec_summary;
   logic rec_overrun;
   status_e rec_status;
@@ -260,6 +271,7 @@ module cmr_fv_result
   assign beat0 = rec_beats[0][RES_W-1:0];
   assign beat1 = rec_beats[1][RES_W-1:0];
   assign rec_job = rec_fire && (beat0[63:60] == REC_JOB);
+  assign rec_pbch = rec_fire && (beat0[63:60] == REC_PBCH);
   assign rec_summary = rec_fire && (beat0[63:60] == REC_SUMMARY) && !beat0[57];
   assign rec_overrun = rec_fire && (beat0[63:60] == REC_SUMMARY) && beat0[57];
   assign rec_status = status_e'(beat0[59:58]);
@@ -273,6 +285,7 @@ module cmr_fv_result
   logic [1:0][5:0] dci_tally_r;
   logic [1:0][5:0] deadline_tally_r;
   logic [1:0][5:0] abort_tally_r;
+  logic [1:0][2:0] pbch_tally_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -282,6 +295,7 @@ module cmr_fv_result
       dci_tally_r <= '0;
       deadline_tally_r <= '0;
       abort_tally_r <= '0;
+      pbch_tally_r <= '0;
     end else begin
       if (rec_summary) begin
         owed_r <= overrun_r[head_ctx].pending;
@@ -290,10 +304,13 @@ module cmr_fv_result
         dci_tally_r[head_ctx] <= '0;
         deadline_tally_r[head_ctx] <= '0;
         abort_tally_r[head_ctx] <= '0;
+        pbch_tally_r[head_ctx] <= '0;
       end
       if (rec_overrun) owed_r <= 1'b0;
-      if (rec_job) begin
-        if (rec_status == ST_DCI) dci_tally_r[head_ctx] <= dci_tally_r[head_ctx] + 6'd1;
+      if (rec_job && (rec_status == ST_DCI)) dci_tally_r[head_ctx] <= dci_tally_r[head_ctx] + 6'd1;
+      if (rec_pbch && (rec_status == ST_DCI))
+        pbch_tally_r[head_ctx] <= pbch_tally_r[head_ctx] + 3'd1;
+      if (rec_job || rec_pbch) begin
         if (rec_status == ST_DEADLINE)
           deadline_tally_r[head_ctx] <= deadline_tally_r[head_ctx] + 6'd1;
         if (rec_status == ST_ABORTED) abort_tally_r[head_ctx] <= abort_tally_r[head_ctx] + 6'd1;
@@ -320,29 +337,39 @@ module cmr_fv_result
   assert property (@(posedge i_clk) !rec_fire || whole);
 
   f_record_kind :
-  assert property (@(posedge i_clk) !rec_fire || rec_job || rec_summary || rec_overrun);
+  assert property (@(posedge i_clk) !rec_fire || rec_job || rec_pbch || rec_summary || rec_overrun);
 
   // One record per token, taken in the record's cycle, the overrun record aside
   f_token_taken :
-  assert property (@(posedge i_clk) !i_rst_n || (take == (rec_job || rec_summary)));
+  assert property (@(posedge i_clk) !i_rst_n || (take == (rec_job || rec_pbch || rec_summary)));
 
   f_overrun_due :
   assert property (@(posedge i_clk) !rec_fire || (rec_overrun == owed_r));
 
   f_job_record :
   assert property (@(posedge i_clk)
-    !rec_job || ((close_head.kind != CLOSE_SUMMARY) && (beat0[23:18] == close_head.job.job) &&
-                 (beat0[55:40] == i_ctx_cfg[head_ctx].slot_seq) &&
-                 (beat0[39:24] == i_ctx_cfg[head_ctx].generation)));
+    !(rec_job || rec_pbch) ||
+    ((close_head.kind != CLOSE_SUMMARY) && (beat0[23:18] == close_head.job.job) &&
+     (rec_pbch == close_head.job.pbch) && (beat0[55:40] == i_ctx_cfg[head_ctx].slot_seq) &&
+     (beat0[39:24] == i_ctx_cfg[head_ctx].generation)));
 
   f_job_length :
   assert property (@(posedge i_clk)
     !rec_job || (rec_count == ((rec_status == ST_DCI) ? 3'd2 + pay_beats : 3'd2)));
 
+  // PBCH records are three beats whatever their status, beat 2 zero unless decoded
+  f_pbch_record :
+  assert property (@(posedge i_clk)
+    !rec_pbch || ((rec_count == 3'(PBCH_REC_BEATS)) &&
+                  (beat0[13:12] == close_head.job.desc[1:0]) &&
+                  (beat0[2:0] == close_head.job.v) &&
+                  (((rec_status != ST_DEADLINE) && (rec_status != ST_ABORTED)) ||
+                   (rec_beats[2][RES_W-1:0] == '0))));
+
   // Status after the abort check of the record's own cycle
   f_job_status :
   assert property (@(posedge i_clk)
-    !rec_job ||
+    !(rec_job || rec_pbch) ||
     (ctx_aborted_r[head_ctx] ? (rec_status == ST_ABORTED) :
      (close_head.kind == CLOSE_RETIRE) ? (rec_status == close_head.status) :
      (rec_status != ST_DEADLINE)));
@@ -362,7 +389,8 @@ module cmr_fv_result
                      (beat0[58] == ctx_aborted_r[head_ctx]) &&
                      (beat0[17:12] == dci_tally_r[head_ctx]) &&
                      (beat0[11:6] == deadline_tally_r[head_ctx]) &&
-                     (beat0[5:0] == abort_tally_r[head_ctx])));
+                     (beat0[5:0] == abort_tally_r[head_ctx]) &&
+                     (beat1[34:32] == pbch_tally_r[head_ctx])));
 
   f_overrun_record :
   assert property (@(posedge i_clk)
