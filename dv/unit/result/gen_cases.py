@@ -9,7 +9,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from cmrmodel import construct, records  # noqa: E402
+from cmrmodel import construct, pbch, records  # noqa: E402
 from cmrmodel.decoder import select_output  # noqa: E402
 
 LMAX = 8
@@ -21,20 +21,31 @@ SIZES = (12, 40, 64, 65, 140)
 CLOSE_DECODE, CLOSE_RETIRE, CLOSE_SUMMARY = 0, 1, 2
 LIST_CODES = {2: 1, 4: 2, 8: 3}
 
+# PBCH code, L_max codes and payload bits
+PBCH_A = 32
+PBCH_K = 56
+LMAX_CODES = (0, 1, 2)
+SFN_BITS = (1, 2, 3, 4, 5, 6, 24, 25, 26, 27)
+HALF_FRAME = 28
+SFN_HRF_MASK = sum(1 << i for i in SFN_BITS + (HALF_FRAME,))
+
 # The testbench adds these discarded beats to an overrun entry after its slot's summary
 OVERRUN_LATE_BEATS = 7
 
 # Packed layouts of the package types, most significant field first
 JOB_T = [("ctx", 1), ("job", 6), ("desc", 6), ("css", 1), ("cce", 7), ("al", 3),
          ("size_idx", 2), ("a", 8), ("k", 8), ("e", 11), ("n_log", 4), ("cinit", 31),
-         ("rnti_mask", 8), ("list_code", 2), ("et_en", 1), ("buf_sel", 1)]
+         ("rnti_mask", 8), ("list_code", 2), ("et_en", 1), ("pbch", 1), ("v", 3), ("buf_sel", 1)]
 JOB_W = sum(w for _, w in JOB_T)
 CLOSE_W = 2 + 2 + JOB_W + 1 + 16 + 16 + 6 + 10 + 16 + 1
 CORE_W = JOB_W + 1 + 1 + 16 + 24 + LMAX + LMAX + LMAX * 8 + LMAX * 12 + LMAX * K_MAX
 GLOB_W = 2 + 2 + 1 + 16 + 20
-CFG_W = 16 + 16 + GLOB_W + 8 * 16
+PBCH_CFG_W = 10 + 2 + 32 + 32
+CFG_W = 16 + 16 + GLOB_W + 8 * 16 + PBCH_CFG_W
 OVR_W = 1 + 16 + 16 + 16
 PI_TABLE_W = K_MAX * PI_W
+PBCH_CHIPS = 116
+PBCH_BUF_W = 2 + 32 + 32 + 32 + PBCH_CHIPS
 
 
 class Packer:
@@ -49,6 +60,10 @@ class Packer:
         self.value = (self.value << width) | value
         self.width += width
         return self
+
+
+def bits_int(bits):
+    return sum(int(bit) << i for i, bit in enumerate(bits))
 
 
 def hexw(value, width):
@@ -77,6 +92,8 @@ class RecordJob:
 class Scenario:
     def __init__(self, rng, name):
         self.rng = rng
+        # PBCH draws come from their own stream, so the PDCCH scenarios keep their values
+        self.prng = random.Random(rng.randrange(1 << 30))
         self.name = name
         self.lines = []
         self.beats = []
@@ -84,6 +101,7 @@ class Scenario:
         self.core_results = 0
         self.records = 0
         self.dcis = 0
+        self.pbchs = 0
         self.summaries = 0
         self.buf_sel = 0
         self.slot_seq = rng.randrange(1 << 16)
@@ -93,8 +111,9 @@ class Scenario:
         self.cfg = [None, None]
 
     # Context setup, applied by the testbench once earlier tokens are consumed
-    def open_slot(self, overrun=None):
+    def open_slot(self, overrun=None, pbch_cfg=None):
         rng = self.rng
+        prng = self.prng
         ctx = self.ctx
         self.slot_seq = (self.slot_seq + 1) & 0xFFFF
         if rng.random() < 0.3:
@@ -105,14 +124,21 @@ class Scenario:
         cfg = Packer().add(self.generation, 16).add(self.slot_seq, 16).add(glob.value, GLOB_W)
         for r in reversed(range(8)):
             cfg.add(rntis[r], 16)
-        self.cfg[ctx] = {"rntis": rntis, "slot": self.slot_seq, "gen": self.generation}
+        pcfg = dict(pbch_cfg) if pbch_cfg else {}
+        pcfg.setdefault("n_id", prng.randrange(1008))
+        pcfg.setdefault("lmax", prng.choice(LMAX_CODES))
+        pcfg.setdefault("mask", prng.choice((0, SFN_HRF_MASK, prng.randrange(1 << 32))))
+        pcfg.setdefault("kval", prng.randrange(1 << 32))
+        cfg.add(pcfg["n_id"], 10).add(pcfg["lmax"], 2).add(pcfg["mask"], 32).add(pcfg["kval"], 32)
+        self.cfg[ctx] = {"rntis": rntis, "slot": self.slot_seq, "gen": self.generation,
+                         "pbch": pcfg, "tables": None}
         self.lines.append(f"G {ctx} {hexw(cfg.value, CFG_W)}")
         entry = overrun or {"pending": 0, "first_seq": 0, "count": 0, "beats": 0}
         ovr = Packer().add(entry["pending"], 1).add(entry["first_seq"], 16)
         ovr.add(entry["count"], 16).add(entry["beats"], 16)
         self.lines.append(f"O {ctx} {hexw(ovr.value, OVR_W)}")
-        self.slot = {"ctx": ctx, "dci": 0, "deadline": 0, "aborts": 0, "jobs": 0,
-                     "overrun": entry}
+        self.slot = {"ctx": ctx, "dci": 0, "deadline": 0, "aborts": 0, "pbchs": 0, "jobs": 0,
+                     "pbch_jobs": 0, "overrun": entry}
 
     def random_job(self, index, a=None):
         rng = self.rng
@@ -122,7 +148,8 @@ class Scenario:
                 "cce": rng.randrange(96), "al": al, "size_idx": rng.randrange(4), "a": a,
                 "k": a + CRC_W, "e": 108 << al, "n_log": rng.randrange(5, 10),
                 "cinit": rng.randrange(1 << 31), "rnti_mask": rng.randrange(1, 256),
-                "list_code": rng.choice((1, 2, 3)), "et_en": rng.randrange(2), "buf_sel": 0}
+                "list_code": rng.choice((1, 2, 3)), "et_en": rng.randrange(2), "pbch": 0, "v": 0,
+                "buf_sel": 0}
 
     def close_token(self, kind, status, job, extra=None):
         extra = extra or {}
@@ -143,12 +170,15 @@ class Scenario:
         self.aborted[ctx] = True
         self.lines.append(f"A {ctx} {after_token}")
 
-    def add_record(self, beats, status=None):
+    def add_record(self, beats, status=None, is_pbch=False):
         for b, beat in enumerate(beats):
             self.beats.append((int(b == len(beats) - 1), beat))
         if status is not None:
             self.records += 1
-            if status == records.DCI:
+            if status == records.DCI and is_pbch:
+                self.pbchs += 1
+                self.slot["pbchs"] += 1
+            elif status == records.DCI:
                 self.dcis += 1
                 self.slot["dci"] += 1
             elif status == records.DEADLINE:
@@ -186,27 +216,11 @@ class Scenario:
         pi = [int(x) for x in construct.pi_table(k)] if rng.random() < 0.5 else rng.sample(range(k), k)
         cycles = rng.randrange(1 << 16)
 
-        core = Packer().add(pack_job(job), JOB_W).add(int(aborted_core), 1)
-        core.add(int(kind == "early_term"), 1).add(cycles, 16).add(offset, 24)
-        core.add(sum(o << s for s, o in enumerate(occupied)), LMAX)
-        core.add(sum(v << s for s, v in enumerate(alive)), LMAX)
-        for s in reversed(range(LMAX)):
-            core.add(mask[s], 8)
-        for s in reversed(range(LMAX)):
-            core.add(metric[s], 12)
-        for s in reversed(range(LMAX)):
-            core.add(sum(bit << i for i, bit in enumerate(info[s])), K_MAX)
-        assert core.width == CORE_W
-        table = Packer()
-        for entry in reversed(range(K_MAX)):
-            table.add(pi[entry] if entry < k else rng.randrange(256), PI_W)
-
-        token = self.close_token(CLOSE_DECODE, 0, job)
-        self.lines.append(f"R {hexw(core.value, CORE_W)} {hexw(table.value, PI_TABLE_W)}")
-        self.core_results += 1
-
         report = {"aborted": aborted_core, "occupied": occupied, "alive": alive,
                   "metric": metric, "mask": mask, "info": info, "offset": offset}
+        token = self.close_token(CLOSE_DECODE, 0, job)
+        self.core_line(job, report, kind == "early_term", cycles, pi, self.prng.randrange(1 << PBCH_BUF_W))
+
         out = select_output(report, {"k": k, "a": a, "pi": pi}, self.cfg[self.ctx]["rntis"])
         status = records.DCI if out["status"] == "DCI" else records.NO_DCI
         if aborted_core or self.aborted[self.ctx]:
@@ -217,6 +231,124 @@ class Scenario:
                                    None if out["payload"] is None else list(out["payload"]))
         self.add_record(beats, status)
         self.slot["jobs"] += 1
+        return token
+
+    def core_line(self, job, report, early_term, cycles, pi, pbch_buf, rng=None):
+        """Core result, pi table (random past its used entries) and PBCH buffer part."""
+        rng = rng or self.rng
+        core = Packer().add(pack_job(job), JOB_W).add(int(report["aborted"]), 1)
+        core.add(int(early_term), 1).add(cycles, 16).add(report["offset"], 24)
+        core.add(sum(o << s for s, o in enumerate(report["occupied"])), LMAX)
+        core.add(sum(v << s for s, v in enumerate(report["alive"])), LMAX)
+        for s in reversed(range(LMAX)):
+            core.add(report["mask"][s], 8)
+        for s in reversed(range(LMAX)):
+            core.add(report["metric"][s], 12)
+        for s in reversed(range(LMAX)):
+            core.add(bits_int(report["info"][s]), K_MAX)
+        assert core.width == CORE_W
+        table = Packer()
+        for entry in reversed(range(K_MAX)):
+            table.add(pi[entry] if entry < len(pi) else rng.randrange(256), PI_W)
+        self.lines.append(f"R {hexw(core.value, CORE_W)} {hexw(table.value, PI_TABLE_W)} "
+                          f"{hexw(pbch_buf, PBCH_BUF_W)}")
+        self.core_results += 1
+
+    # PBCH jobs
+    def pbch_token_job(self, index, desc=None, v=None):
+        prng = self.prng
+        pcfg = self.cfg[self.ctx]["pbch"]
+        v = prng.randrange(8) if v is None else v
+        if pcfg["lmax"] == 0:
+            v &= 3
+        desc = prng.randrange(4) if desc is None else desc
+        return {"ctx": self.ctx, "job": index, "desc": desc, "css": 0, "cce": prng.randrange(89),
+                "al": 3, "size_idx": 0, "a": PBCH_A, "k": PBCH_K, "e": 864, "n_log": 9,
+                "cinit": pcfg["n_id"], "rnti_mask": 1, "list_code": prng.choice((1, 2, 3)),
+                "et_en": prng.randrange(2), "pbch": 1, "v": v, "buf_sel": 0}
+
+    def pbch_tables(self):
+        cfg = self.cfg[self.ctx]
+        if cfg["tables"] is None:
+            pcfg = cfg["pbch"]
+            cfg["tables"] = pbch.tables(pcfg["n_id"], pcfg["lmax"], pcfg["mask"], pcfg["kval"])
+        return cfg["tables"]
+
+    def pbch_job(self, index, kind="found", payload=None, aborted_core=False, desc=None, v=None):
+        """A decoded PBCH job. The winning path of a found block carries the decided
+        bits of payload (random when None), its other paths random bits."""
+        prng = self.prng
+        pcfg = self.cfg[self.ctx]["pbch"]
+        job = self.pbch_token_job(index, desc, v)
+        job["buf_sel"] = self.buf_sel
+        self.buf_sel ^= 1
+        tabs = self.pbch_tables()
+        pi = [int(x) for x in tabs["pi"]]
+        buf = tabs["pbch_buf"]
+        size = {1: 2, 2: 4, 3: 8}[job["list_code"]]
+        occupied = [0] * LMAX
+        alive = [0] * LMAX
+        metric = [0] * LMAX
+        mask = [0] * LMAX
+        info = [[0] * len(pi) for _ in range(LMAX)]
+        offset = prng.choice((0, prng.randrange(1 << 16), prng.randrange(1 << 24)))
+        if payload is None:
+            payload = prng.randrange(1 << PBCH_A)
+        crc_in = [int(x) for x in pbch.crc_input(payload, pcfg["n_id"], pcfg["lmax"])]
+        if not aborted_core:
+            used = prng.randrange(1, size + 1)
+            for s in range(used):
+                occupied[s] = 1
+                alive[s] = int(kind == "found" and (s == 0 or prng.random() < 0.5))
+                metric[s] = prng.choice((prng.randrange(1 << 12), 0, (1 << 12) - 1))
+                mask[s] = 1 if alive[s] else 0
+                info[s] = [prng.randrange(2) for _ in pi]
+            # The path that will win carries the block's own CRC-input bits
+            live = [s for s in range(LMAX) if occupied[s] and alive[s]]
+            if live:
+                best = min(live, key=lambda s: (metric[s], s))
+                info[best] = [crc_in[p] if p < PBCH_A else prng.randrange(2) for p in pi]
+        else:
+            offset = 0
+        cycles = prng.randrange(1 << 16)
+        report = {"aborted": aborted_core, "occupied": occupied, "alive": alive,
+                  "metric": metric, "mask": mask, "info": info, "offset": offset}
+        buf_bits = Packer().add(buf["lmax"], 2).add(buf["mask"], 32).add(buf["known_pos"], 32)
+        buf_bits.add(buf["known_bits"], 32).add(buf["chips"], PBCH_CHIPS)
+        token = self.close_token(CLOSE_DECODE, 0, job)
+        self.core_line(job, report, False, cycles, pi, buf_bits.value, prng)
+
+        out = select_output(report, {"k": PBCH_K, "a": PBCH_A, "pi": pi},
+                            self.cfg[self.ctx]["rntis"])
+        status = records.DCI if out["status"] == "DCI" else records.NO_DCI
+        if aborted_core or self.aborted[self.ctx]:
+            status = records.ABORTED
+        found_payload = 0
+        if status == records.DCI:
+            found_payload = int(pbch.extract(info[out["slot"]], tabs))
+            # The model must give back the block when the known values agree with it
+            applied = buf["mask"]
+            if (payload ^ pcfg["kval"]) & applied == 0 and found_payload != payload:
+                raise SystemExit(f"{self.name}: model extract gives {found_payload:08x} "
+                                 f"for block {payload:08x}")
+        self.add_pbch_record(job, status, found_payload, buf["mask"], out["metric"], cycles)
+        return token
+
+    def add_pbch_record(self, job, status, payload=0, mask=0, metric=0, cycles=0):
+        cfg = self.cfg[self.ctx]
+        beats = records.pbch_record(cfg["slot"], cfg["gen"], job["job"], job["desc"], job["cce"],
+                                    job["v"], cfg["pbch"]["lmax"], status, payload, mask, metric,
+                                    cycles)
+        self.add_record(beats, status, is_pbch=True)
+        self.slot["jobs"] += 1
+        self.slot["pbch_jobs"] += 1
+
+    def pbch_retire(self, index, status):
+        job = self.pbch_token_job(index)
+        token = self.close_token(CLOSE_RETIRE, status, job)
+        if self.aborted[self.ctx]:
+            status = records.ABORTED
+        self.add_pbch_record(job, status)
         return token
 
     def retire_job(self, index, status):
@@ -242,7 +374,8 @@ class Scenario:
         self.add_record(records.summary_record(
             extra["slot_seq"], extra["generation"], jobs=jobs, dcis=slot["dci"],
             deadline=slot["deadline"], aborts=slot["aborts"], beats=extra["beats"],
-            skipped=extra["skipped"], short=bool(extra["short"]), aborted=self.aborted[ctx]))
+            skipped=extra["skipped"], short=bool(extra["short"]), aborted=self.aborted[ctx],
+            pbchs=slot["pbchs"]))
         self.summaries += 1
         entry = slot["overrun"]
         if entry["pending"]:
@@ -264,9 +397,9 @@ class Scenario:
 
     def write(self, folder):
         with open(os.path.join(folder, f"{self.name}.scn"), "w") as out:
-            out.write(f"W {CLOSE_W} {CORE_W} {CFG_W} {OVR_W} {PI_TABLE_W}\n")
+            out.write(f"W {CLOSE_W} {CORE_W} {CFG_W} {OVR_W} {PI_TABLE_W} {PBCH_BUF_W}\n")
             out.write(f"N {len(self.beats)} {self.records} {self.dcis} {self.summaries} "
-                      f"{self.core_results}\n")
+                      f"{self.core_results} {self.pbchs}\n")
             for line in self.lines:
                 out.write(line + "\n")
             out.write("X\n")
@@ -275,13 +408,17 @@ class Scenario:
                 out.write(f"{last} {beat:016x}\n")
 
 
-def random_slot(scn, max_jobs=6, abort_rate=0.0):
+def random_slot(scn, max_jobs=6, abort_rate=0.0, pbch_max=0):
     rng = scn.rng
     scn.open_slot(scn.random_overrun())
     decoded = rng.randrange(0, max_jobs + 1)
     retired = rng.randrange(0, 3)
+    pbch_jobs = scn.prng.randrange(0, pbch_max + 1) if pbch_max else 0
     abort_at = None
-    if rng.random() < abort_rate and decoded + retired > 1:
+    if pbch_max:
+        if scn.prng.random() < abort_rate and decoded + retired + pbch_jobs > 1:
+            abort_at = scn.prng.randrange(decoded + retired + pbch_jobs - 1)
+    elif rng.random() < abort_rate and decoded + retired > 1:
         abort_at = rng.randrange(decoded + retired - 1)
     index = 0
     for _ in range(decoded):
@@ -290,12 +427,128 @@ def random_slot(scn, max_jobs=6, abort_rate=0.0):
         if abort_at == index:
             scn.schedule_abort(scn.ctx, token)
         index += 1
+    # PBCH jobs follow the PDCCH jobs, and retired jobs come after every decoded one
+    pbch_retired = pbch_jobs if retired else scn.prng.randrange(0, pbch_jobs + 1)
+    for n in range(pbch_jobs - pbch_retired):
+        kind = scn.prng.choice(("found", "found", "not_found"))
+        token = scn.pbch_job(index, kind, aborted_core=scn.prng.random() < 0.1, desc=n)
+        if abort_at == index:
+            scn.schedule_abort(scn.ctx, token)
+        index += 1
     for _ in range(retired):
         token = scn.retire_job(index, rng.choice((records.DEADLINE, records.ABORTED)))
         if abort_at == index:
             scn.schedule_abort(scn.ctx, token)
         index += 1
+    for _ in range(pbch_retired):
+        token = scn.pbch_retire(index, scn.prng.choice((records.DEADLINE, records.ABORTED)))
+        if abort_at == index:
+            scn.schedule_abort(scn.ctx, token)
+        index += 1
     scn.summary()
+
+
+def pbch_slot(scn, pcfg, kinds, payloads=None, dci_jobs=0):
+    """A slot with some PDCCH jobs and then its PBCH jobs, one per entry of kinds."""
+    scn.open_slot(pbch_cfg=pcfg)
+    index = 0
+    for _ in range(dci_jobs):
+        scn.decode_job(index, "dci")
+        index += 1
+    for n, kind in enumerate(kinds):
+        payload = payloads[n] if payloads else None
+        if kind in ("deadline", "aborted"):
+            scn.pbch_retire(index, records.DEADLINE if kind == "deadline" else records.ABORTED)
+        else:
+            scn.pbch_job(index, "not_found" if kind == "not_found" else "found", payload,
+                         aborted_core=(kind == "core_aborted"), desc=n)
+        index += 1
+    scn.summary()
+
+
+def block_with(rng, known_mask, known_val, vprime=None):
+    """A random block that agrees with the known values, with a_25 a_26 set to v'."""
+    payload = (rng.randrange(1 << PBCH_A) & ~known_mask) | (known_val & known_mask)
+    if vprime is not None:
+        payload = (payload & ~(3 << 25)) | ((vprime >> 1) << 25) | ((vprime & 1) << 26)
+    return payload
+
+
+def sfn_block(mib, sfn, half_frame, tail):
+    """Payload bits from the MIB bits (a_0, a_7 to a_23), the SFN, the half-frame bit
+    and a_29 to a_31."""
+    payload = mib & ~(0x7E | (0xFF << 24))
+    for b in range(6):
+        payload |= ((sfn >> (9 - b)) & 1) << (1 + b)
+    for b in range(4):
+        payload |= ((sfn >> (3 - b)) & 1) << (24 + b)
+    return payload | (half_frame << HALF_FRAME) | (tail << 29)
+
+
+def pbch_scenarios(rng, out):
+    # Every L_max, with and without v' known, each v', found and not
+    scn = Scenario(rng, "pbch")
+    prng = scn.prng
+    masks = {
+        "none": 0,
+        "sfn_hrf": SFN_HRF_MASK,
+        "no_a25": SFN_HRF_MASK & ~(1 << 25),
+        "no_a26": SFN_HRF_MASK & ~(1 << 26),
+        "unscrambled_only": (1 << 25) | (1 << 28) | (7 << 29),
+        "all": (1 << PBCH_A) - 1,
+        "random": prng.randrange(1 << PBCH_A),
+    }
+    for lmax in LMAX_CODES:
+        for name, mask in masks.items():
+            kval = prng.randrange(1 << PBCH_A)
+            pcfg = {"n_id": prng.choice((0, 1007, prng.randrange(1008))), "lmax": lmax,
+                    "mask": mask, "kval": kval}
+            payloads = [block_with(prng, mask, kval, v) for v in range(4)]
+            pbch_slot(scn, pcfg, ("found",) * 4, payloads, dci_jobs=prng.randrange(3))
+        pcfg = {"n_id": prng.randrange(1008), "lmax": lmax, "mask": SFN_HRF_MASK,
+                "kval": prng.randrange(1 << PBCH_A)}
+        pbch_slot(scn, pcfg, ("not_found", "core_aborted", "deadline", "aborted"), dci_jobs=1)
+
+    # A known value that contradicts the block: the result is read from the known value
+    pcfg = {"n_id": 77, "lmax": 1, "mask": SFN_HRF_MASK, "kval": 0}
+    pbch_slot(scn, pcfg, ("found", "found"), [(1 << 24) | (1 << 3), 1 << 25])
+
+    # Known bits whose chips are 1: N_ID 2, L_max 8, SFN 8, every SFN bit and the
+    # half-frame bit known (SFN bit 3 at CRC-input position 10, chip c(8) = 1)
+    for half_frame in (0, 1):
+        block = sfn_block(prng.randrange(1 << PBCH_A), 8, half_frame, prng.randrange(8))
+        pcfg = {"n_id": 2, "lmax": 1, "mask": SFN_HRF_MASK, "kval": block}
+        pbch_slot(scn, pcfg, ("found",) * 4, [block] * 4)
+    scn.write(out)
+
+    # Abort taking effect at every position of a slot that ends in PBCH jobs
+    scn = Scenario(rng, "pbch_abort")
+    for position in range(7):
+        scn.open_slot()
+        for index in range(6):
+            if index < 2:
+                token = scn.decode_job(index, "dci", scn.prng.choice(SIZES))
+            elif index < 5:
+                token = scn.pbch_job(index, "found", desc=index - 2)
+            else:
+                token = scn.pbch_retire(index, records.DEADLINE)
+            if index == position:
+                scn.schedule_abort(scn.ctx, token)
+        scn.summary()
+    scn.write(out)
+
+    # Random traffic with PBCH jobs at the end of most slots
+    scn = Scenario(rng, "pbch_random")
+    for _ in range(30):
+        random_slot(scn, abort_rate=0.3, pbch_max=4)
+    scn.write(out)
+
+    # Latency of one found PBCH block with nothing known, the longest restore
+    scn = Scenario(rng, "pbch_latency")
+    scn.open_slot(pbch_cfg={"n_id": 1007, "lmax": 2, "mask": 0, "kval": 0})
+    scn.pbch_job(0, "found")
+    scn.summary()
+    scn.write(out)
 
 
 def main():
@@ -371,6 +624,8 @@ def main():
     scn.decode_job(0, "dci", 140)
     scn.summary()
     scn.write(args.out)
+
+    pbch_scenarios(rng, args.out)
 
 
 if __name__ == "__main__":

@@ -6,6 +6,7 @@ module tb_result;
   localparam int unsigned PI_TABLE_W = K_MAX * 8;
   localparam int unsigned CFG_W = $bits(slot_cfg_t);
   localparam int unsigned OVR_W = $bits(overrun_t);
+  localparam int unsigned PBCH_BUF_W = $bits(pbch_buf_t);
   localparam int unsigned OVERRUN_LATE_BEATS = 7;
 
   typedef struct {
@@ -26,6 +27,7 @@ module tb_result;
   logic core_ready;
   core_res_t core_res;
   logic [1:0][K_MAX-1:0][7:0] pi;
+  pbch_buf_t [1:0] pbch_buf;
   logic cc_release;
   logic [1:0] ctx_aborted;
   slot_cfg_t [1:0] ctx_cfg;
@@ -42,6 +44,7 @@ module tb_result;
   core_res_t core_q[$];
   int unsigned core_token[$];
   logic [PI_TABLE_W-1:0] pi_q[$];
+  pbch_buf_t pbch_q[$];
   setup_t setup_q[$];
   int abort_at[int unsigned];
   logic [RES_W-1:0] exp_data[$];
@@ -51,6 +54,7 @@ module tb_result;
   int unsigned exp_dcis;
   int unsigned exp_summaries;
   int unsigned exp_core;
+  int unsigned exp_pbchs;
 
   // Progress
   longint unsigned cycle;
@@ -66,6 +70,7 @@ module tb_result;
   int unsigned records_seen;
   int unsigned dcis_seen;
   int unsigned summaries_seen;
+  int unsigned pbchs_seen;
   int unsigned errors;
   longint unsigned present_cycle[$];
   longint unsigned first_last_cycle;
@@ -91,6 +96,7 @@ module tb_result;
       .o_core_ready (core_ready),
       .i_core_res   (core_res),
       .i_pi         (pi),
+      .i_pbch       (pbch_buf),
       .o_cc_release (cc_release),
       .i_ctx_aborted(ctx_aborted),
       .i_ctx_cfg    (ctx_cfg),
@@ -110,12 +116,13 @@ module tb_result;
   task automatic load_scenario(string path);
     int fd;
     string line;
-    int widths[5];
+    int widths[6];
     int unsigned ctx;
     int unsigned index;
     logic [$bits(close_t)-1:0] close_bits;
     logic [$bits(core_res_t)-1:0] core_bits;
     logic [PI_TABLE_W-1:0] pi_bits;
+    logic [PBCH_BUF_W-1:0] pbch_bits;
     logic [CFG_W-1:0] value;
     setup_t setup;
     fd = $fopen(path, "r");
@@ -128,19 +135,35 @@ module tb_result;
       ))
         "W": begin
           void'($sscanf(
-              line, "W %d %d %d %d %d", widths[0], widths[1], widths[2], widths[3], widths[4]
+              line,
+              "W %d %d %d %d %d %d",
+              widths[0],
+              widths[1],
+              widths[2],
+              widths[3],
+              widths[4],
+              widths[5]
           ));
           if (widths[0] != $bits(
                   close_t
               ) || widths[1] != $bits(
                   core_res_t
-              ) || widths[2] != CFG_W || widths[3] != OVR_W || widths[4] != PI_TABLE_W) begin
+              ) || widths[2] != CFG_W || widths[3] != OVR_W || widths[4] != PI_TABLE_W ||
+                  widths[5] != PBCH_BUF_W) begin
             fail("scenario widths do not match the package types");
           end
         end
         "N": begin
-          void'($sscanf(line, "N %d %d %d %d %d", index, exp_records, exp_dcis, exp_summaries,
-                        exp_core));
+          void'($sscanf(
+              line,
+              "N %d %d %d %d %d %d",
+              index,
+              exp_records,
+              exp_dcis,
+              exp_summaries,
+              exp_core,
+              exp_pbchs
+          ));
         end
         "G", "O": begin
           value = '0;
@@ -158,10 +181,11 @@ module tb_result;
           token_q.push_back(close_t'(close_bits));
         end
         "R": begin
-          void'($sscanf(line, "R %h %h", core_bits, pi_bits));
+          void'($sscanf(line, "R %h %h %h", core_bits, pi_bits, pbch_bits));
           core_q.push_back(core_res_t'(core_bits));
           core_token.push_back(token_q.size() - 1);
           pi_q.push_back(pi_bits);
+          pbch_q.push_back(pbch_buf_t'(pbch_bits));
         end
         "A": begin
           void'($sscanf(line, "A %d %d", ctx, index));
@@ -192,6 +216,12 @@ module tb_result;
     logic [PI_TABLE_W-1:0] table_bits;
     for (int w = 0; w < PI_TABLE_W / 32; w++) table_bits[w*32+:32] = $urandom;
     return table_bits;
+  endfunction
+
+  function automatic pbch_buf_t random_pbch();
+    logic [PBCH_BUF_W-1:0] buf_bits;
+    for (int w = 0; w < (PBCH_BUF_W + 31) / 32; w++) buf_bits[w*32+:32] = $urandom;
+    return pbch_buf_t'(buf_bits);
   endfunction
 
   // Cycle count and watchdog
@@ -238,7 +268,7 @@ module tb_result;
     end
   end
 
-  // Core results, each with its pi table in the buffer it names
+  // Core results, each with its pi table and PBCH part in the buffer it names
   always @(posedge clk) begin
     automatic bit taken = core_valid && core_ready;
     automatic int unsigned next;
@@ -257,6 +287,7 @@ module tb_result;
           ) >= core_gap_pct)) begin
         core_res <= core_q[next];
         pi[core_q[next].job.buf_sel] <= pi_q[next];
+        pbch_buf[core_q[next].job.buf_sel] <= pbch_q[next];
         core_valid <= 1'b1;
         present_cycle.push_back(cycle);
         core_presented <= core_presented + 1;
@@ -269,6 +300,7 @@ module tb_result;
     if (rst_n && cc_release) begin
       if (releases >= core_taken) fail("o_cc_release without a core result");
       pi[core_q[releases].job.buf_sel] <= random_table();
+      pbch_buf[core_q[releases].job.buf_sel] <= random_pbch();
       releases <= releases + 1;
     end
   end
@@ -304,6 +336,7 @@ module tb_result;
     if (rst_n && events.record) records_seen <= records_seen + 1;
     if (rst_n && events.dci) dcis_seen <= dcis_seen + 1;
     if (rst_n && events.summary) summaries_seen <= summaries_seen + 1;
+    if (rst_n && events.pbch) pbchs_seen <= pbchs_seen + 1;
     res_tready <= ($urandom_range(99) < ready_pct);
   end
 
@@ -337,6 +370,7 @@ module tb_result;
     records_seen = 0;
     dcis_seen = 0;
     summaries_seen = 0;
+    pbchs_seen = 0;
     errors = 0;
     present_cycle.delete();
     first_last_cycle = 0;
@@ -363,6 +397,7 @@ module tb_result;
     close_token = '0;
     core_res = '0;
     pi = '0;
+    pbch_buf = '0;
     res_tready = 1'b0;
     load_scenario({build_dir, "/cases/", scenario, ".scn"});
     load_expected({build_dir, "/cases/", scenario, ".exp"});
@@ -402,6 +437,7 @@ module tb_result;
     if (records_seen != exp_records) fail($sformatf("%0d record events", records_seen));
     if (dcis_seen != exp_dcis) fail($sformatf("%0d dci events", dcis_seen));
     if (summaries_seen != exp_summaries) fail($sformatf("%0d summary events", summaries_seen));
+    if (pbchs_seen != exp_pbchs) fail($sformatf("%0d pbch events", pbchs_seen));
     if (res_tvalid) fail("stream still valid at the end");
     if (present_cycle.size() != 0) begin
       $display("latency from the first core result to its record's last beat: %0d cycles",
