@@ -74,8 +74,10 @@ cycle in which the overrun record enters the FIFO, and pulses
 pending). ``o_ctx_free`` is combinational, so ``o_close_valid`` must not depend
 on it within the cycle. ``o_close_ready`` is high in the cycle in which the
 token's record enters the FIFO. ``o_cc_release`` is a registered one-cycle
-pulse, one per core result, two cycles after a NO_DCI or aborted result is
-taken and 2 + ceil(K/16) cycles after a DCI result. The result unit's events
+pulse, one per core result, two cycles after a NO_DCI, NOT_FOUND or aborted
+result is taken, 2 + ceil(K/16) cycles after a DCI result and 4 + ceil(K'/16)
+cycles after a found PBCH block, where K' is 56 less the number of applied
+known bits. The result unit's events
 are registered, one cycle after the record enters the FIFO.
 
 Configuration and strobe
@@ -210,3 +212,14 @@ Per unit:
   undoes the first scrambling with ``chips`` and the payload interleaving, posts
   the PBCH record and then pulses ``o_cc_release``. It counts FOUND PBCH records
   in the summary's PBCHS field and pulses ``event_t.pbch`` for each.
+
+  The pi table of a PBCH job holds only the K' bits that are not known, so
+  the result unit reads K' entries, counting the known positions in
+  ``known_pos`` when it takes the core result. Two cycles follow the scatter of
+  a found block. The first lays ``known_bits`` over the known positions and
+  registers v', and the second picks each scrambled bit's chip out of the four
+  that v' can select for the buffer's L_max, XORs it in and applies G^-1 as
+  wiring. Every read of the buffer is done before the release. From the core
+  result to the record's last beat a found block with nothing known takes 12
+  cycles with the sink ready, measured by ``make test`` (``dv/unit/result``,
+  test ``pbch_latency``), within the budget of 40.

@@ -31,7 +31,8 @@ dv/unit/code        N, pre-freezing, information set, node list, CRC tables
 dv/unit/sorter      2L-to-L selection, ties, normalization
 dv/unit/tracker     syndromes, RNTI hypotheses, path deaths
 dv/unit/scl         the SCL core against the fixed-point decoder
-dv/unit/result      record packing, payload placement, FIFO and backpressure
+dv/unit/result      record packing, payload placement, PBCH restore, FIFO and
+                    backpressure
 dv/top              the instance through its ports: APB, slot timing,
                     soft-bit source with gaps, result sink with backpressure,
                     same-cycle commit and deadline cases
@@ -255,6 +256,10 @@ property-directed reachability engine (``abc pdr``), and join them by contract:
   rules the scheduler proof establishes: slots alternate between the contexts,
   jobs come in job order before their summary, at most two decode tokens hold
   code tables, and abort flags and overrun entries last until the release.
+  Any job of the stream can be a PBCH job. The PBCH buffers and the core's
+  decided bits are free inputs, so the proof covers the order, length and
+  counts of PBCH records but not the payload they restore, which the result
+  suite checks against the model.
 * The register proof shows that the active bank and generation change only
   after an accepting strobe, which the scheduler proof assumes of its bank
   input.
@@ -370,7 +375,7 @@ instantiates those units.
      - 8-beat FIFO
      - unbounded
      - pass
-   * - One record per close token, in token order, a decode record with its own core result, summary counts equal to the slot's records
+   * - One record per close token, in token order, a decode record with its own core result, a three-beat PBCH record exactly for a PBCH job, summary counts (PBCHS included) equal to the slot's records
      - result unit
      - 8-beat FIFO
      - unbounded
@@ -380,7 +385,7 @@ instantiates those units.
      - 8-beat FIFO
      - unbounded
      - pass
-   * - A job record of a context whose abort flag is set is ABORTED
+   * - A job or PBCH record of a context whose abort flag is set is ABORTED, and a retired or aborted PBCH record has beat 2 zero
      - result unit
      - 8-beat FIFO
      - unbounded
