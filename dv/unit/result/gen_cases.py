@@ -6,6 +6,8 @@ import os
 import random
 import sys
 
+import numpy as np
+
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
@@ -334,6 +336,35 @@ class Scenario:
         self.add_pbch_record(job, status, found_payload, buf["mask"], out["metric"], cycles)
         return token
 
+    def pbch_decoded_job(self, index, block, noise, desc, v):
+        """A PBCH job whose core result is the model decoder's on the encoded block
+        with Gaussian noise of the given standard deviation (soft-bit units)."""
+        prng = self.prng
+        pcfg = self.cfg[self.ctx]["pbch"]
+        job = self.pbch_token_job(index, desc, v)
+        job["buf_sel"] = self.buf_sel
+        self.buf_sel ^= 1
+        noise_rng = np.random.default_rng(prng.randrange(1 << 30))
+        sent = np.asarray(pbch.encode(block, pcfg["n_id"], pcfg["lmax"], job["v"]), dtype=int)
+        soft = np.clip(np.rint((1 - 2 * sent) * 16 + noise_rng.normal(0, noise, sent.size)), -31, 31)
+        out = pbch.decode([int(x) for x in soft], pcfg["n_id"], pcfg["lmax"], job["v"],
+                          pcfg["mask"], pcfg["kval"], list_size={1: 2, 2: 4, 3: 8}[job["list_code"]])
+        tabs = out.tabs
+        buf = tabs["pbch_buf"]
+        report = dict(out.report)
+        report["aborted"] = bool(report["aborted"])
+        cycles = prng.randrange(1 << 16)
+        buf_bits = Packer().add(buf["lmax"], 2).add(buf["mask"], 32).add(buf["known_pos"], 32)
+        buf_bits.add(buf["known_bits"], 32).add(buf["chips"], PBCH_CHIPS)
+        token = self.close_token(CLOSE_DECODE, 0, job)
+        self.core_line(job, report, bool(report["early_term"]), cycles,
+                       [int(x) for x in tabs["pi"]], buf_bits.value, prng)
+        status = records.DCI if out.found else records.NO_DCI
+        if self.aborted[self.ctx]:
+            status = records.ABORTED
+        self.add_pbch_record(job, status, out.payload, out.applied_mask, out.metric, cycles)
+        return out
+
     def add_pbch_record(self, job, status, payload=0, mask=0, metric=0, cycles=0):
         cfg = self.cfg[self.ctx]
         beats = records.pbch_record(cfg["slot"], cfg["gen"], job["job"], job["desc"], job["cce"],
@@ -541,6 +572,39 @@ def pbch_scenarios(rng, out):
     scn = Scenario(rng, "pbch_random")
     for _ in range(30):
         random_slot(scn, abort_rate=0.3, pbch_max=4)
+    scn.write(out)
+
+    # Blocks through the model's encoder, channel and decoder, the core result
+    # being the model decoder's own
+    scn = Scenario(rng, "pbch_decoded")
+    prng = scn.prng
+    cases = [
+        # N_ID, L_max, mask, SFN, noise: the review's chips-of-1 case first
+        (2, 1, SFN_HRF_MASK, 8, 2.0),
+        (2, 1, 0, 8, 2.0),
+        (prng.randrange(1008), 0, SFN_HRF_MASK & ~(1 << 26), prng.randrange(1024), 4.0),
+        (prng.randrange(1008), 2, SFN_HRF_MASK | (7 << 29), prng.randrange(1024), 4.0),
+        (1007, 2, 0, prng.randrange(1024), 6.0),
+        (0, 1, (1 << PBCH_A) - 1, prng.randrange(1024), 8.0),
+    ]
+    for n_id, lmax, mask, sfn, noise in cases:
+        blocks = [sfn_block(prng.randrange(1 << PBCH_A), (sfn & ~6) | (vp << 1), prng.randrange(2),
+                            prng.randrange(8)) for vp in range(4)]
+        if mask & (1 << 25) and mask & (1 << 26):
+            blocks = [sfn_block(prng.randrange(1 << PBCH_A), sfn, 0, prng.randrange(8))] * 4
+        scn.open_slot(pbch_cfg={"n_id": n_id, "lmax": lmax, "mask": mask, "kval": blocks[0]})
+        for n, block in enumerate(blocks):
+            decoded = scn.pbch_decoded_job(n, block, noise, n, prng.randrange(8))
+            agree = (block ^ blocks[0]) & decoded.applied_mask == 0
+            if agree and decoded.found and decoded.payload != block:
+                raise SystemExit(f"pbch_decoded: model decodes {decoded.payload:08x} "
+                                 f"for {block:08x}")
+        scn.summary()
+    # Noise only, the block should not be found
+    scn.open_slot(pbch_cfg={"n_id": 5, "lmax": 1, "mask": 0, "kval": 0})
+    for n in range(2):
+        scn.pbch_decoded_job(n, 0, 400.0, n, n)
+    scn.summary()
     scn.write(out)
 
     # Latency of one found PBCH block with nothing known, the longest restore
