@@ -354,6 +354,14 @@ module cmr_result_extract
   a_pbch_known_is_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    accept && i_core_res.job.pbch |-> (accept_known_pos == mask_through_g));
+  a_pbch_bits_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && i_core_res.job.pbch |->
+                   (i_pbch[i_core_res.job.buf_sel].known_bits & ~accept_known_pos) == '0);
+  a_pbch_buffer_lmax :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && i_core_res.job.pbch |->
+                   (i_pbch[i_core_res.job.buf_sel].lmax == i_ctx_cfg[i_core_res.job.ctx].pbch.lmax));
 `endif
 
 endmodule
