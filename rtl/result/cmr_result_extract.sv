@@ -46,6 +46,8 @@ module cmr_result_extract
   localparam int unsigned SUM_W = OFFSET_W + 1;
   localparam int unsigned KNOWN_CNT_W = $clog2(PBCH_A + 1);
   localparam int unsigned NUM_VPRIME = 4;
+  localparam int unsigned SFN_THIRD_LSB = 25;
+  localparam int unsigned SFN_SECOND_LSB = 26;
   localparam logic [3:0] NO_RNTI_INDEX = 4'hF;
 
   typedef enum logic [2:0] {
@@ -206,7 +208,7 @@ module cmr_result_extract
 
   always_comb begin
     crc_in = payload_r[PBCH_A-1:0] | (job_pbch.known_bits & job_pbch.known_pos);
-    vprime_nxt = {crc_in[PBCH_G_PERM[25]], crc_in[PBCH_G_PERM[26]]};
+    vprime_nxt = {crc_in[PBCH_G_PERM[SFN_THIRD_LSB]], crc_in[PBCH_G_PERM[SFN_SECOND_LSB]]};
   end
 
   // First descrambling: a chip for each of the four values of v', then a mux
