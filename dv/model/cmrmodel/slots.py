@@ -396,8 +396,10 @@ class Instance:
     caller, which states whether a context is still busy where that matters.
     """
 
-    def __init__(self, decode):
+    def __init__(self, decode, pbch_decode=None):
         self.decode = decode
+        self.pbch_decode = pbch_decode
+        self.pbch_results = {}
         self.queues = []
         self.epoch = 0
         self.next_group = 0
@@ -698,11 +700,68 @@ class Instance:
             "list_size": bank.list_size, "et_en": bank.et_en}, bank.rntis)
         return result
 
+    def pbch_outcome(self, slot, job):
+        """Model decode of a PBCH job under its slot's snapshot, cached per soft bits."""
+        soft = self.job_soft_bits(slot, job)
+        config = slot.pbch
+        key = (soft.tobytes(), config["n_id"], config["lmax"], job.v, config["mask"],
+               config["kval"], slot.bank.list_size, slot.bank.et_en)
+        if key not in self.pbch_results:
+            decode = self.pbch_decode
+            if decode is None:
+                from . import pbch
+                decode = pbch.decode
+            self.pbch_results[key] = decode(soft, config["n_id"], config["lmax"], job.v,
+                                            config["mask"], config["kval"],
+                                            list_size=slot.bank.list_size,
+                                            et_en=slot.bank.et_en)
+        return self.pbch_results[key]
+
+    def pbch_records(self, slot, job, counts):
+        """Primary record and retired alternatives of a PBCH job, and its status."""
+        lmax = slot.pbch["lmax"]
+
+        def record(status, payload=0, mask=0, metric=0, cycles=0):
+            return records.pbch_record(slot.seq, slot.gen, job.index, job.desc, job.cce, job.v,
+                                       lmax, status, payload=payload, mask=mask,
+                                       metric=metric, cycles=cycles)
+
+        alt = alt2 = None
+        if slot.abort_all or 0 <= slot.posted_before_abort <= job.index:
+            status = records.ABORTED
+            primary = record(status)
+        elif slot.deadline_all or (slot.deadline_jobs and job.index in slot.deadline_jobs):
+            status = records.DEADLINE
+            primary = record(status)
+        else:
+            result = self.pbch_outcome(slot, job)
+            status = records.FOUND if result.found else records.NOT_FOUND
+            primary = record(status, result.payload if result.found else 0,
+                             result.applied_mask, result.metric if result.found else 0, 1)
+            if slot.flexible == "abort":
+                alt = record(records.ABORTED)
+            elif slot.flexible in ("deadline", "deadline_abort"):
+                alt = record(records.DEADLINE)
+            if slot.flexible == "deadline_abort":
+                alt2 = record(records.ABORTED)
+        counts[status] += 1
+        if status == records.FOUND:
+            counts["pbch"] += 1
+        masks = [records.WORD_MASK] * len(primary)
+        if status in (records.FOUND, records.NOT_FOUND):
+            masks[1] &= ~records.field_mask(15, 0)
+        return ExpectedRecord(primary, masks, alt=alt, alt2=alt2, job=True,
+                              text=records.describe(primary))
+
     def slot_records(self, slot):
         """Expected records of an opened slot, each as a dict (see ExpectedRecord)."""
         out = []
-        counts = {records.DCI: 0, records.NO_DCI: 0, records.DEADLINE: 0, records.ABORTED: 0}
+        counts = {records.DCI: 0, records.NO_DCI: 0, records.DEADLINE: 0, records.ABORTED: 0,
+                  "pbch": 0, "dci": 0}
         for job in slot.jobs:
+            if job.pbch:
+                out.append(self.pbch_records(slot, job, counts))
+                continue
             alt2 = None
             if slot.abort_all:
                 status = records.ABORTED
@@ -730,15 +789,19 @@ class Instance:
                 if slot.flexible == "deadline_abort":
                     alt2 = records.job_record(slot.seq, slot.gen, job, records.ABORTED)
             counts[status] += 1
+            if status == records.DCI:
+                counts["dci"] += 1
             out.append(ExpectedRecord(primary, job_masks(primary, status), alt=alt, alt2=alt2,
                                       job=True, text=records.describe(primary)))
         summary = records.summary_record(
-            slot.seq, slot.gen, jobs=len(slot.jobs), dcis=counts[records.DCI],
+            slot.seq, slot.gen, jobs=len(slot.jobs), dcis=counts["dci"],
             deadline=counts[records.DEADLINE], aborts=counts[records.ABORTED],
-            beats=slot.beats, skipped=slot.skipped, short=slot.short, aborted=slot.aborted)
+            beats=slot.beats, skipped=slot.skipped, short=slot.short, aborted=slot.aborted,
+            pbchs=counts["pbch"])
         masks = [records.WORD_MASK, records.WORD_MASK]
         if slot.flexible:
             masks[0] &= ~records.field_mask(17, 0)
+            masks[1] &= ~records.field_mask(34, 32)
         if slot.flexible in ("abort", "deadline_abort"):
             masks[0] &= ~records.field_mask(58, 58)
         if slot.group >= 0:
