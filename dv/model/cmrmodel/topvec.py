@@ -35,6 +35,7 @@ class DecodeCache:
 DECODE = DecodeCache()
 
 
+
 # Configuration writes
 
 
@@ -65,6 +66,43 @@ def config_writes(config):
             word = slots.desc_word(desc.get("valid", 1), desc.get("css", 0), desc.get("seed", 0),
                                    desc.get("cce", 0), al_code, size_mask, rnti_mask)
         writes.append((slots.DESC0 + 4 * desc["index"], word))
+    writes += pbch_writes(config.get("pbch", {}))
+    return writes
+
+
+LMAX_CODE = {4: 0, 8: 1, 64: 2}
+
+
+def number(value):
+    """A JSON integer, or a string in any base Python reads (\"0x...\")."""
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+def pbch_writes(pbch):
+    """PBCH_CFG, PBCH_KMASK, PBCH_KVAL and PBCH descriptor writes of a "pbch" block.
+
+    "lmax" is L_max (4, 8 or 64), "cfg" a raw PBCH_CFG word instead, and each
+    descriptor has "index", "cce", "v" and "valid" (default 1), or a raw "word".
+    """
+    writes = []
+    if "cfg" in pbch:
+        writes.append((slots.PBCH_CFG, number(pbch["cfg"])))
+    elif "n_id" in pbch or "lmax" in pbch:
+        writes.append((slots.PBCH_CFG, slots.pbch_cfg_word(pbch.get("n_id", 0),
+                                                           LMAX_CODE[pbch.get("lmax", 4)])))
+    if "known" in pbch:
+        mask, kval = known_bits(pbch["known"])
+        writes += [(slots.PBCH_KMASK, mask), (slots.PBCH_KVAL, kval)]
+    if "mask" in pbch:
+        writes.append((slots.PBCH_KMASK, number(pbch["mask"])))
+    if "kval" in pbch:
+        writes.append((slots.PBCH_KVAL, number(pbch["kval"])))
+    for desc in pbch.get("desc", []):
+        if "word" in desc:
+            word = number(desc["word"])
+        else:
+            word = slots.pbch_desc_word(desc.get("valid", 1), desc.get("cce", 0), desc.get("v", 0))
+        writes.append((slots.PBCH_DESC0 + 4 * desc["index"], word))
     return writes
 
 
@@ -152,8 +190,9 @@ def dci_soft_bits(bank, spec, name):
     return soft, payload
 
 
-def packet_soft_bits(bank, spec, name, sent=None):
-    """Beats of a packet. Every DCI placed in it is appended to sent as (payload, RNTI)."""
+def packet_soft_bits(bank, spec, name, sent=None, blocks=None):
+    """Beats of a packet. Every DCI placed in it is appended to sent as (payload, RNTI),
+    every PBCH block to blocks as (N_ID, L_max code, payload)."""
     cces = spec.get("cces", 1)
     count = spec.get("beats", -(-cces * slots.SB_PER_CCE // slots.SB_PER_BEAT))
     soft = np.zeros(count * slots.SB_PER_BEAT, dtype=np.int64)
@@ -170,7 +209,170 @@ def packet_soft_bits(bank, spec, name, sent=None):
                 sent.append((payload, bank.rntis[dci["tie_rnti"]]))
         start = slots.SB_PER_CCE * dci.get("cce", 0)
         soft[start:start + len(values)] = values[: max(0, len(soft) - start)]
+    for index, block in enumerate(spec.get("pbch", [])):
+        values, payload, n_id, lmax = pbch_soft_bits(bank, block, f"{name}/pbch{index}")
+        if blocks is not None:
+            blocks.append((n_id, lmax, payload))
+        start = slots.SB_PER_CCE * block.get("cce", 0)
+        soft[start:start + len(values)] = values[: max(0, len(soft) - start)]
     return slots.pack_beats(soft)
+
+
+# PBCH blocks
+
+
+SFN_BITS = [1, 2, 3, 4, 5, 6, 24, 25, 26, 27]
+
+
+def known_bits(spec):
+    """PBCH_KMASK and PBCH_KVAL asserting the fields of a block as pbch_payload
+    builds them: "sfn" marks the ten SFN bits, "hrf" a_28 and "extra" a_29 to
+    a_31. "bits" keeps only the listed payload bits of those, and "flip" inverts
+    the asserted value of the listed bits (a contradicting assertion).
+    """
+    fields = {key: spec[key] for key in ("sfn", "hrf", "extra") if key in spec}
+    value = pbch_payload(dict(fields, payload_mib=0), "")
+    mask = 0
+    if "sfn" in spec:
+        mask |= sum(1 << i for i in SFN_BITS)
+    if "hrf" in spec:
+        mask |= 1 << 28
+    if "extra" in spec:
+        mask |= 0x7 << 29
+    if "bits" in spec:
+        mask &= sum(1 << i for i in spec["bits"])
+    kval = value & mask
+    for i in spec.get("flip", []):
+        kval ^= 1 << i
+    return mask, kval
+
+
+def pbch_payload(spec, name):
+    """Payload of a PBCH block as an integer, bit i = a_i.
+
+    "payload" gives it whole. Otherwise the MIB bits are random on the block's
+    name, "sfn" (10 bits) sets a_1 to a_6 (the six MSBs carried in the MIB) and
+    a_24 to a_27 (the 4th LSB to the LSB), "hrf" sets a_28 and "extra" a_29 to
+    a_31 (a_29 in bit 0).
+    """
+    if "payload" in spec:
+        return number(spec["payload"]) & 0xFFFFFFFF
+    if "payload_mib" in spec:
+        bits = [(number(spec["payload_mib"]) >> i) & 1 for i in range(24)]
+    else:
+        bits = [int(b) for b in channel.rng(f"{name}/mib").integers(0, 2, 24)]
+    bits[0] = 0
+    if "sfn" in spec:
+        sfn = number(spec["sfn"])
+        for i in range(6):
+            bits[1 + i] = (sfn >> (9 - i)) & 1
+    bits += [0] * 8
+    sfn = number(spec.get("sfn", 0))
+    for i in range(4):
+        bits[24 + i] = (sfn >> (3 - i)) & 1
+    bits[28] = int(spec.get("hrf", 0)) & 1
+    extra = number(spec.get("extra", 0))
+    for i in range(3):
+        bits[29 + i] = (extra >> i) & 1
+    return sum(bit << i for i, bit in enumerate(bits))
+
+
+def payload_list(payload):
+    return [(payload >> i) & 1 for i in range(32)]
+
+
+def py3gpp_bch(payload, n_id, lmax, v):
+    """The 864 channel bits from py3gpp's nrBCH and the PBCH sequence, or None
+    where py3gpp does not carry the payload (a_29 to a_31 not zero)."""
+    import py3gpp
+
+    if payload >> 29:
+        return None
+    bits = payload_list(payload)
+    sfn = bits[24] << 3 | bits[25] << 2 | bits[26] << 1 | bits[27]
+    coded = np.asarray(py3gpp.nrBCH(np.array(bits[:24]), sfn, bits[28],
+                                    slots.LMAX_CODES[lmax], 0, n_id), dtype=int).reshape(-1)
+    chips = np.asarray(py3gpp.nrPRBS(n_id, 864 * (v + 1)), dtype=int).reshape(-1)[864 * v:]
+    return coded ^ chips
+
+
+def py3gpp_bch_decode(payload, n_id, lmax, v):
+    """Payload that py3gpp's nrBCHDecode reads from the noiseless block, a_29 to
+    a_31 left 0. Its descrambling assumes L_max 8, so it holds at L_max 4 and 8."""
+    import py3gpp
+
+    if lmax not in (0, 1):
+        raise ValueError("py3gpp's BCH decoder assumes L_max 8, so only L_max 4 and 8 are checked")
+    bits = py3gpp_bch(payload, n_id, lmax, v)
+    chips = np.asarray(py3gpp.nrPRBS(n_id, 864 * (v + 1)), dtype=int).reshape(-1)[864 * v:]
+    soft = 1.0 - 2.0 * (bits ^ chips)
+    _, crc, mib, sfn_lsb, hrf, _ = py3gpp.nrBCHDecode(soft, 8, slots.LMAX_CODES[lmax], n_id)
+    if int(np.asarray(crc).reshape(-1)[0]) != 0:
+        raise ValueError("py3gpp's BCH decoder fails the CRC of a noiseless block")
+    bits = [int(b) for b in mib] + [int(b) for b in sfn_lsb] + [int(hrf)]
+    return sum(bit << i for i, bit in enumerate(bits))
+
+
+def pbch_soft_bits(bank, spec, name):
+    """Channel soft bits of one PBCH block from the model's encoder, its payload and
+    the N_ID and L_max it was sent with.
+
+    "n_id" and "lmax" default to the active bank's, "v" to 0. py3gpp's encoder
+    must give the same bits wherever it carries the payload.
+    """
+    from . import pbch
+
+    payload = pbch_payload(spec, name)
+    n_id = spec.get("n_id", bank.n_id)
+    lmax = LMAX_CODE[spec["lmax"]] if "lmax" in spec else bank.lmax
+    v = spec.get("v", 0) & (0x3 if lmax == 0 else 0x7)
+    bits = np.asarray(pbch.encode(payload, n_id, lmax, v), dtype=int)
+    reference = py3gpp_bch(payload, n_id, lmax, v)
+    if reference is not None and not np.array_equal(bits, reference):
+        raise ValueError(f"{name}: the model's PBCH encoder differs from py3gpp's")
+    if "snr" in spec:
+        llr = channel.qpsk_awgn_llr(bits, spec["snr"], channel.rng(f"{name}/noise"))
+        soft = channel.quantize(llr)
+    else:
+        soft = channel.noiseless(bits, spec.get("amplitude", channel.CH_MAX))
+    return soft, payload, n_id, lmax
+
+
+def pbch_crc(payload, n_id, lmax):
+    """CRC24C (no leading ones) of the block's CRC input, p_0 in bit 23, from
+    py3gpp over the model's interleaved and scrambled payload."""
+    import py3gpp
+    from . import pbch
+
+    c = np.asarray(pbch.crc_input(payload, n_id, lmax), dtype=int)
+    coded = np.asarray(py3gpp.nrCRCEncode(c, "24C"), dtype=int).reshape(-1)
+    return sum(int(bit) << (slots.CRC_LEN - 1 - j) for j, bit in enumerate(coded[32:]))
+
+
+def pbch_lines(sent, n_ids=()):
+    """pbch.txt: the G table, the first chips of every N_ID used, and one line per
+    PBCH block sent, for the testbench's own CRC check.
+
+    "G i position" gives G(i). "C n_id word word word word" gives c(0) to
+    c(127) of c_init = N_ID from py3gpp, c(n) in bit n mod 32 of word n / 32.
+    "P epoch slot n_id lmax payload crc" gives a block sent, the payload with
+    a_i in bit 31 - i as in a record, the CRC with p_0 in bit 23.
+    """
+    if not sent and not n_ids:
+        return []
+    import py3gpp
+    from . import pbch
+
+    lines = [f"G {i} {position}" for i, position in enumerate(pbch.G_PERM)]
+    for n_id in sorted({entry[2] for entry in sent} | set(n_ids)):
+        chips = np.asarray(py3gpp.nrPRBS(n_id, 128), dtype=int).reshape(-1)
+        words = [sum(int(chips[32 * w + b]) << b for b in range(32)) for w in range(4)]
+        lines.append(f"C {n_id} " + " ".join(f"{word:08x}" for word in words))
+    for epoch, seq, n_id, lmax, payload in sent:
+        reverse = int(f"{payload:032b}", 2)
+        lines.append(f"P {epoch} {seq} {n_id} {lmax} {reverse:08x} "
+                     f"{pbch_crc(payload, n_id, lmax):06x}")
+    return lines
 
 
 def legalize(address, value):
@@ -185,6 +387,14 @@ def legalize(address, value):
         fields = slots.desc_fields(value)
         value &= ~((0x7 << 12) | (0x7F << 4))
         value |= min(fields["al_code"], 4) << 12 | (fields["cce"] % 96) << 4
+    elif address == slots.PBCH_CFG:
+        n_id = value & 0x3FF
+        lmax = (value >> 16) & 0x3
+        value &= ~(0x3FF | 0x3 << 16)
+        value |= (n_id % (slots.NID_MAX + 1)) | (lmax % 3) << 16
+    elif slots.PBCH_DESC0 <= address < slots.PBCH_DESC0 + 4 * slots.NUM_PBCH:
+        cce = (value >> 4) & 0x7F
+        value = (value & ~(0x7F << 4)) | (cce % (slots.PBCH_CCE_MAX + 1)) << 4
     return value & 0xFFFFFFFF
 
 
@@ -208,6 +418,8 @@ class Writer:
         self.packets = 0
         self.untimed_accesses = 0
         self.sent = []
+        self.blocks = []
+        self.checked = []
         self.expiries = []
 
     # control events
@@ -336,6 +548,8 @@ class Writer:
             self.check_registers(event)
         elif op == "register_sweep":
             self.register_sweep()
+        elif op == "counters":
+            self.read_counters(event)
         elif op == "sync":
             self.apb.append(f"Y {self.wait_count('all')}")
             self.mark_untimed(ASAP)
@@ -375,6 +589,31 @@ class Writer:
                 timed = {"at": at + 4 * index + 2 * half + 2} if at >= 0 else {}
                 self.apb_read(timed, address + half * slots.ACTIVE_OFFSET, value)
 
+    def read_counters(self, event):
+        """RECORDS, DCIS and PBCHS against the records of every slot since reset.
+
+        Every slot must have ended and its records must be exact. Counts since
+        the last reset follow a sync, so the scenario puts one before this.
+        """
+        totals = {slots.RECORDS: 0, slots.DCIS: 0, slots.PBCHS: 0}
+        for slot in self.model.queues:
+            if slot.epoch != self.model.epoch:
+                continue
+            if slot.flexible or slot.lost:
+                raise ValueError(f"slot {slot.seq}: counters asked for, but its records "
+                                 "are not exact")
+            for record in self.model.slot_records(slot):
+                if not record.job:
+                    continue
+                fields = records.unpack(record.beats)
+                totals[slots.RECORDS] += 1
+                if fields["TYPE"] == records.TYPE_JOB and fields["STATUS"] == records.DCI:
+                    totals[slots.DCIS] += 1
+                if fields["TYPE"] == records.TYPE_PBCH and fields["STATUS"] == records.FOUND:
+                    totals[slots.PBCHS] += 1
+        for index, (address, value) in enumerate(sorted(totals.items())):
+            self.apb_read(event if index == 0 else {}, address, value)
+
     def register_sweep(self):
         """Reset values, field widths, reserved bits and every refused access."""
         model = self.model
@@ -399,6 +638,10 @@ class Writer:
                     zip((0, 17, 47), (5, 6, 7))]
         illegal += [(slots.DESC0 + 4 * i, slots.desc_word(cce=cce)) for i, cce in
                     zip((1, 30), (96, 127))]
+        illegal += [(slots.PBCH_CFG, slots.pbch_cfg_word(n_id, lmax)) for n_id, lmax in
+                    ((1008, 0), (1023, 1), (5, 3), (0, 3))]
+        illegal += [(slots.PBCH_DESC0 + 4 * i, slots.pbch_desc_word(valid, cce, 0))
+                    for i, valid, cce in ((0, 1, 89), (2, 0, 127), (3, 1, 96))]
         for address, value in illegal:
             self.apb_write(asap, address, value, expect=1)
             self.apb_read(asap, address, model.shadow.image[address])
@@ -406,7 +649,9 @@ class Writer:
         # legal edge values
         for address, value in [(slots.DCI_SIZE0, 12), (slots.DCI_SIZE0 + 4, 140),
                                (slots.DESC0 + 4 * 5, slots.desc_word(cce=95, al_code=4)),
-                               (slots.CFG, 0x131), (slots.CFG, 0x3)]:
+                               (slots.CFG, 0x131), (slots.CFG, 0x3),
+                               (slots.PBCH_CFG, slots.pbch_cfg_word(1007, 2)),
+                               (slots.PBCH_DESC0 + 4, slots.pbch_desc_word(1, 88, 7))]:
             self.apb_write(asap, address, value, expect=0)
             self.apb_read(asap, address, value)
 
@@ -417,15 +662,16 @@ class Writer:
         for address in (0x001, 0x002, 0x043, 0x081, 0x102):
             self.apb_read(asap, address, 0, error=1)
             self.apb_write(asap, address, 0x1, expect=1)
-        unmapped = [0x03C, 0x04C, 0x058, 0x05C, 0x070, 0x07C, 0x0A0, 0x0FC, 0x1C0, 0x3FC,
-                    0x400, 0x43C, 0x44C, 0x5C0, 0x800, 0xFFC]
+        unmapped = [0x04C, 0x058, 0x05C, 0x070, 0x07C, 0x0A0, 0x0FC, 0x1CC, 0x1E0, 0x3FC,
+                    0x400, 0x43C, 0x44C, 0x5CC, 0x5E0, 0x800, 0xFFC]
         for address in unmapped:
             self.apb_read(asap, address, 0, error=1)
             self.apb_write(asap, address, 0xFFFFFFFF, expect=1)
         for address in sorted(slots.READ_ONLY):
             self.apb_write(asap, address, 0xFFFFFFFF, expect=1)
             self.apb_read(asap, address, slots.STATUS_REGS[address])
-        for address in (slots.CFG, slots.RNTI0, slots.DESC0 + 4 * 47):
+        for address in (slots.CFG, slots.RNTI0, slots.DESC0 + 4 * 47, slots.PBCH_CFG,
+                        slots.PBCH_KVAL, slots.PBCH_DESC0 + 12):
             self.apb_write(asap, address + slots.ACTIVE_OFFSET, 0, expect=1)
             self.apb_read(asap, address + slots.ACTIVE_OFFSET, model.active.image[address])
 
@@ -433,9 +679,9 @@ class Writer:
         for address in (slots.IRQ_STATUS, slots.ERR_STATUS):
             self.apb_write(asap, address, 0xFFFFFFFF, expect=0)
             self.apb_read(asap, address, 0)
-        for value in (0xFFFFFFFF, 0x15, 0):
+        for value in (0xFFFFFFFF, 0x15, 0x2A, 0):
             self.apb_write(asap, slots.IRQ_ENABLE, value, expect=0)
-            self.apb_read(asap, slots.IRQ_ENABLE, value & 0x1F)
+            self.apb_read(asap, slots.IRQ_ENABLE, value & slots.IRQ_MASK)
 
         # commit and cancel
         self.apb_write(asap, slots.CTRL, slots.CTRL_COMMIT | slots.CTRL_CANCEL, expect=1)
@@ -459,10 +705,18 @@ class Writer:
         self.packets += 1
         bank = self.model.active
         placed = []
-        beats = packet_soft_bits(bank, spec, name, placed)
+        blocks = []
+        beats = packet_soft_bits(bank, spec, name, placed, blocks)
         seq = self.model.seq + spec.get("tag_offset", 0)
         tag = seq & 0xF
         self.sent += [(self.model.epoch, seq, payload, rnti) for payload, rnti in placed]
+        self.blocks += [(self.model.epoch, seq, n_id, lmax, payload)
+                        for n_id, lmax, payload in blocks]
+        for block, (n_id, lmax, payload) in zip(spec.get("pbch", []), blocks):
+            if block.get("py3gpp_check"):
+                v = block.get("v", 0) & (0x3 if lmax == 0 else 0x7)
+                self.checked.append((seq, block.get("cce", 0),
+                                     py3gpp_bch_decode(payload, n_id, lmax, v)))
         framed = []
         for index, data in enumerate(beats):
             first = index == 0 and spec.get("first", True)
@@ -578,6 +832,23 @@ class Writer:
         for slot in self.model.queues:
             if not slot.frozen and not slot.lost:
                 raise ValueError(f"slot {slot.seq} never ends: no TLAST and no later strobe")
+        self.check_with_py3gpp()
+
+    def check_with_py3gpp(self):
+        """Blocks marked "py3gpp_check" must be expected FOUND with the payload
+        that py3gpp's decoder reads from them."""
+        for seq, cce, payload in self.checked:
+            slot = self.model.slots.get(seq)
+            found = []
+            if slot is not None and slot in self.model.queues:
+                for record in self.model.slot_records(slot):
+                    fields = records.unpack(record.beats)
+                    if (fields["TYPE"] == records.TYPE_PBCH and fields["CCE"] == cce
+                            and fields["STATUS"] == records.FOUND):
+                        found.append(fields["PAYLOAD"])
+            if found != [payload]:
+                raise ValueError(f"slot {seq} CCE {cce}: the model expects {found}, "
+                                 f"py3gpp decodes {payload:#010x}")
 
     def expected(self):
         lines = []
@@ -606,6 +877,10 @@ class Writer:
         for group, total in sorted(groups.items()):
             lines.append(f"G {group} {total}" + (" 1" if group in split else ""))
         return lines
+
+    def pbch_n_ids(self):
+        return {slot.pbch["n_id"] for slot in self.model.queues
+                if any(job.pbch for job in slot.jobs)}
 
     def start_lines(self):
         """starts.txt: every soft-bit read start of the run, in order ("S"), for
@@ -641,7 +916,8 @@ class Writer:
             params.append(f"covers {scenario['covers']}")
         files = {"params.txt": params, "ctrl.txt": self.ctrl, "apb.txt": self.apb,
                  "sb.txt": self.stream, "sink.txt": self.sink, "expect.txt": self.expected(),
-                 "dci.txt": dci_lines(self.sent), "starts.txt": self.start_lines()}
+                 "dci.txt": dci_lines(self.sent), "starts.txt": self.start_lines(),
+                 "pbch.txt": pbch_lines(self.blocks, self.pbch_n_ids())}
         header = f"# written by cmrmodel.topvec from {self.name}.json, do not edit"
         for filename, lines in files.items():
             with open(os.path.join(folder, filename), "w") as handle:
