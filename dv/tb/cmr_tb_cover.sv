@@ -12,7 +12,11 @@ module cmr_tb_cover (
     input logic i_decode_owed,
     input logic i_read_start,
     input logic i_deadline_expiry,
-    input logic i_start_due
+    input logic i_start_due,
+    input logic i_res_tvalid,
+    input logic i_res_tready,
+    input logic [63:0] i_res_tdata,
+    input logic i_res_tlast
 );
 
   logic running = 1'b0;
@@ -99,6 +103,136 @@ module cmr_tb_cover (
     if (i_rst_n && i_deadline_expiry && i_start_due) hits_expiry_at_start++;
     if (i_rst_n && i_deadline_expiry && read_start_r) hits_expiry_after_start++;
   end
+
+  // Broadcast channel records, judged on their last beat
+  localparam int SLOTS_KEPT = 64;
+
+  logic [63:0] record_beats[3];
+  int record_length = 0;
+  logic record_done = 1'b0;
+  logic [63:0] done_beat0;
+  logic [63:0] done_beat1;
+  logic [63:0] done_beat2;
+  int pbch_per_slot[SLOTS_KEPT];
+  int dci_per_slot[SLOTS_KEPT];
+  int found_per_slot[SLOTS_KEPT];
+  logic full_list_pbch;
+  logic dci_and_pbch;
+  int unsigned hits_pbch_found[3] = '{0, 0, 0};
+  int unsigned hits_pbch_not_found = 0;
+  int unsigned hits_pbch_deadline = 0;
+  int unsigned hits_pbch_aborted = 0;
+  int unsigned hits_pbch_partial_mask = 0;
+  int unsigned hits_pbch_full_mask = 0;
+  int unsigned hits_full_list_pbch = 0;
+  int unsigned hits_dci_and_pbch = 0;
+
+  initial
+    for (int t = 0; t < SLOTS_KEPT; t++) begin
+      pbch_per_slot[t]  = 0;
+      dci_per_slot[t]   = 0;
+      found_per_slot[t] = 0;
+    end
+
+  always @(posedge i_clk) begin
+    record_done <= 1'b0;
+    if (!i_rst_n) begin
+      record_length = 0;
+    end else if (i_res_tvalid && i_res_tready) begin
+      if (record_length < 3) record_beats[record_length] = i_res_tdata;
+      record_length++;
+      if (i_res_tlast) begin
+        record_done <= 1'b1;
+        done_beat0 <= record_beats[0];
+        done_beat1 <= record_length > 1 ? record_beats[1] : '0;
+        done_beat2 <= record_length > 2 ? record_beats[2] : '0;
+        record_length = 0;
+      end
+    end
+  end
+
+  wire pbch_record = record_done && done_beat0[63:60] == 4'd3;
+  wire summary_record = record_done && done_beat0[63:60] == 4'd2 && !done_beat0[57];
+  wire [5:0] done_slot = done_beat0[45:40];
+  wire [31:0] done_mask = done_beat2[31:0];
+
+  // a_25 and a_26 are bits 6 and 5 of MASK
+  cp_pbch_found_lmax4 :
+  cover property (@(posedge i_clk) pbch_record && done_beat0[59:58] == 2'd0
+      && done_beat1[53:52] == 2'd0);
+
+  cp_pbch_found_lmax8 :
+  cover property (@(posedge i_clk) pbch_record && done_beat0[59:58] == 2'd0
+      && done_beat1[53:52] == 2'd1);
+
+  cp_pbch_found_lmax64 :
+  cover property (@(posedge i_clk) pbch_record && done_beat0[59:58] == 2'd0
+      && done_beat1[53:52] == 2'd2);
+
+  cp_pbch_not_found :
+  cover property (@(posedge i_clk) pbch_record && done_beat0[59:58] == 2'd1);
+
+  cp_pbch_deadline :
+  cover property (@(posedge i_clk) pbch_record && done_beat0[59:58] == 2'd2);
+
+  cp_pbch_aborted :
+  cover property (@(posedge i_clk) pbch_record && done_beat0[59:58] == 2'd3);
+
+  cp_pbch_partial_mask :
+  cover property (@(posedge i_clk) pbch_record && done_mask != '0 && !(done_mask[6] && done_mask[5]));
+
+  cp_pbch_full_mask :
+  cover property (@(posedge i_clk) pbch_record && done_mask[6] && done_mask[5]);
+
+  // A full job list with four PBCH jobs, and a DCI and a PBCH block found in one slot
+  assign full_list_pbch = summary_record && done_beat0[23:18] == 6'd40 &&
+      pbch_per_slot[done_slot] == 4;
+  assign dci_and_pbch = summary_record && dci_per_slot[done_slot] > 0 &&
+      found_per_slot[done_slot] > 0;
+
+  cp_full_list_four_pbch :
+  cover property (@(posedge i_clk) full_list_pbch);
+
+  cp_dci_and_pbch_in_slot :
+  cover property (@(posedge i_clk) dci_and_pbch);
+
+  always @(posedge i_clk) begin
+    if (pbch_record && done_beat0[59:58] == 2'd0 && done_beat1[53:52] != 2'd3)
+      hits_pbch_found[done_beat1[53:52]]++;
+    if (pbch_record && done_beat0[59:58] == 2'd1) hits_pbch_not_found++;
+    if (pbch_record && done_beat0[59:58] == 2'd2) hits_pbch_deadline++;
+    if (pbch_record && done_beat0[59:58] == 2'd3) hits_pbch_aborted++;
+    if (pbch_record && done_mask != '0 && !(done_mask[6] && done_mask[5])) hits_pbch_partial_mask++;
+    if (pbch_record && done_mask[6] && done_mask[5]) hits_pbch_full_mask++;
+    if (full_list_pbch) hits_full_list_pbch++;
+    if (dci_and_pbch) hits_dci_and_pbch++;
+    if (pbch_record) begin
+      pbch_per_slot[done_slot]++;
+      if (done_beat0[59:58] == 2'd0) found_per_slot[done_slot]++;
+    end
+    if (record_done && done_beat0[63:60] == 4'd1 && done_beat0[59:58] == 2'd0)
+      dci_per_slot[done_slot]++;
+    if (summary_record) begin
+      pbch_per_slot[done_slot]  = 0;
+      dci_per_slot[done_slot]   = 0;
+      found_per_slot[done_slot] = 0;
+    end
+  end
+
+  final
+    $display(
+        "PBCH cover: FOUND %0d/%0d/%0d at L_max 4/8/64, NOT_FOUND %0d, DEADLINE %0d, ABORTED %0d, partial mask %0d, full mask %0d, full list with four PBCH %0d, DCI and PBCH in a slot %0d",
+        hits_pbch_found[0],
+        hits_pbch_found[1],
+        hits_pbch_found[2],
+        hits_pbch_not_found,
+        hits_pbch_deadline,
+        hits_pbch_aborted,
+        hits_pbch_partial_mask,
+        hits_pbch_full_mask,
+        hits_full_list_pbch,
+        hits_dci_and_pbch
+    );
 
   final
     $display(

@@ -40,6 +40,8 @@ module cmr_tb_decode_tap
           end
           result = taken.pop_front();
           entry.decoded = 1'b1;
+          entry.pbch = result.job.pbch;
+          entry.v = result.job.v;
           entry.job = result.job.job;
           entry.desc = result.job.desc;
           entry.cce = result.job.cce;

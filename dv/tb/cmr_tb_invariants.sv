@@ -1,5 +1,7 @@
-// Port-level invariants: the CRC of every DCI, the DCIs found against those sent,
-// the generation and slot of every record, and the earliest time of every DEADLINE record
+// Port-level invariants: the CRC of every DCI and PBCH block found, the blocks
+// found against those sent, a record per job in job order and a summary after
+// them, the generation and slot of every record, and the earliest time of every
+// DEADLINE record
 
 // Records as they enter the result FIFO, each with the core result it was made
 // from. The tap bound into the result unit fills it. Plain widths, because the
@@ -12,6 +14,8 @@ package cmr_tb_decode_pkg;
   typedef struct packed {
     logic decoded;
     logic summary;
+    logic pbch;
+    logic [2:0] v;
     logic [5:0] job;
     logic [5:0] desc;
     logic [6:0] cce;
@@ -64,7 +68,24 @@ module cmr_tb_invariants (
   localparam logic [11:0] DEADLINE_GUARD = 12'h044;
   localparam logic [11:0] CYCLES_PER_MS = 12'h048;
   localparam logic [11:0] RNTI0 = 12'h080;
+  localparam logic [11:0] PBCH_CFG = 12'h1C0;
+  localparam logic [11:0] PBCH_KMASK = 12'h1C4;
+  localparam logic [11:0] PBCH_KVAL = 12'h1C8;
+  localparam logic [11:0] PBCH_DESC0 = 12'h1D0;
   localparam int NUM_RNTI = 8;
+  localparam int NUM_PBCH = 4;
+
+  // Broadcast channel code
+  localparam int PBCH_A = 32;
+  localparam int PBCH_K = PBCH_A + CRC_LEN;
+  localparam int PBCH_CHIPS = 128;
+  localparam int GOLD_NC = 1600;
+  localparam int TYPE_JOB = 1;
+  localparam int TYPE_SUMMARY = 2;
+  localparam int TYPE_PBCH = 3;
+  localparam int STATUS_FOUND = 0;
+  localparam int STATUS_NOT_FOUND = 1;
+  localparam int STATUS_ABORTED = 3;
 
   localparam int EVENT_STROBE = 0;
   localparam int EVENT_COMMIT = 1;
@@ -97,6 +118,15 @@ module cmr_tb_invariants (
   };
   // verilog_format: on
 
+  // PBCH fields of a bank as written, descriptor i at bits 16i+15:16i
+  typedef struct packed {
+    logic [9:0]  n_id;
+    logic [1:0]  lmax;
+    logic [31:0] mask;
+    logic [31:0] kval;
+    logic [63:0] desc;
+  } pbch_regs_t;
+
   // Active bank fields that a record can be checked against
   typedef struct packed {
     logic [15:0]  gen;
@@ -107,6 +137,7 @@ module cmr_tb_invariants (
     logic [15:0]  guard;
     logic [19:0]  cycles_per_ms;
     logic [127:0] rntis;
+    pbch_regs_t   pbch;
   } history_t;
 
   longint unsigned cycle = 0;
@@ -132,6 +163,34 @@ module cmr_tb_invariants (
   logic [15:0] model_rnti[MAX_DCIS];
   logic [63:0] model_payload[MAX_DCIS][3];
 
+  // PBCH tables and blocks sent, from pbch.txt, and the model's FOUND records
+  int g_perm[PBCH_A];
+  bit g_loaded = 0;
+  int chip_ids[$];
+  logic [PBCH_CHIPS-1:0] chip_words[$];
+  int block_count = 0;
+  int block_epoch[MAX_DCIS];
+  int block_slot[MAX_DCIS];
+  int block_nid[MAX_DCIS];
+  int block_lmax[MAX_DCIS];
+  logic [31:0] block_payload[MAX_DCIS];
+  logic [23:0] block_crc[MAX_DCIS];
+  int found_model_count = 0;
+  int found_model_epoch[MAX_DCIS];
+  logic [15:0] found_model_slot[MAX_DCIS];
+  int found_model_job[MAX_DCIS];
+  logic [31:0] found_model_payload[MAX_DCIS];
+
+  // Record order per slot since reset: the next job index, the job records of
+  // each status and type, and whether a PBCH record has come
+  int slot_jobs[MAX_STROBES];
+  int slot_dcis[MAX_STROBES];
+  int slot_found[MAX_STROBES];
+  int slot_deadline[MAX_STROBES];
+  int slot_aborts[MAX_STROBES];
+  int slot_last_pdesc[MAX_STROBES];
+  bit slot_closed[MAX_STROBES];
+
   // What happened at the ports since the latest reset, in order
   int event_count = 0;
   int event_kind[MAX_EVENTS];
@@ -154,6 +213,7 @@ module cmr_tb_invariants (
   logic [15:0] shadow_guard;
   logic [19:0] shadow_cycles_per_ms;
   logic [127:0] shadow_rntis;
+  pbch_regs_t shadow_pbch;
 
   // Checkpoint after a strobe whose outcome is settled
   int check_event = -1;
@@ -164,6 +224,7 @@ module cmr_tb_invariants (
   logic [15:0] check_guard;
   logic [19:0] check_cycles_per_ms;
   logic [127:0] check_rntis;
+  pbch_regs_t check_pbch_regs;
 
   // Received record
   logic [63:0] beats[8];
@@ -176,6 +237,12 @@ module cmr_tb_invariants (
   int dcis_found = 0;
   int shared_false_alarms = 0;
   int records_checked = 0;
+  int pbch_crcs_checked = 0;
+  int pbch_codewords_checked = 0;
+  int pbch_found = 0;
+  int pbch_shared_false_alarms = 0;
+  int pbch_records_checked = 0;
+  int order_checked = 0;
   int deadlines_timed = 0;
   longint unsigned deadline_margin = 0;
 
@@ -253,7 +320,69 @@ module cmr_tb_invariants (
     end
     $fclose(file);
     load_model({name.substr(0, name.len() - 8), "expect.txt"});
+    load_pbch({name.substr(0, name.len() - 8), "pbch.txt"});
     loaded = 1;
+  endtask
+
+  // pbch.txt beside dci.txt: G, the chips of each N_ID and the blocks sent
+  task automatic load_pbch(input string name);
+    int file;
+    string line;
+    string kind;
+    int index;
+    int value;
+    int n_id;
+    logic [31:0] words[4];
+    logic [PBCH_CHIPS-1:0] chips;
+    file = $fopen(name, "r");
+    if (file == 0) fail({"cannot open ", name});
+    while (!$feof(
+        file
+    )) begin
+      if ($fgets(line, file) == 0) break;
+      if (line.len() > 0 && line[line.len()-1] == "\n") line = line.substr(0, line.len() - 2);
+      if (line.len() == 0 || line[0] == "#" || line == "end") continue;
+      void'($sscanf(line, "%s", kind));
+      if (kind == "G") begin
+        if ($sscanf(line, "G %d %d", index, value) != 2 || index < 0 || index >= PBCH_A)
+          fail({"pbch.txt: cannot parse ", line});
+        g_perm[index] = value;
+        if (index == PBCH_A - 1) g_loaded = 1;
+      end else if (kind == "C") begin
+        if ($sscanf(line, "C %d %h %h %h %h", n_id, words[0], words[1], words[2], words[3]) != 5)
+          fail({"pbch.txt: cannot parse ", line});
+        chips = {words[3], words[2], words[1], words[0]};
+
+        // py3gpp wrote the chips, so this compares our Gold sequence with it once per N_ID
+        if (gold_chips(n_id) != chips)
+          fail($sformatf("testbench chips of N_ID %0d differ from py3gpp's", n_id));
+        chip_ids.push_back(n_id);
+        chip_words.push_back(chips);
+      end else if (kind == "P") begin
+        if (block_count == MAX_DCIS) fail("pbch.txt holds more blocks than the checker");
+        if ($sscanf(
+                line,
+                "P %d %d %d %d %h %h",
+                block_epoch[block_count],
+                block_slot[block_count],
+                block_nid[block_count],
+                block_lmax[block_count],
+                block_payload[block_count],
+                block_crc[block_count]
+            ) != 6)
+          fail({"pbch.txt: cannot parse ", line});
+        if (!g_loaded) fail("pbch.txt: a block comes before the G table");
+
+        // py3gpp wrote the CRC, so this compares our CRC input and CRC with it once per block
+        if (pbch_crc(record_order(block_payload[block_count]), block_nid[block_count],
+                     2'(block_lmax[block_count])) != block_crc[block_count])
+          fail($sformatf("testbench PBCH CRC differs from py3gpp's for %s", line));
+        block_count++;
+      end else begin
+        fail({"pbch.txt: cannot parse ", line});
+      end
+    end
+    $fclose(file);
   endtask
 
   // expect.txt beside dci.txt: the DCI records of the model, primary beats only
@@ -293,6 +422,15 @@ module cmr_tb_invariants (
             fail({"expect.txt: cannot parse beat ", line});
           if (b < 8) record[b] = data;
         end
+        if (beats == 3 && record[0][63:60] == TYPE_PBCH && record[0][59:58] == STATUS_FOUND)
+        begin
+          if (found_model_count == MAX_DCIS) fail("expect.txt holds more PBCH blocks than the checker");
+          found_model_epoch[found_model_count] = epoch_of_queue;
+          found_model_slot[found_model_count] = record[0][55:40];
+          found_model_job[found_model_count] = int'(record[0][23:18]);
+          found_model_payload[found_model_count] = record_order(record[2][63:32]);
+          found_model_count++;
+        end
         if (beats >= 2 && record[0][63:60] == 4'd1 && record[0][59:58] == STATUS_DCI) begin
           if (model_count == MAX_DCIS) fail("expect.txt holds more DCIs than the checker");
           model_epoch[model_count] = epoch_of_queue;
@@ -327,6 +465,7 @@ module cmr_tb_invariants (
   function automatic void clear_history();
     event_count  = 0;
     strobe_count = 0;
+    order_reset();
     check_event  = -1;
     check_strobe = -1;
   endfunction
@@ -344,6 +483,18 @@ module cmr_tb_invariants (
     else if (address == CYCLES_PER_MS) shadow_cycles_per_ms = data[19:0];
     else if (address >= RNTI0 && address < RNTI0 + 4 * NUM_RNTI)
       shadow_rntis[16*((address-RNTI0)/4)+:16] = data[15:0];
+    else if (address == PBCH_CFG) begin
+      shadow_pbch.n_id = data[9:0];
+      shadow_pbch.lmax = data[17:16];
+    end else if (address == PBCH_KMASK) shadow_pbch.mask = data;
+    else if (address == PBCH_KVAL) shadow_pbch.kval = data;
+    else if (address >= PBCH_DESC0 && address < PBCH_DESC0 + 4 * NUM_PBCH)
+      shadow_pbch.desc[16*((address-PBCH_DESC0)/4)+:16] = data[15:0] & 16'h77F1;
+  endfunction
+
+  function automatic bit pbch_register(input logic [11:0] address);
+    return address == PBCH_CFG || address == PBCH_KMASK || address == PBCH_KVAL ||
+        (address >= PBCH_DESC0 && address < PBCH_DESC0 + 4 * NUM_PBCH);
   endfunction
 
   // Replays the history up to strobe target. found holds the states right
@@ -365,6 +516,7 @@ module cmr_tb_invariants (
       shadow_guard = check_guard;
       shadow_cycles_per_ms = check_cycles_per_ms;
       shadow_rntis = check_rntis;
+      shadow_pbch = check_pbch_regs;
     end else begin
       start = 0;
       reset_state = '0;
@@ -377,6 +529,7 @@ module cmr_tb_invariants (
       shadow_guard = reset_state.guard;
       shadow_cycles_per_ms = reset_state.cycles_per_ms;
       shadow_rntis = '0;
+      shadow_pbch = '0;
     end
     found_count = 0;
 
@@ -409,6 +562,7 @@ module cmr_tb_invariants (
                 next.guard = shadow_guard;
                 next.cycles_per_ms = shadow_cycles_per_ms;
                 next.rntis = shadow_rntis;
+                next.pbch = shadow_pbch;
               end
               next.expanding = 1'b1;
               next.last_open = event_cycle[e];
@@ -451,6 +605,7 @@ module cmr_tb_invariants (
     check_guard = shadow_guard;
     check_cycles_per_ms = shadow_cycles_per_ms;
     check_rntis = shadow_rntis;
+    check_pbch_regs = shadow_pbch;
   endfunction
 
   function automatic void mark(input int slot, input int status, input string what);
@@ -713,7 +868,7 @@ module cmr_tb_invariants (
       if (entered.size() == 0) fail("record on the result stream that never entered the FIFO");
       entry  = entered.pop_front();
       tapped = 1;
-      if (entry.summary != (kind == 2) || (kind == 1 && entry.job != beats[0][23:18]))
+      if (entry.summary != (kind == 2) || (kind != 2 && entry.job != beats[0][23:18]))
         fail($sformatf("record of slot %0d is not the one that entered the FIFO next", slot));
     end
     if (kind == 2 && beats[0][57]) begin
@@ -724,13 +879,364 @@ module cmr_tb_invariants (
       for (int t = first; t < first + count; t++) mark(t, STROBE_DROPPED, "overrun summary");
       mark(first - 1, STROBE_OPENED, "overrun summary");
       check_generation(first - 1, gen, "overrun summary");
-    end else if (kind == 1 || kind == 2) begin
-      mark(slot, STROBE_OPENED, kind == 1 ? "job record" : "summary");
-      check_generation(slot, gen, kind == 1 ? "job record" : "summary");
-      if (kind == 1 && beats[0][59:58] == STATUS_DCI) check_dci(slot, gen, tapped, entry);
-      if (kind == 1 && beats[0][59:58] == STATUS_DEADLINE) check_deadline(slot);
+    end else if (kind == TYPE_JOB || kind == TYPE_SUMMARY || kind == TYPE_PBCH) begin
+      mark(slot, STROBE_OPENED, kind == TYPE_SUMMARY ? "summary" : "job record");
+      check_generation(slot, gen, kind == TYPE_SUMMARY ? "summary" : "job record");
+      check_order(slot, kind);
+      if (kind == TYPE_JOB && beats[0][59:58] == STATUS_DCI) check_dci(slot, gen, tapped, entry);
+      if (kind == TYPE_PBCH) check_pbch(slot, gen, tapped, entry);
+      if (kind != TYPE_SUMMARY && beats[0][59:58] == STATUS_DEADLINE) check_deadline(slot);
+    end else begin
+      fail($sformatf("record of unknown type %0d", kind));
     end
     records_checked++;
+  endfunction
+
+  // Record order: every job of a slot yields one record, in job order, PBCH
+  // records after every PDCCH record and in PBCH descriptor order, then the
+  // summary, whose counts match the records before it
+
+  function automatic void order_reset();
+    for (int t = 0; t < MAX_STROBES; t++) begin
+      slot_jobs[t] = 0;
+      slot_dcis[t] = 0;
+      slot_found[t] = 0;
+      slot_deadline[t] = 0;
+      slot_aborts[t] = 0;
+      slot_last_pdesc[t] = -1;
+      slot_closed[t] = 0;
+    end
+  endfunction
+
+  initial order_reset();
+
+  function automatic void check_order(input int slot, input int kind);
+    int status;
+    status = int'(beats[0][59:58]);
+    if (slot_closed[slot])
+      fail($sformatf("record of slot %0d after the slot's summary", slot));
+    if (kind == TYPE_SUMMARY) begin
+      if (int'(beats[0][23:18]) != slot_jobs[slot] || int'(beats[0][17:12]) != slot_dcis[slot] ||
+          int'(beats[0][11:6]) != slot_deadline[slot] || int'(beats[0][5:0]) != slot_aborts[slot] ||
+          int'(beats[1][34:32]) != slot_found[slot])
+        fail($sformatf(
+             "summary of slot %0d counts JOBS %0d DCIS %0d DEADLINE %0d ABORTS %0d PBCHS %0d, its records give %0d %0d %0d %0d %0d",
+             slot,
+             beats[0][23:18],
+             beats[0][17:12],
+             beats[0][11:6],
+             beats[0][5:0],
+             beats[1][34:32],
+             slot_jobs[slot],
+             slot_dcis[slot],
+             slot_deadline[slot],
+             slot_aborts[slot],
+             slot_found[slot]
+             ));
+      slot_closed[slot] = 1;
+      order_checked++;
+      return;
+    end
+    if (int'(beats[0][23:18]) != slot_jobs[slot])
+      fail($sformatf(
+           "record of slot %0d carries JOB %0d where job %0d is next",
+           slot,
+           beats[0][23:18],
+           slot_jobs[slot]
+           ));
+    if (kind == TYPE_JOB && slot_last_pdesc[slot] >= 0)
+      fail($sformatf("PDCCH job record of slot %0d after a PBCH record", slot));
+    if (kind == TYPE_PBCH) begin
+      if (int'(beats[0][13:12]) <= slot_last_pdesc[slot])
+        fail($sformatf(
+             "PBCH record of slot %0d for descriptor %0d after one for descriptor %0d",
+             slot,
+             beats[0][13:12],
+             slot_last_pdesc[slot]
+             ));
+      slot_last_pdesc[slot] = int'(beats[0][13:12]);
+      if (status == STATUS_FOUND) slot_found[slot]++;
+    end
+    if (kind == TYPE_JOB && status == STATUS_DCI) slot_dcis[slot]++;
+    if (status == STATUS_DEADLINE) slot_deadline[slot]++;
+    if (status == STATUS_ABORTED) slot_aborts[slot]++;
+    slot_jobs[slot]++;
+  endfunction
+
+  // Broadcast channel
+
+  // Payload as a record carries it (a_i in bit 31 - i) to a_i in bit i
+  function automatic logic [31:0] record_order(input logic [31:0] word);
+    logic [31:0] a;
+    for (int i = 0; i < PBCH_A; i++) a[i] = word[31-i];
+    return a;
+  endfunction
+
+  // c(0) to c(127) of the Gold sequence of TS 38.211 section 5.2.1, c(n) in bit n
+  function automatic logic [PBCH_CHIPS-1:0] gold_chips(input int c_init);
+    logic [30:0] x1;
+    logic [30:0] x2;
+    logic [PBCH_CHIPS-1:0] chips;
+    x1 = 31'd1;
+    x2 = 31'(c_init);
+    chips = '0;
+    for (int n = 0; n < GOLD_NC + PBCH_CHIPS; n++) begin
+      if (n >= GOLD_NC) chips[n-GOLD_NC] = x1[0] ^ x2[0];
+      x1 = {x1[3] ^ x1[0], x1[30:1]};
+      x2 = {x2[3] ^ x2[2] ^ x2[1] ^ x2[0], x2[30:1]};
+    end
+    return chips;
+  endfunction
+
+  function automatic logic [PBCH_CHIPS-1:0] chips_of(input int n_id);
+    foreach (chip_ids[i]) if (chip_ids[i] == n_id) return chip_words[i];
+    chip_ids.push_back(n_id);
+    chip_words.push_back(gold_chips(n_id));
+    return chip_words[chip_words.size()-1];
+  endfunction
+
+  // Payload bits that the first scrambling leaves alone
+  function automatic logic [31:0] unscrambled(input logic [1:0] lmax);
+    return lmax == 2'd2 ? 32'hF600_0000 : 32'h1600_0000;
+  endfunction
+
+  function automatic logic [31:0] applied_mask(input pbch_regs_t regs);
+    return regs.mask[25] && regs.mask[26] ? regs.mask : regs.mask & unscrambled(regs.lmax);
+  endfunction
+
+  // CRC input c_0 to c_31 (c_m in bit m) of payload a (a_i in bit i): payload
+  // interleaving, then the first scrambling with v' from a_25 and a_26
+  function automatic logic [31:0] crc_input(input logic [31:0] a, input int n_id,
+                                            input logic [1:0] lmax);
+    logic [31:0] c;
+    logic [31:0] plain;
+    logic [PBCH_CHIPS-1:0] chips;
+    int start;
+    int j;
+    if (!g_loaded) fail("PBCH record to check, but pbch.txt holds no G table");
+    chips = chips_of(n_id);
+    plain = unscrambled(lmax);
+    start = (2 * int'(a[25]) + int'(a[26])) * (lmax == 2'd2 ? 26 : 29);
+    c = '0;
+    j = 0;
+    for (int m = 0; m < PBCH_A; m++) begin
+      for (int i = 0; i < PBCH_A; i++) begin
+        if (g_perm[i] != m) continue;
+        c[m] = a[i];
+        if (!plain[i]) begin
+          c[m] ^= chips[start+j];
+          j++;
+        end
+      end
+    end
+    return c;
+  endfunction
+
+  // CRC24C of the CRC input with no leading ones, p_0 in bit 23
+  function automatic logic [23:0] crc_plain(input logic [31:0] c);
+    logic [23:0] register;
+    logic feedback;
+    register = '0;
+    for (int m = 0; m < PBCH_A; m++) begin
+      feedback = register[23] ^ c[m];
+      register = register << 1;
+      if (feedback) register ^= CRC24C_POLY;
+    end
+    return register;
+  endfunction
+
+  function automatic logic [23:0] pbch_crc(input logic [31:0] a, input int n_id,
+                                           input logic [1:0] lmax);
+    return crc_plain(crc_input(a, n_id, lmax));
+  endfunction
+
+  // The path the core decided for a FOUND record: its information bits in
+  // decoding order skip the known CRC-input positions, so the known values
+  // are put back at theirs. The CRC input must be that of the record's payload
+  // and the 24 CRC bits the CRC24C of it.
+  function automatic void check_pbch_codeword(input int slot, input entry_t entry,
+                                              input logic [31:0] a, input pbch_regs_t regs);
+    int path;
+    int written;
+    int m;
+    logic [PBCH_K-1:0] c;
+    logic [31:0] known_pos;
+    logic [31:0] known_bits;
+    logic [31:0] expect_c;
+    logic [31:0] applied;
+    logic [PBCH_CHIPS-1:0] chips;
+    logic [31:0] plain;
+    logic [23:0] crc;
+    int start;
+    int j;
+    if (!entry.decoded || entry.aborted || !entry.pbch)
+      fail($sformatf(
+           "PBCH record of slot %0d job %0d was not made from a finished PBCH core result",
+           slot,
+           entry.job
+           ));
+    if (entry.cce != beats[0][11:5] || entry.v != beats[0][2:0] || int'(entry.a) != PBCH_A)
+      fail($sformatf(
+           "PBCH record of slot %0d job %0d differs from the job of its core result",
+           slot,
+           entry.job
+           ));
+    path = -1;
+    for (int p = 0; p < PATHS; p++)
+    if (entry.occupied[p] && entry.alive[p] && (path < 0 || entry.metric[p] < entry.metric[path]))
+      path = p;
+    if (path < 0)
+      fail($sformatf(
+           "PBCH record of slot %0d job %0d from a core result with no live path", slot, entry.job
+           ));
+
+    // Transmitted values of the applied known bits at their CRC-input positions
+    applied = applied_mask(regs);
+    plain = unscrambled(regs.lmax);
+    chips = chips_of(int'(regs.n_id));
+    start = (2 * int'(regs.kval[25]) + int'(regs.kval[26])) * (regs.lmax == 2'd2 ? 26 : 29);
+    known_pos = '0;
+    known_bits = '0;
+    j = 0;
+    for (int position = 0; position < PBCH_A; position++) begin
+      for (int i = 0; i < PBCH_A; i++) begin
+        if (g_perm[i] != position) continue;
+        if (applied[i]) begin
+          known_pos[position]  = 1'b1;
+          known_bits[position] = regs.kval[i] ^ (plain[i] ? 1'b0 : chips[start+j]);
+        end
+        if (!plain[i]) j++;
+      end
+    end
+
+    // Interleaver of K = 56: the entries of the K = 164 pattern from 108 on
+    c = '0;
+    written = 0;
+    for (int k = 0; k < K_LIMIT; k++) begin
+      if (INTERLEAVER_MAX[k] < K_LIMIT - PBCH_K) continue;
+      m = INTERLEAVER_MAX[k] - (K_LIMIT - PBCH_K);
+      if (m < PBCH_A && known_pos[m]) c[m] = known_bits[m];
+      else begin
+        c[m] = entry.info[path][written];
+        written++;
+      end
+    end
+    expect_c = crc_input(a, int'(regs.n_id), regs.lmax);
+    if (c[31:0] != expect_c)
+      fail($sformatf(
+           "PBCH record of slot %0d job %0d: path %0d carries CRC input %08h, the payload gives %08h",
+           slot,
+           entry.job,
+           path,
+           c[31:0],
+           expect_c
+           ));
+    crc = crc_plain(expect_c);
+    for (int p = 0; p < CRC_LEN; p++)
+    if (c[PBCH_A+p] != crc[23-p])
+      fail($sformatf(
+           "PBCH record of slot %0d job %0d: path %0d carries a CRC that its CRC input does not give",
+           slot,
+           entry.job,
+           path
+           ));
+    pbch_codewords_checked++;
+  endfunction
+
+  // A FOUND block that was not sent in its slot with the slot's N_ID and L_max
+  // is a false alarm, which passes only when the model reports it too
+  function automatic void check_block_sent(input int slot, input logic [31:0] a,
+                                           input pbch_regs_t regs, input int job);
+    logic [23:0] crc;
+    bit sent;
+    bit expected;
+    crc  = pbch_crc(a, int'(regs.n_id), regs.lmax);
+    sent = 0;
+    for (int b = 0; b < block_count; b++)
+    if (block_epoch[b] == epoch && block_slot[b] == slot && block_nid[b] == int'(regs.n_id) &&
+        block_lmax[b] == int'(regs.lmax) && block_payload[b] == record_order(
+            a
+        ) && block_crc[b] == crc)
+      sent = 1;
+    expected = 0;
+    for (int f = 0; f < found_model_count; f++)
+    if (found_model_epoch[f] == epoch && found_model_slot[f] == slot[15:0] &&
+        found_model_job[f] == job && found_model_payload[f] == a)
+      expected = 1;
+    if (sent && expected) begin
+      pbch_crcs_checked++;
+      pbch_found++;
+    end else if (expected) begin
+      pbch_shared_false_alarms++;
+      $display("Invariants: slot %0d job %0d reports a PBCH block that was not sent, as the model does",
+               slot, job);
+    end else begin
+      fail($sformatf(
+           "PBCH block %08h of slot %0d job %0d %s",
+           record_order(
+               a
+           ),
+           slot,
+           job,
+           sent ? "was sent, but the model does not find it there" :
+               "was never sent and the model does not report it"
+           ));
+    end
+  endfunction
+
+  // What a PBCH record must carry under the slot's configuration: its
+  // descriptor, L_max, the applied mask, a payload only when FOUND and the
+  // applied known values in it
+  function automatic void check_pbch(input int slot, input logic [15:0] gen, input bit tapped,
+                                     input entry_t entry);
+    int status;
+    int pdesc;
+    bit fits;
+    pbch_regs_t regs;
+    logic [31:0] a;
+    logic [31:0] mask;
+    logic [15:0] desc;
+    logic [2:0] v;
+    status = int'(beats[0][59:58]);
+    pdesc = int'(beats[0][13:12]);
+    a = record_order(beats[2][63:32]);
+    mask = record_order(beats[2][31:0]);
+    if (beat_count != 3 || beats[1][63:56] != 8'(PBCH_A))
+      fail($sformatf("PBCH record of slot %0d: %0d beats, A %0d", slot, beat_count,
+                     beats[1][63:56]));
+    if (status != STATUS_FOUND && a != '0)
+      fail($sformatf("PBCH record of slot %0d carries a payload without FOUND", slot));
+    if (status >= STATUS_DEADLINE && (mask != '0 || beats[1][35:0] != '0))
+      fail($sformatf("retired PBCH record of slot %0d carries a mask, metric or cycles", slot));
+    if (status == STATUS_NOT_FOUND && beats[1][35:16] != '0)
+      fail($sformatf("NOT_FOUND PBCH record of slot %0d carries a metric", slot));
+
+    fits = 0;
+    for (int i = 0; i < found_count && !fits; i++) begin
+      if (found[i].gen != gen) continue;
+      regs = found[i].pbch;
+      desc = regs.desc[16*pdesc+:16];
+      v = regs.lmax == 2'd0 ? {1'b0, desc[13:12]} : desc[14:12];
+      fits = desc[0] && desc[10:4] == beats[0][11:5] && v == beats[0][2:0] &&
+          regs.lmax == beats[1][53:52] &&
+          (status >= STATUS_DEADLINE || mask == applied_mask(regs)) &&
+          (status != STATUS_FOUND || ((a ^ regs.kval) & mask) == '0);
+    end
+    if (!fits)
+      fail($sformatf(
+           "PBCH record of slot %0d (descriptor %0d, CCE %0d, V %0d, LMAX %0d, MASK %08h) does not fit the slot's configuration",
+           slot,
+           pdesc,
+           beats[0][11:5],
+           beats[0][2:0],
+           beats[1][53:52],
+           beats[2][31:0]
+           ));
+    if (status == STATUS_FOUND) begin
+      if (tapped) check_pbch_codeword(slot, entry, a, regs);
+      check_block_sent(slot, a, regs, int'(beats[0][23:18]));
+    end
+    pbch_records_checked++;
   endfunction
 
   // Port monitor
@@ -761,7 +1267,8 @@ module cmr_tb_invariants (
           if (i_pwdata[0]) add_event(EVENT_COMMIT, -1, i_paddr, i_pwdata);
           if (i_pwdata[1]) add_event(EVENT_CANCEL, -1, i_paddr, i_pwdata);
         end else if (i_paddr == CFG || i_paddr == DEADLINE_GUARD || i_paddr == CYCLES_PER_MS ||
-                     (i_paddr >= RNTI0 && i_paddr < RNTI0 + 4 * NUM_RNTI)) begin
+                     (i_paddr >= RNTI0 && i_paddr < RNTI0 + 4 * NUM_RNTI) ||
+                     pbch_register(i_paddr)) begin
           add_event(EVENT_WRITE, -1, i_paddr, i_pwdata);
         end
       end
@@ -794,6 +1301,15 @@ module cmr_tb_invariants (
     $display(
         "Invariants: %0d of %0d DCIs sent were found, %0d DCIs found were not sent and the model reports them too",
         dcis_found, dci_count, shared_false_alarms);
+    $display(
+        "Invariants: %0d PBCH records checked against the configuration, %0d slots closed in order",
+        pbch_records_checked, order_checked);
+    $display(
+        "Invariants: %0d of %0d PBCH blocks sent were found with their CRC, %0d found were not sent and the model reports them too",
+        pbch_found, block_count, pbch_shared_false_alarms);
+    if (tap_present)
+      $display("Invariants: %0d PBCH records checked against the CRC of their decoded codeword",
+               pbch_codewords_checked);
     if (deadlines_timed > 0)
       $display(
           "Invariants: %0d DEADLINE records timed, the closest %0d cycles after its deadline",

@@ -149,7 +149,11 @@ module tb_top;
       .i_decode_owed    (decode_owed),
       .i_read_start     (read_start),
       .i_deadline_expiry(deadline_expiry),
-      .i_start_due      (start_due)
+      .i_start_due      (start_due),
+      .i_res_tvalid     (res_tvalid),
+      .i_res_tready     (res_tready),
+      .i_res_tdata      (res_tdata),
+      .i_res_tlast      (res_tlast)
   );
 
   // Test parameters
@@ -193,6 +197,8 @@ module tb_top;
   bit queue_alt_seen[MAX_QUEUES];
   bit queue_alt2_seen[MAX_QUEUES];
   int queue_status_count[MAX_QUEUES][4];
+  int queue_dci_count[MAX_QUEUES];
+  int queue_found_count[MAX_QUEUES];
   int queue_count = 0;
   longint group_expect[MAX_GROUPS];
   longint group_actual[MAX_GROUPS];
@@ -403,6 +409,8 @@ module tb_top;
         queue_alt_seen[q] = 0;
         queue_alt2_seen[q] = 0;
         for (int s = 0; s < 4; s++) queue_status_count[q][s] = 0;
+        queue_dci_count[q] = 0;
+        queue_found_count[q] = 0;
         queue_count++;
         for (int r = 0; r < n; r++) begin
           int hash;
@@ -471,6 +479,31 @@ module tb_top;
       return "CYCLES";
     end
     if (kind == 1) return $sformatf("PAYLOAD[%0d]", (beat - 2) * 64 + 63 - bit_index);
+    if (kind == 3 && beat == 0) begin
+      if (bit_index >= 60) return "TYPE";
+      if (bit_index >= 58) return "STATUS";
+      if (bit_index >= 56) return "reserved";
+      if (bit_index >= 40) return "SLOT";
+      if (bit_index >= 24) return "GEN";
+      if (bit_index >= 18) return "JOB";
+      if (bit_index >= 14) return "reserved";
+      if (bit_index >= 12) return "PDESC";
+      if (bit_index >= 5) return "CCE";
+      if (bit_index >= 3) return "reserved";
+      return "V";
+    end
+    if (kind == 3 && beat == 1) begin
+      if (bit_index >= 56) return "A";
+      if (bit_index >= 54) return "reserved";
+      if (bit_index >= 52) return "LMAX";
+      if (bit_index >= 36) return "reserved";
+      if (bit_index >= 16) return "METRIC";
+      return "CYCLES";
+    end
+    if (kind == 3 && beat == 2) begin
+      if (bit_index >= 32) return $sformatf("PAYLOAD[%0d]", 63 - bit_index);
+      return $sformatf("MASK[%0d]", 31 - bit_index);
+    end
     if (kind == 2 && beat == 0) begin
       if (bit_index >= 60) return "TYPE";
       if (bit_index == 59) return "reserved";
@@ -487,7 +520,8 @@ module tb_top;
     if (kind == 2 && beat == 1) begin
       if (bit_index >= 48) return "BEATS";
       if (bit_index >= 38) return "SKIPPED";
-      if (bit_index >= 32) return "reserved";
+      if (bit_index >= 35) return "reserved";
+      if (bit_index >= 32) return "PBCHS";
       if (bit_index >= 16) return "DROPPED";
       return "reserved";
     end
@@ -652,20 +686,24 @@ module tb_top;
       else if (queue_alt_seen[chosen] && record_alt_beats[record] > 0)
         fail("a decoded job record follows a retired one of the same slot");
       queue_status_count[chosen][beat0[59:58]]++;
+      if (beat0[63:60] == 4'd1 && beat0[59:58] == 2'd0) queue_dci_count[chosen]++;
+      if (beat0[63:60] == 4'd3 && beat0[59:58] == 2'd0) queue_found_count[chosen]++;
       if (beat0[59:58] <= 1 && beat1[15:0] == 0) fail("CYCLES is 0 in a decoded job record");
     end
     if ((record_flags[record] & FLAG_SUMMARY) && !beat0[57]) begin
       if (beat0[23:18] != queue_status_count[chosen][0] + queue_status_count[chosen][1]
                          + queue_status_count[chosen][2] + queue_status_count[chosen][3] ||
-          beat0[17:12] != queue_status_count[chosen][0] ||
+          beat0[17:12] != queue_dci_count[chosen] ||
           beat0[11:6] != queue_status_count[chosen][2] ||
-          beat0[5:0] != queue_status_count[chosen][3])
+          beat0[5:0] != queue_status_count[chosen][3] ||
+          beat1[34:32] != queue_found_count[chosen])
         fail($sformatf(
-             "summary counts %0d/%0d/%0d/%0d differ from the job records received",
+             "summary counts %0d/%0d/%0d/%0d/%0d differ from the job records received",
              beat0[23:18],
              beat0[17:12],
              beat0[11:6],
-             beat0[5:0]
+             beat0[5:0],
+             beat1[34:32]
              ));
     end
     if (record_group[record] >= 0) begin
@@ -1028,6 +1066,21 @@ module tb_top;
       fail("no reset in mid-decode with an access in the first cycle after it");
     if ((covers_required & 4) && cover_points.hits_held == 0)
       fail("no access phase held through a reset");
+    if ((covers_required & 64) && (cover_points.hits_pbch_found[0] == 0 ||
+        cover_points.hits_pbch_found[1] == 0 || cover_points.hits_pbch_found[2] == 0))
+      fail("no PBCH block found at one of the L_max values");
+    if ((covers_required & 128) && cover_points.hits_full_list_pbch == 0)
+      fail("no full job list with four PBCH jobs");
+    if ((covers_required & 256) && cover_points.hits_pbch_deadline == 0)
+      fail("no PBCH record retired by the deadline");
+    if ((covers_required & 512) && cover_points.hits_pbch_aborted == 0)
+      fail("no PBCH record retired by ABORT");
+    if ((covers_required & 1024) && cover_points.hits_pbch_partial_mask == 0)
+      fail("no PBCH record with a partly applied known mask");
+    if ((covers_required & 2048) && cover_points.hits_dci_and_pbch == 0)
+      fail("no slot with both a DCI and a PBCH block found");
+    if ((covers_required & 4096) && cover_points.hits_pbch_not_found == 0)
+      fail("no PBCH record NOT_FOUND");
     $display("TEST PASSED");
     $finish;
   end
