@@ -369,8 +369,7 @@ def pbch_lines(sent, n_ids=()):
         words = [sum(int(chips[32 * w + b]) << b for b in range(32)) for w in range(4)]
         lines.append(f"C {n_id} " + " ".join(f"{word:08x}" for word in words))
     for epoch, seq, n_id, lmax, payload in sent:
-        reverse = int(f"{payload:032b}", 2)
-        lines.append(f"P {epoch} {seq} {n_id} {lmax} {reverse:08x} "
+        lines.append(f"P {epoch} {seq} {n_id} {lmax} {records.reverse32(payload):08x} "
                      f"{pbch_crc(payload, n_id, lmax):06x}")
     return lines
 
