@@ -589,18 +589,19 @@ class Writer:
                 self.apb_read(timed, address + half * slots.ACTIVE_OFFSET, value)
 
     def read_counters(self, event):
-        """RECORDS, DCIS and PBCHS against the records of every slot since reset.
+        """RECORDS, DCIS, PBCHS and PAIRS_SKIPPED against every slot since reset.
 
         Every slot must have ended and its records must be exact. Counts since
         the last reset follow a sync, so the scenario puts one before this.
         """
-        totals = {slots.RECORDS: 0, slots.DCIS: 0, slots.PBCHS: 0}
+        totals = {slots.RECORDS: 0, slots.DCIS: 0, slots.PBCHS: 0, slots.PAIRS_SKIPPED: 0}
         for slot in self.model.queues:
             if slot.epoch != self.model.epoch:
                 continue
             if slot.flexible or slot.lost:
                 raise ValueError(f"slot {slot.seq}: counters asked for, but its records "
                                  "are not exact")
+            totals[slots.PAIRS_SKIPPED] += slot.skipped
             for record in self.model.slot_records(slot):
                 if not record.job:
                     continue
