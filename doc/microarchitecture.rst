@@ -74,8 +74,10 @@ cycle in which the overrun record enters the FIFO, and pulses
 pending). ``o_ctx_free`` is combinational, so ``o_close_valid`` must not depend
 on it within the cycle. ``o_close_ready`` is high in the cycle in which the
 token's record enters the FIFO. ``o_cc_release`` is a registered one-cycle
-pulse, one per core result, two cycles after a NO_DCI or aborted result is
-taken and 2 + ceil(K/16) cycles after a DCI result. The result unit's events
+pulse, one per core result, two cycles after a NO_DCI, NOT_FOUND or aborted
+result is taken, 2 + ceil(K/16) cycles after a DCI result and 4 + ceil(K'/16)
+cycles after a found PBCH block, where K' is 56 less the number of applied
+known bits. The result unit's events
 are registered, one cycle after the record enters the FIFO.
 
 Configuration and strobe
@@ -204,9 +206,29 @@ Per unit:
   every RNTI hypothesis value is 0, so the tracker's rows 8 to 23 are checked
   against zero and all 24 rows are checked outright. Node decoders, sorter and
   early termination are unchanged.
+
+  The core selects the flip bits of both channel words in the issue cycle,
+  with the same addresses as the words, and registers them beside the words.
+  The negation is applied to the root operands in the PE cycle, where the
+  channel leg of the operand mux is shorter than the leg from the LLR RAM. A
+  PBCH decode at L = 8 with early termination off takes 469 cycles with no
+  known bits, 464 with the SFN and half-frame bits known and 303 with all 32
+  payload bits known, within the 650-cycle budget of the (512, 64) decode
+  (``make test``, test ``pbch_budget`` of ``dv/unit/scl``).
 * ``cmr_result`` gains the input ``i_pbch``. For a PBCH result it places the
   decided bits through ``pi``, overlays ``known_bits`` at ``known_pos``, reads
   v' from the decoded a_25 and a_26 (CRC-input positions 6 and 24),
   undoes the first scrambling with ``chips`` and the payload interleaving, posts
   the PBCH record and then pulses ``o_cc_release``. It counts FOUND PBCH records
   in the summary's PBCHS field and pulses ``event_t.pbch`` for each.
+
+  The pi table of a PBCH job holds only the K' bits that are not known, so
+  the result unit reads K' entries, counting the known positions in
+  ``known_pos`` when it takes the core result. Two cycles follow the scatter of
+  a found block. The first lays ``known_bits`` over the known positions and
+  registers v', and the second picks each scrambled bit's chip out of the four
+  that v' can select for the buffer's L_max, XORs it in and applies G^-1 as
+  wiring. Every read of the buffer is done before the release. From the core
+  result to the record's last beat a found block with nothing known takes 12
+  cycles with the sink ready, measured by ``make test`` (``dv/unit/result``,
+  test ``pbch_latency``), within the budget of 40.
