@@ -231,10 +231,12 @@ def agreeing_payload(generator, mask, kval):
     return (payload & ~mask | kval & mask) & 0xFFFFFFFF
 
 
-def place_pbch(soft, bank, generator, snr_db=2.0, used=None, agree=1.0):
-    """Writes a PBCH block at every valid PBCH descriptor of the bank whose units
-    are free in used (and marks them), under the bank's N_ID, L_max and V. With
-    probability agree its payload carries the known values."""
+def place_pbch(writer, soft, generator, snr_db=2.0, used=None, agree=1.0):
+    """Writes a PBCH block at every valid PBCH descriptor of the latest slot whose
+    units are free in used (and marks them), under the slot's N_ID, L_max and V,
+    and lists it for the testbench's CRC check. With probability agree its
+    payload carries the known values."""
+    bank = writer.model.last_open.bank
     placed = 0
     for index in range(slots.NUM_PBCH):
         desc = bank.pbch_desc(index)
@@ -252,6 +254,8 @@ def place_pbch(soft, bank, generator, snr_db=2.0, used=None, agree=1.0):
         start = slots.SB_PER_CCE * cce
         soft[start:start + slots.SB_PER_CCE * PBCH_UNITS] = pbch_block(
             payload, bank.n_id, bank.lmax, desc["v"], snr_db, generator)
+        writer.blocks.append((writer.model.epoch, writer.model.seq, bank.n_id, bank.lmax,
+                              payload))
         placed += 1
     return placed
 
@@ -341,7 +345,7 @@ def pbch_latency(processes):
             config = {}
             writer.strobe({"gap": 200, "wait": "all", "delay": 4})
             soft = generator.integers(-32, 32, slots.MAX_CCE * slots.SB_PER_CCE)
-            place_pbch(soft, writer.model.last_open.bank, generator)
+            place_pbch(writer, soft, generator)
             writer.raw_packet(soft)
             writer.perf.append(f"L pbch_{known}_{where} {writer.model.epoch} {writer.model.seq} "
                                f"{pbch_job_index(writer, 0)} {last_beat(cce, PBCH_UNITS)} "
@@ -356,7 +360,7 @@ def pbch_latency(processes):
     spec = {"cces": 96, "content": "random",
             "dcis": [{"cce": 0, "al": 8, "size": 0, "rnti": 0, "snr": 2.0}]}
     soft = dci_packet_soft(writer, spec, "pbch_latency/dci")
-    place_pbch(soft, writer.model.last_open.bank, generator)
+    place_pbch(writer, soft, generator)
     writer.raw_packet(soft)
     if [job.pbch for job in writer.model.last_open.jobs] != [False] + [True] * 4:
         raise ValueError("pbch_latency: the slot does not hold one DCI job and four PBCH jobs")
@@ -432,7 +436,7 @@ def pbch_slot(processes):
                  for cce, al, size in dcis]
         soft = dci_packet_soft(writer, {"cces": 96, "content": "random", "dcis": specs},
                                f"pbch_slot/{name}")
-        place_pbch(soft, writer.model.last_open.bank, generator)
+        place_pbch(writer, soft, generator)
         writer.raw_packet(soft)
         jobs = writer.model.last_open.jobs
         if len(jobs) != slots.MAX_JOBS or sum(job.pbch for job in jobs) != slots.NUM_PBCH:
@@ -670,7 +674,7 @@ def stress_packet(writer, generator, name):
     used = np.zeros(slots.MAX_CCE, dtype=bool)
     for dci in dcis:
         used[dci["cce"]:dci["cce"] + dci["al"]] = True
-    place_pbch(soft, writer.model.last_open.bank, generator, snr_db=1.0, used=used, agree=0.8)
+    place_pbch(writer, soft, generator, snr_db=1.0, used=used, agree=0.8)
     writer.raw_packet(soft)
 
 
@@ -816,6 +820,8 @@ def pbch_bler_writer(name, point, start, frames):
         for job, frame in enumerate(group):
             begin = PBCH_UNITS * slots.SB_PER_CCE * job
             soft[begin:begin + len(frame.llr)] = channel.quantize(frame.llr)
+            writer.blocks.append((writer.model.epoch, writer.model.seq, frame.n_id, PBCH_LMAX,
+                                  frame.payload))
             where[(writer.model.epoch, writer.model.seq, pbch_job_index(writer, job))] = \
                 (point, start + base + job)
         writer.raw_packet(soft)
@@ -1014,7 +1020,8 @@ SCENARIOS = {
     "reconfig_full_b": reconfig_full_b,
     "bler_subset": bler_subset,
 }
-DEFAULT = ["latency", "slot", "pbch_latency", "pbch_slot", "et_noise", "et_first_crc", "et_dci", "reconfig", "bler_subset"]
+DEFAULT = ["latency", "slot", "pbch_latency", "pbch_slot", "et_noise", "et_first_crc", "et_dci",
+           "reconfig", "bler_subset"]
 
 
 def main(argv=None):
