@@ -6,6 +6,7 @@ import hashlib
 import multiprocessing
 import os
 import sys
+from types import SimpleNamespace
 
 import numpy as np
 
@@ -72,6 +73,11 @@ def slim(result):
 
 
 def decode_one(arguments):
+    if isinstance(arguments[0], str):
+        _, soft, n_id, lmax, v, mask, kval, list_size, et_en = arguments
+        result = pbch.decode(soft, n_id, lmax, v, mask, kval, list_size=list_size, et_en=et_en)
+        return SimpleNamespace(found=result.found, payload=result.payload, metric=result.metric,
+                               applied_mask=result.applied_mask)
     soft, job, rntis = arguments
     return slim(decoder.decode_job(soft, job, rntis))
 
@@ -94,6 +100,18 @@ class Decodes:
         self.results[key] = decode_one((soft, job, rntis))
         return self.results[key]
 
+    def pbch(self, soft, n_id, lmax, v, mask, kval, list_size=8, et_en=0):
+        arguments = ("pbch", np.asarray(soft, dtype=np.int64), n_id, lmax, v, mask, kval,
+                     list_size, et_en)
+        key = hashlib.sha1(arguments[1].tobytes() + repr(arguments[2:]).encode()).hexdigest()
+        if key in self.results:
+            return self.results[key]
+        if self.requests is not None:
+            self.requests[key] = arguments
+            return SimpleNamespace(found=False, payload=0, metric=0, applied_mask=0)
+        self.results[key] = decode_one(arguments)
+        return self.results[key]
+
     def prefetch(self, model, processes):
         """Collect every decode that the model's records need, then run them at once."""
         self.requests = {}
@@ -101,6 +119,8 @@ class Decodes:
             model.slot_records(slot)
         work = list(self.requests.items())
         self.requests = None
+        # The slot model keeps its own PBCH results, which now hold placeholders
+        model.pbch_results.clear()
         if not work:
             return
         with multiprocessing.get_context("fork").Pool(processes) as pool:
@@ -119,6 +139,7 @@ class PerfWriter(topvec.Writer):
         super().__init__(name, params)
         self.decodes = Decodes()
         self.model.decode = self.decodes
+        self.model.pbch_decode = self.decodes.pbch
         self.perf = []
 
     def packet(self, event):
