@@ -857,7 +857,8 @@ def batch_names(points, batches):
     return [f"{point}_batch{batch:02d}" for point in points for batch in range(batches)]
 
 
-def bler_batches(out, count, batches, processes, points=POINTS):
+def bler_batches(out, count, batches, processes, points=POINTS, first=None):
+    """Writes the batches of each point, or only its first `first` batches."""
     names = []
     size = -(-count // batches)
     if size % PBCH_PER_SLOT:
@@ -865,7 +866,7 @@ def bler_batches(out, count, batches, processes, points=POINTS):
     for point in points:
         frames = bler_frames(DCI_POINTS[point], count) if point in DCI_POINTS \
             else pbch_frames(point, count)
-        for batch in range(batches):
+        for batch in range(batches if first is None else min(first, batches)):
             start = batch * size
             name = f"{point}_batch{batch:02d}"
             if point in DCI_POINTS:
@@ -985,7 +986,13 @@ def point_text(point):
     return f"PBCH, {known}, at Es/N0 {PBCH_BLER_SNR[point]:+.1f} dB"
 
 
-def bler_check(out, count, batches, processes, points=POINTS):
+def bler_check(out, count, batches, processes, points=POINTS, first=None):
+    """Verdict of a run. With `first`, only the realizations of the first batches
+    of each point were run, and both sides are counted over those alone, which
+    is no verdict on the target."""
+    if first is not None and first < batches:
+        count = min(count, first * -(-count // batches))
+        batches = first
     outcome, missing = rtl_outcomes(out, batch_names(points, batches))
     parts = processes * 2
     for point in points:
@@ -1021,6 +1028,9 @@ def bler_check(out, count, batches, processes, points=POINTS):
             and not PBCH_BLER_SNR["pbch_known"] < PBCH_BLER_SNR["pbch"]:
         log("TARGET MISSED bler_pbch_known: its point does not lie below the other's SNR")
         failed = True
+    if first is not None and not failed:
+        log(f"BLER PARTIAL: the first {count} realizations of each point only")
+        return 1
     log("BLER FAILED" if failed else "BLER PASSED")
     return 1 if failed else 0
 
@@ -1057,6 +1067,9 @@ def main(argv=None):
     parser.add_argument("--point", action="append", default=[], metavar="POINT:DB",
                         help="with bler-snr: a point (al8, al16, pbch, pbch_known) and the "
                         "Es/N0 to measure it at")
+    parser.add_argument("--first", type=int, metavar="N",
+                        help="with bler-batches and bler-check: the first N batches of each "
+                        "point only (a partial run, never a pass)")
     parser.add_argument("--points", default=",".join(POINTS),
                         help="with bler-batches and bler-check: the points, comma-separated")
     args = parser.parse_args(argv)
@@ -1065,10 +1078,11 @@ def main(argv=None):
     if any(point not in POINTS for point in points):
         parser.error(f"--points: choose from {', '.join(POINTS)}")
     if args.action == "bler-batches":
-        bler_batches(args.out, args.count, args.batches, args.processes, points)
+        bler_batches(args.out, args.count, args.batches, args.processes, points, args.first)
         return 0
     if args.action == "bler-check":
-        return bler_check(args.out, args.count, args.batches, args.processes, points)
+        return bler_check(args.out, args.count, args.batches, args.processes, points,
+                          args.first)
     if args.action == "bler-snr":
         pairs = [(point.split(":")[0], float(point.split(":")[1])) for point in args.point]
         if any(point not in POINTS for point, _ in pairs):
