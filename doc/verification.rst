@@ -208,6 +208,27 @@ PBCH, no known bits                  -7.9 dB    52 of 5,000 (1.04e-2)
 PBCH, SFN and half-frame bits known  -8.8 dB    51 of 5,000 (1.02e-2)
 ==================================== ========== ==============================
 
+On the RTL with the PBCH path, every one of the 20 PBCH batches passed
+against the fixed-point model, and the instance's block errors were within the
+target at both points:
+
+==================================== ============================ ============
+Point                                Instance                     Baseline
+==================================== ============================ ============
+PBCH, no known bits, -7.9 dB         54 of 5,000 (1.04 times)     52
+PBCH, SFN and half-frame bits known  55 of 5,000 (1.08 times)     51
+==================================== ============================ ============
+
+This run was not made through ``make bler``. The batches were written by
+``perf.py bler-batches`` and its writer, simulated one or two at a time in the
+event simulator with the suite's own command line, and judged by ``perf.py
+bler-check --points pbch,pbch_known``, because the machine was shared. A batch
+of 500 blocks took 40 to 60 s of wall time (55 to 93 CPU seconds) to simulate
+and about a minute to write, and the baseline over both points about 15
+minutes on two loaded cores. The PBCH part of ``make bler`` should therefore
+take about 20 minutes on eight free cores, most of it the writer, which
+handles one batch at a time.
+
 Coverage
 --------
 
