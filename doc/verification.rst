@@ -44,7 +44,7 @@ dv/unit/scl         the SCL core against the fixed-point decoder
 dv/unit/result      record packing, payload placement, FIFO and backpressure
 dv/top              the instance through its ports: APB, slot timing,
                     soft-bit source with gaps, result sink with backpressure,
-                    same-cycle commit and deadline cases
+                    same-cycle commit and deadline cases, PBCH blocks
 dv/perf             the stated targets, the early-termination comparisons,
                     reconfiguration under traffic and an error-rate subset
 =================== =========================================================
@@ -106,6 +106,48 @@ On the synthesized netlist (``dv/gate``) the result unit is not there to
 bind the tap into, so the DCI records of those runs are checked only against
 what the record allows, what was sent and the model, and the log says so.
 
+The same checker covers PBCH records and the order of every slot's records.
+The testbench has no model of its own, so it checks what the record, the
+port history and a few tables allow:
+
+============================== ============================================== ==========================================
+Check                          How                                            Reference
+============================== ============================================== ==========================================
+a record per job, in order     JOB counts up from 0 in every slot, no PDCCH   the records received
+                               record follows a PBCH record, PBCH records
+                               come in PBCH descriptor order, nothing of the
+                               slot follows its summary
+summary after its records      JOBS, DCIS, DEADLINE, ABORTS and PBCHS equal   the records received
+                               the counts of the slot's records
+configuration                  PDESC names a valid descriptor of the slot's   the PBCH fields replayed from the writes
+                               generation with that CCE and V (bit 2 cleared  seen at the ports
+                               at L_max 4), LMAX is the slot's, MASK is the
+                               applied mask and a FOUND payload holds the
+                               asserted values of the applied known bits
+CRC of a FOUND record          the decoded path, with the known values put    G from ``pbch.txt``, the Gold sequence
+                               back at their CRC-input positions, carries     and CRC24C computed in SystemVerilog,
+                               the CRC input that the payload gives after G   the interleaver pattern of the DCI check
+                               and the first scrambling, and its CRC24C
+found against sent             a FOUND payload was sent in its slot with the  ``pbch.txt``: py3gpp's chips and CRC
+                               slot's N_ID and L_max, or the model reports
+                               it too
+retired records                DEADLINE and ABORTED carry no mask, metric,    the specification
+                               cycles or payload, NOT_FOUND no metric or
+                               payload, and DEADLINE leaves after the
+                               deadline
+============================== ============================================== ==========================================
+
+The generator writes ``pbch.txt`` beside ``dci.txt``. It holds G(i) for every
+payload bit, c(0) to c(127) of every N_ID used from py3gpp's ``nrPRBS``, and
+for each block sent its slot, N_ID, L_max, payload and the CRC that py3gpp's
+``nrCRCEncode`` gives over the model's CRC input. When it loads the file, the
+checker compares its own Gold sequence with py3gpp's chips and its own CRC
+with py3gpp's for every block. Every channel block comes from the model's
+encoder, which the generator compares with py3gpp's ``nrBCH`` and the second
+scrambling wherever py3gpp carries the payload (a_29 to a_31 zero). The values
+of every record field, the payload included, are compared with the model's by
+the record scoreboard.
+
 At the ports the expiry of a deadline is pinned exactly through ERR_STATUS:
 DEADLINE reads 0 in an access phase at s + 2 + V (s + 2 when V is below 1),
 ABORT in that cycle leaves no DEADLINE event, and ABORT one cycle later always
@@ -160,6 +202,39 @@ with no alternative records and no masked counts. ``abort_finish_core_flag``
 runs the same case and also requires that a core result presented while its
 context's abort flag has been set for at least one cycle carries the core's own
 aborted flag, which the ports cannot show.
+
+PBCH tests of the instance
+--------------------------
+
+==================== ============================================================== ==========
+Test                 What it does                                                   Review row
+==================== ============================================================== ==========
+``pbch_basic``       four blocks a slot, every V at L_max 4, 8 and 64, with and
+                     without the SFN and half-frame bits known, PBCH interrupt,
+                     PBCHS, RECORDS and DCIS
+``pbch_known_chips`` N_ID 2, L_max 8, SFN 8 with every SFN bit and the half-frame    13
+                     bit known, so a known bit is sent inverted. The payloads the
+                     model expects must also be what py3gpp's ``nrBCHDecode`` reads
+``pbch_full_list``   36 PDCCH jobs and four PBCH jobs, the pairs beyond 40 - P       15, 17
+                     skipped, and a strobe 96 cycles after an opening strobe
+                     dropped while one 97 cycles after it opens
+``pbch_fill_bank``   a CORESET of 64 CCEs and four blocks fill all 96 CCE units      16
+``pbch_commit_race`` a commit of new N_ID, L_max and known bits applied while the    14
+                     previous slot's PBCH jobs are queued (PBCHS reads 0 at that
+                     strobe), twice
+``pbch_errors``      refused PBCH writes, V bit 2 at L_max 4 whichever register is
+                     written last, contradicting known values, masks without a_25
+                     or a_26, blocks on a candidate's CCE units
+``pbch_abort``       ABORT during expansion, in mid-decode and in the next strobe
+                     cycle with PBCH jobs queued
+``pbch_deadline``    a deadline that expires before the PBCH jobs are appended,
+                     and one that retires a suffix of a slot's jobs
+==================== ============================================================== ==========
+
+Each of them sets a ``covers`` mask, so that it fails when a cover point that
+it exists for is not hit: a block found at every L_max, a full list with four
+PBCH jobs, a PBCH record retired by the deadline or by ABORT, a partly applied
+mask, a slot with both a DCI and a PBCH block found, and a NOT_FOUND record.
 
 Coverage
 --------
