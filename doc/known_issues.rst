@@ -136,6 +136,32 @@ Weaknesses
   block for any decided bits. The float baseline and the fixed-point model
   share the function that forms the transmitted known values, which is checked
   against the encoder, not against a second implementation.
+* A PBCH job whose soft bits are all zero is reported FOUND. With every LLR
+  at zero the decoder settles on the all-zero CRC input, which passes CRC24C
+  because the PBCH CRC has no leading ones and no RNTI, and the record carries
+  the payload that descrambling gives it (it depends only on N_ID and
+  L_max). A host cannot tell such a record from a block that was sent, for
+  example for an SS/PBCH block that was not transmitted or a packet that ended
+  early. ``pbch_full_list`` expects it from the model, as the specification
+  gives it.
+* The instance testbench's CRC check of FOUND PBCH records computes the
+  Gold sequence and CRC24C itself and compares them with py3gpp's once per
+  run, but takes the payload interleaving G from the model through
+  ``pbch.txt``. G is checked against py3gpp only through the encoder
+  comparison, which covers payloads with a_29 to a_31 at zero.
+* The slot model gives a PBCH job the last expansion cycle as the cycle its
+  descriptor was read, because its job index is known only after the second
+  pass. A deadline that expires earlier retires all of a slot's PBCH jobs
+  exactly (``pbch_deadline``). That relies on no PBCH job starting before the
+  expiry, which the specification implies but the ports do not show.
+* ``pbch_commit_race`` shows that the commit lands before the previous slot's
+  PBCH records are posted (PBCHS reads 0 at the applying strobe), not that
+  those jobs are still queued rather than decoding. ``pbch_full_list`` checks
+  order, skips and the 96-cycle expansion, but neither it nor any other
+  instance test measures the slot budget or the DCI latency with PBCH jobs
+  present (review rows 15 and 17).
+* The cover points that the PBCH cases added to ``dv/tb/cmr_tb_cover.sv`` are
+  not yet in the coverage figures, which were measured before them.
 * The (512, 164) decode takes 790 of its 800-cycle budget.
 * The ASAP7 macros have one typical timing view, which stands in at both
   corners.
