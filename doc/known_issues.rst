@@ -136,11 +136,11 @@ Weaknesses
   block for any decided bits. The float baseline and the fixed-point model
   share the function that forms the transmitted known values, which is checked
   against the encoder, not against a second implementation.
-* A PBCH job whose soft bits are all zero is reported FOUND. With every LLR
-  at zero the decoder settles on the all-zero CRC input, which passes CRC24C
-  because the PBCH CRC has no leading ones and no RNTI, and the record carries
-  the payload that descrambling gives it (it depends only on N_ID and
-  L_max). A host cannot tell such a record from a block that was sent, for
+* A PBCH job with no known bits whose soft bits are all zero is reported
+  FOUND. With every LLR at zero the decoder settles on the all-zero CRC input,
+  which passes CRC24C because the PBCH CRC has no leading ones and no RNTI,
+  and the record carries the payload that descrambling gives it (it depends
+  only on N_ID and L_max). A host cannot tell such a record from a block that was sent, for
   example for an SS/PBCH block that was not transmitted or a packet that ended
   early. ``pbch_full_list`` expects it from the model, as the specification
   gives it.
