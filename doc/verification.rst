@@ -33,15 +33,18 @@ testbench has a cycle watchdog that fails the test.
 =================== =========================================================
 Suite               What it covers
 =================== =========================================================
-dv/unit/regs        register map, reset values, PSLVERR rules, commit timing
+dv/unit/regs        register map, reset values, PSLVERR rules, commit timing,
+                    PBCH fields, PBCHS counter and PBCH interrupt cause
 dv/unit/sched       expansion, merging, issue order, deadline, abort, overrun
 dv/unit/softbit     stream framing, discards, read stream behind the writer
-dv/unit/rate        descrambling, combining, puncturing, shortening
+dv/unit/rate        descrambling, combining, puncturing, shortening, PBCH
+                    second descrambling at every v
 dv/unit/code        N, pre-freezing, information set, node list, CRC tables
 dv/unit/sorter      2L-to-L selection, ties, normalization
 dv/unit/tracker     syndromes, RNTI hypotheses, path deaths
 dv/unit/scl         the SCL core against the fixed-point decoder
-dv/unit/result      record packing, payload placement, FIFO and backpressure
+dv/unit/result      record packing, payload placement, PBCH restore, FIFO and
+                    backpressure
 dv/top              the instance through its ports: APB, slot timing,
                     soft-bit source with gaps, result sink with backpressure,
                     same-cycle commit and deadline cases, PBCH blocks
@@ -327,7 +330,8 @@ property-directed reachability engine (``abc pdr``), and join them by contract:
 
 * The scheduler proof replaces the expansion with a model
   (``formal/cmr_fv_expand_model.sv``) that keeps the walk and pipeline timing
-  and lets the solver grow each list by up to four jobs in a stage-2 cycle.
+  and lets the solver grow each list by up to four jobs in a stage-2 cycle,
+  and by up to four PBCH jobs more in the last one.
   ``expand.sby`` proves that the real expansion meets this contract.
 * The scheduler proof checks close tokens where the sequencer pushes them.
   ``close_queue.sby`` proves that the queue hands them on unchanged and in
@@ -340,6 +344,10 @@ property-directed reachability engine (``abc pdr``), and join them by contract:
   rules the scheduler proof establishes: slots alternate between the contexts,
   jobs come in job order before their summary, at most two decode tokens hold
   code tables, and abort flags and overrun entries last until the release.
+  Any job of the stream can be a PBCH job. The PBCH buffers and the core's
+  decided bits are free inputs, so the proof covers the order, length and
+  counts of PBCH records but not the payload they restore, which the result
+  suite checks against the model.
 * The register proof shows that the active bank and generation change only
   after an accepting strobe, which the scheduler proof assumes of its bank
   input.
@@ -440,9 +448,19 @@ instantiates those units.
      - 4 jobs, 1 descriptor
      - bounded, 18 cycles
      - pass
-   * - Expansion contract: list emptied at the open, growing by at most four jobs in a stage-2 cycle up to its length, done at a fixed time, final list unchanged
+   * - Expansion contract: list emptied at the open, growing by at most four jobs in a stage-2 cycle (four more PBCH jobs in the last) up to its length, done at a fixed time, final list unchanged
      - expansion
      - 4 jobs, 2 and 1 descriptors
+     - unbounded
+     - pass
+   * - PDCCH jobs stay below the list length minus P during the walk, and a finished list ends with exactly the P PBCH entries, in descriptor order, with their fields
+     - expansion
+     - 4 jobs, 2 and 1 descriptors, 4 PBCH descriptors
+     - unbounded
+     - pass
+   * - A PBCH entry's preparation token carries K = 56, E = 864, log2 N = 9, RNTI mask 8'h01 and the entry's v, its core token K and E, and its close token the entry's PBCH flag
+     - scheduler
+     - 4 jobs, 2 descriptors
      - unbounded
      - pass
    * - The active bank and generation change only after an accepting strobe, the generation by one
@@ -455,7 +473,7 @@ instantiates those units.
      - 8-beat FIFO
      - unbounded
      - pass
-   * - One record per close token, in token order, a decode record with its own core result, summary counts equal to the slot's records
+   * - One record per close token, in token order, a decode record with its own core result, a three-beat PBCH record exactly for a PBCH job, summary counts (PBCHS included) equal to the slot's records
      - result unit
      - 8-beat FIFO
      - unbounded
@@ -465,7 +483,7 @@ instantiates those units.
      - 8-beat FIFO
      - unbounded
      - pass
-   * - A job record of a context whose abort flag is set is ABORTED
+   * - A job or PBCH record of a context whose abort flag is set is ABORTED, and a retired or aborted PBCH record has beat 2 zero
      - result unit
      - 8-beat FIFO
      - unbounded

@@ -42,6 +42,39 @@ module cmr_rate_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     start && (e < code_len) && (k_x16 > e_x7) && (k_down_x16 <= e_x7));
 
+  // PBCH jobs at every v, and at both ends of the N_ID range
+  cp_rate_pbch_v0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd0));
+
+  cp_rate_pbch_v1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd1));
+
+  cp_rate_pbch_v2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd2));
+
+  cp_rate_pbch_v3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd3));
+
+  cp_rate_pbch_v4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd4));
+
+  cp_rate_pbch_v5 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd5));
+
+  cp_rate_pbch_v6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd6));
+
+  cp_rate_pbch_v7 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start && i_job.pbch && (i_job.v == 3'd7));
+
+  cp_rate_pbch_nid_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && i_job.pbch && (i_job.cinit == '0));
+
+  cp_rate_pbch_nid_max :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && i_job.pbch && (i_job.cinit == CINIT_W'(NID_MAX)));
+
 endmodule
 
 bind cmr_rate_recovery cmr_rate_cover u_cover (
