@@ -157,31 +157,31 @@ module cmr_tb_cover (
   wire [31:0] done_mask = done_beat2[31:0];
 
   // a_25 and a_26 are bits 6 and 5 of MASK
-  cp_pbch_found_lmax4 :
+  cp_top_pbch_found_lmax4 :
   cover property (@(posedge i_clk) pbch_record && done_beat0[59:58] == 2'd0
       && done_beat1[53:52] == 2'd0);
 
-  cp_pbch_found_lmax8 :
+  cp_top_pbch_found_lmax8 :
   cover property (@(posedge i_clk) pbch_record && done_beat0[59:58] == 2'd0
       && done_beat1[53:52] == 2'd1);
 
-  cp_pbch_found_lmax64 :
+  cp_top_pbch_found_lmax64 :
   cover property (@(posedge i_clk) pbch_record && done_beat0[59:58] == 2'd0
       && done_beat1[53:52] == 2'd2);
 
-  cp_pbch_not_found :
+  cp_top_pbch_not_found :
   cover property (@(posedge i_clk) pbch_record && done_beat0[59:58] == 2'd1);
 
-  cp_pbch_deadline :
+  cp_top_pbch_deadline :
   cover property (@(posedge i_clk) pbch_record && done_beat0[59:58] == 2'd2);
 
-  cp_pbch_aborted :
+  cp_top_pbch_aborted :
   cover property (@(posedge i_clk) pbch_record && done_beat0[59:58] == 2'd3);
 
-  cp_pbch_partial_mask :
+  cp_top_pbch_partial_mask :
   cover property (@(posedge i_clk) pbch_record && done_mask != '0 && !(done_mask[6] && done_mask[5]));
 
-  cp_pbch_full_mask :
+  cp_top_pbch_full_mask :
   cover property (@(posedge i_clk) pbch_record && done_mask[6] && done_mask[5]);
 
   // A full job list with four PBCH jobs, and a DCI and a PBCH block found in one slot
@@ -190,10 +190,10 @@ module cmr_tb_cover (
   assign dci_and_pbch = summary_record && dci_per_slot[done_slot] > 0 &&
       found_per_slot[done_slot] > 0;
 
-  cp_full_list_four_pbch :
+  cp_top_full_list_four_pbch :
   cover property (@(posedge i_clk) full_list_pbch);
 
-  cp_dci_and_pbch_in_slot :
+  cp_top_dci_and_pbch_in_slot :
   cover property (@(posedge i_clk) dci_and_pbch);
 
   always @(posedge i_clk) begin
