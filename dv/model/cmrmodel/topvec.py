@@ -651,7 +651,7 @@ class Writer:
                                (slots.DESC0 + 4 * 5, slots.desc_word(cce=95, al_code=4)),
                                (slots.CFG, 0x131), (slots.CFG, 0x3),
                                (slots.PBCH_CFG, slots.pbch_cfg_word(1007, 2)),
-                               (slots.PBCH_DESC0 + 4, slots.pbch_desc_word(1, 88, 7))]:
+                               (slots.PBCH_DESC0 + 4, slots.pbch_desc_word(0, 88, 7))]:
             self.apb_write(asap, address, value, expect=0)
             self.apb_read(asap, address, value)
 
