@@ -143,9 +143,9 @@ module cmr_tb_cover (
       record_length++;
       if (i_res_tlast) begin
         record_done <= 1'b1;
-        done_beat0 <= record_beats[0];
-        done_beat1 <= record_length > 1 ? record_beats[1] : '0;
-        done_beat2 <= record_length > 2 ? record_beats[2] : '0;
+        done_beat0  <= record_beats[0];
+        done_beat1  <= record_length > 1 ? record_beats[1] : '0;
+        done_beat2  <= record_length > 2 ? record_beats[2] : '0;
         record_length = 0;
       end
     end

@@ -374,8 +374,13 @@ module cmr_tb_invariants (
         if (!g_loaded) fail("pbch.txt: a block comes before the G table");
 
         // py3gpp wrote the CRC, so this compares our CRC input and CRC with it once per block
-        if (pbch_crc(record_order(block_payload[block_count]), block_nid[block_count],
-                     2'(block_lmax[block_count])) != block_crc[block_count])
+        if (pbch_crc(
+                record_order(
+                    block_payload[block_count]
+                ),
+                block_nid[block_count],
+                2'(block_lmax[block_count])
+            ) != block_crc[block_count])
           fail($sformatf("testbench PBCH CRC differs from py3gpp's for %s", line));
         block_count++;
       end else begin
@@ -422,9 +427,9 @@ module cmr_tb_invariants (
             fail({"expect.txt: cannot parse beat ", line});
           if (b < 8) record[b] = data;
         end
-        if (beats == 3 && record[0][63:60] == TYPE_PBCH && record[0][59:58] == STATUS_FOUND)
-        begin
-          if (found_model_count == MAX_DCIS) fail("expect.txt holds more PBCH blocks than the checker");
+        if (beats == 3 && record[0][63:60] == TYPE_PBCH && record[0][59:58] == STATUS_FOUND) begin
+          if (found_model_count == MAX_DCIS)
+            fail("expect.txt holds more PBCH blocks than the checker");
           found_model_epoch[found_model_count] = epoch_of_queue;
           found_model_slot[found_model_count] = record[0][55:40];
           found_model_job[found_model_count] = int'(record[0][23:18]);
@@ -913,8 +918,7 @@ module cmr_tb_invariants (
   function automatic void check_order(input int slot, input int kind);
     int status;
     status = int'(beats[0][59:58]);
-    if (slot_closed[slot])
-      fail($sformatf("record of slot %0d after the slot's summary", slot));
+    if (slot_closed[slot]) fail($sformatf("record of slot %0d after the slot's summary", slot));
     if (kind == TYPE_SUMMARY) begin
       if (int'(beats[0][23:18]) != slot_jobs[slot] || int'(beats[0][17:12]) != slot_dcis[slot] ||
           int'(beats[0][11:6]) != slot_deadline[slot] || int'(beats[0][5:0]) != slot_aborts[slot] ||
@@ -1076,11 +1080,10 @@ module cmr_tb_invariants (
            entry.job
            ));
     if (entry.cce != beats[0][11:5] || entry.v != beats[0][2:0] || int'(entry.a) != PBCH_A)
-      fail($sformatf(
-           "PBCH record of slot %0d job %0d differs from the job of its core result",
-           slot,
-           entry.job
-           ));
+      fail(
+          $sformatf(
+          "PBCH record of slot %0d job %0d differs from the job of its core result", slot, entry.job
+          ));
     path = -1;
     for (int p = 0; p < PATHS; p++)
     if (entry.occupied[p] && entry.alive[p] && (path < 0 || entry.metric[p] < entry.metric[path]))
@@ -1168,8 +1171,9 @@ module cmr_tb_invariants (
       pbch_found++;
     end else if (expected) begin
       pbch_shared_false_alarms++;
-      $display("Invariants: slot %0d job %0d reports a PBCH block that was not sent, as the model does",
-               slot, job);
+      $display(
+          "Invariants: slot %0d job %0d reports a PBCH block that was not sent, as the model does",
+          slot, job);
     end else begin
       fail($sformatf(
            "PBCH block %08h of slot %0d job %0d %s",
@@ -1202,8 +1206,8 @@ module cmr_tb_invariants (
     a = record_order(beats[2][63:32]);
     mask = record_order(beats[2][31:0]);
     if (beat_count != 3 || beats[1][63:56] != 8'(PBCH_A))
-      fail($sformatf("PBCH record of slot %0d: %0d beats, A %0d", slot, beat_count,
-                     beats[1][63:56]));
+      fail($sformatf("PBCH record of slot %0d: %0d beats, A %0d", slot, beat_count, beats[1][63:56]
+           ));
     if (status != STATUS_FOUND && a != '0)
       fail($sformatf("PBCH record of slot %0d carries a payload without FOUND", slot));
     if (status >= STATUS_DEADLINE && (mask != '0 || beats[1][35:0] != '0))
@@ -1268,7 +1272,9 @@ module cmr_tb_invariants (
           if (i_pwdata[1]) add_event(EVENT_CANCEL, -1, i_paddr, i_pwdata);
         end else if (i_paddr == CFG || i_paddr == DEADLINE_GUARD || i_paddr == CYCLES_PER_MS ||
                      (i_paddr >= RNTI0 && i_paddr < RNTI0 + 4 * NUM_RNTI) ||
-                     pbch_register(i_paddr)) begin
+                     pbch_register(
+                i_paddr
+            )) begin
           add_event(EVENT_WRITE, -1, i_paddr, i_pwdata);
         end
       end
@@ -1308,8 +1314,10 @@ module cmr_tb_invariants (
         "Invariants: %0d of %0d PBCH blocks sent were found with their CRC, %0d found were not sent and the model reports them too",
         pbch_found, block_count, pbch_shared_false_alarms);
     if (tap_present)
-      $display("Invariants: %0d PBCH records checked against the CRC of their decoded codeword",
-               pbch_codewords_checked);
+      $display(
+          "Invariants: %0d PBCH records checked against the CRC of their decoded codeword",
+          pbch_codewords_checked
+      );
     if (deadlines_timed > 0)
       $display(
           "Invariants: %0d DEADLINE records timed, the closest %0d cycles after its deadline",

@@ -409,7 +409,7 @@ module tb_top;
         queue_alt_seen[q] = 0;
         queue_alt2_seen[q] = 0;
         for (int s = 0; s < 4; s++) queue_status_count[q][s] = 0;
-        queue_dci_count[q] = 0;
+        queue_dci_count[q]   = 0;
         queue_found_count[q] = 0;
         queue_count++;
         for (int r = 0; r < n; r++) begin
