@@ -150,10 +150,29 @@ def suite_for(path, unit):
     return UNITS[unit]
 
 
+def changed_lines(revision):
+    """{file: set of line numbers} that differ from the given revision."""
+    out = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], cwd=ROOT,
+                         capture_output=True, text=True, check=True).stdout
+    changed = {}
+    path = None
+    for line in out.split("\n"):
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            match = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            changed.setdefault(path, set()).update(range(first, first + count))
+    return changed
+
+
 def draw(args):
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
     pool = [c for c in candidates(list(UNITS)) if (c[2], str(c[3])) not in taken]
+    if args.changed_since:
+        changed = changed_lines(args.changed_since)
+        pool = [c for c in pool if c[3] in changed.get(c[2], ())]
     want = {"control": args.count // 2, "data": args.count - args.count // 2}
     added = []
     for kind in ("control", "data"):
@@ -409,6 +428,8 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="cormorant")
+    draw_parser.add_argument("--changed-since", default=None,
+                             help="draw only from RTL lines changed since this git revision")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--unit", action="append", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
