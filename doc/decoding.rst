@@ -211,17 +211,17 @@ transmitted known values at their u positions and ``G_N`` is the polar
 transform above, so ``s`` is the codeword part of the known bits. The core
 negates ``y[x]`` wherever ``s[x]`` is 1, after the -128 rule, and then decodes
 with every known position frozen at 0. Because ``x = u G_N`` is linear, the
-flipped LLRs describe the codeword with the known part taken out. Since ``f``,
-``g`` and the penalties change only in sign with their inputs, the metrics
-equal those of a decoder that froze the known bits at their values, and so do
-the decisions, except where an LLR of exactly 0 is decided.
+flipped LLRs describe the codeword with the known part taken out. Since ``f``
+and ``g`` only change sign with their inputs and the penalties do not change,
+the metrics equal those of a decoder that froze the known bits at their
+values, and so do the decisions, except where an LLR of exactly 0 is decided.
 
 For example, a known bit at u position 5 (binary 101) with transmitted value 1
 sets ``s`` at the x positions whose binary digits lie within 101, namely 0, 1,
 4 and 5, because row i of ``G_N`` has its ones at the positions whose bits are
 a subset of the bits of i. For a PDCCH job the pattern is all zero.
 
-The CRC bits of a known bit are handled the same way. The constructor adds the
+The known bits' share of the CRC is handled the same way. The constructor adds the
 CRC columns of the known bits of transmitted value 1 into ``crc_init``, so the
 syndrome starts from their share. PBCH has no leading ones and no RNTI, so the
 token carries ``rnti_mask`` = 8'h01 and the tracker compares rows 8 to 23 with
