@@ -221,14 +221,14 @@ sets ``s`` at the x positions whose binary digits lie within 101, namely 0, 1,
 4 and 5, because row i of ``G_N`` has its ones at the positions whose bits are
 a subset of the bits of i. For a PDCCH job the pattern is all zero.
 
-The known bits' share of the CRC is handled the same way. The constructor adds the
-CRC columns of the known bits of transmitted value 1 into ``crc_init``, so the
-syndrome starts from their share. PBCH has no leading ones and no RNTI, so the
-token carries ``rnti_mask`` = 8'h01 and the tracker compares rows 8 to 23 with
-0 instead of an RNTI register. Hypothesis 0 leaves the mask at the first
-mismatch, so a path dies as soon as any of its 24 CRC rows is 1, and a path is
-alive at the end only when all 24 rows passed. The report of such a path has
-``rnti_mask`` 1.
+The known bits' share of the CRC is handled the same way. The constructor
+adds the CRC columns of the known bits of transmitted value 1 into
+``crc_init``, so the syndrome starts from their share. PBCH has no leading ones
+and no RNTI, so the token carries ``rnti_mask`` = 8'h01 and the tracker
+compares rows 8 to 23 with 0 instead of an RNTI register. Hypothesis 0 leaves
+the mask at the first mismatch, so a path dies as soon as any of its 24 CRC
+rows is 1, and a path is alive at the end only when all 24 rows passed. The
+report of such a path has ``rnti_mask`` 1.
 
 Early termination and abort
 ---------------------------
