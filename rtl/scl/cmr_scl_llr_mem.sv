@@ -88,9 +88,8 @@ module cmr_scl_llr_mem
   end
 
   // Sign flips of the job, cycle B. We negate here rather than in cycle A,
-  // whose path already runs through the buffer's read mux. In cycle B the
-  // root leg is shorter than the RAM leg beside it. The words are clipped to
-  // -127 to 127, so the negation cannot overflow.
+  // whose path already runs through the buffer's read mux in rate recovery.
+  // The words are clipped to -127 to 127, so the negation cannot overflow.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       chan_lo[lane] = flip_lo_r[lane] ? -chan_lo_r[lane] : chan_lo_r[lane];
