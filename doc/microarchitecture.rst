@@ -205,14 +205,19 @@ Per unit:
   against zero and all 24 rows are checked outright. Node decoders, sorter and
   early termination are unchanged.
 
-  The core selects the flip bits of both channel words in the issue cycle,
-  with the same addresses as the words, and registers them beside the words.
-  The negation is applied to the root operands in the PE cycle, where the
-  channel leg of the operand mux is shorter than the leg from the LLR RAM. A
-  PBCH decode at L = 8 with early termination off takes 469 cycles with no
-  known bits, 464 with the SFN and half-frame bits known and 303 with all 32
-  payload bits known, within the 650-cycle budget of the (512, 64) decode
-  (``make test``, test ``pbch_budget`` of ``dv/unit/scl``).
+  The core selects the flip bits of both channel words in the issue cycle, with
+  the same addresses as the words, and registers them beside the words. The
+  negation is applied to the root operands in the PE cycle, because the issue
+  cycle's path already runs through the buffer's read mux in rate recovery.
+  Synthesis of the core alone with two threads (``make synth TOP=cmr_scl_core
+  SYNTH_F=rtl/scl/scl.f``) keeps the worst path of the RTL before the change,
+  from the step register into the LLR memory's flop stages, with a netlist slack
+  of 55.3 ps against 118.8 ps before. The estimate meets the clock with 935 ps
+  of speed spare (921 ps before), and the area grows by 148 um\ :sup:`2`. A PBCH
+  decode at L = 8 with early termination off takes 469 cycles with no known
+  bits, 464 with the SFN and half-frame bits known and 303 with all 32 payload
+  bits known, within the 650-cycle budget of the (512, 64) decode (``make
+  test``, test ``pbch_budget`` of ``dv/unit/scl``).
 * ``cmr_result`` gains the input ``i_pbch``. For a PBCH result it places the
   decided bits through ``pi``, overlays ``known_bits`` at ``known_pos``, reads
   v' from the decoded a_25 and a_26 (CRC-input positions 6 and 24),
