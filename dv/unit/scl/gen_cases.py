@@ -146,13 +146,24 @@ def pbch_case_lines(gen, spec):
     if spec.get("must_find") and not (result.found and result.payload == payload):
         sys.exit(f"gen_cases.py: model misses a clean PBCH payload {payload:08x}")
     report = result.report
+    buffer = np.array(result.channel, dtype=np.int64)
+    if spec.get("minus128"):
+        # Rate recovery gives at most 62 here, so -128 is planted at flipped and
+        # unflipped positions alike, and the model decodes the buffer as the
+        # core reads it (-127, then the flip)
+        flips = np.array(tabs["flip"])
+        pick = np.concatenate([np.flatnonzero(flips == 1)[::40], np.flatnonzero(flips == 0)[::40]])
+        buffer[pick] = -128
+        model_channel = np.maximum(buffer, -127)
+        report = decoder.decode(np.where(flips == 1, -model_channel, model_channel), tabs, 0x01,
+                                [0] * LMAX, list_size, et_en)
     flip = sum(int(b) << x for x, b in enumerate(tabs["flip"]))
     budget = PBCH_BUDGET if spec.get("budget") else 0
     lines = [
         f"case {pbch.N_LOG} {pbch.A} {pbch.K} {LIST_CODE[list_size]} {et_en} 1 -1 {budget} 1 "
         f"{tabs['k']}",
         "rnti " + " ".join(str(r) for r in RNTIS),
-        "llr " + " ".join(str(int(value)) for value in result.channel),
+        "llr " + " ".join(str(int(value)) for value in buffer),
         "flip " + " ".join(f"{(flip >> (32 * w)) & 0xFFFFFFFF:x}" for w in range(NMAX // 32)),
         f"nodes {len(tabs['nodes'])}",
     ]
@@ -199,6 +210,8 @@ def pbch_suite():
                          dict(snr=-8.0, et_en=1, list_size=4),
                          dict(snr=None, et_en=1, mask=sfn, wrong=1 << 24, list_size=8),
                          dict(snr=None, et_en=0, mask=sfn, wrong=1 << 3, list_size=2)]
+    tests["pbch_clip"] = [dict(mask=mask, snr=snr, list_size=ls, minus128=True)
+                          for mask, snr, ls in [(sfn, None, 8), (sfn, -6.0, 4), (0xFFFFFFFF, None, 2)]]
     tests["pbch_budget"] = [dict(lmax=lmax, mask=mask, snr=snr, list_size=8, budget=True)
                             for lmax, mask, snr in [(1, 0, None), (1, sfn, None), (2, 0, -8.0),
                                                     (0, sfn, -8.0), (2, 0xFFFFFFFF, None)]]
