@@ -136,6 +136,15 @@ Weaknesses
   block for any decided bits. The float baseline and the fixed-point model
   share the function that forms the transmitted known values, which is checked
   against the encoder, not against a second implementation.
+* The SCL core's PBCH sign flips were synthesized with the core alone only
+  (``make synth TOP=cmr_scl_core SYNTH_F=rtl/scl/scl.f``), not laid out. The
+  netlist slack of the core's worst path, from the step register into the LLR
+  memory's flop stages, fell from 118.8 to 55.3 ps with them in runs of the
+  same script, while the estimate still meets the clock.
+* The proof ``tracker_spacing`` passed after the sign flips in 2,251 s of wall
+  time on a shared machine at a load of about eight, close to its limit of
+  2,400 s, so on a busier machine it can end at its time limit. Its time before
+  the change was not measured.
 * The (512, 164) decode takes 790 of its 800-cycle budget.
 * The ASAP7 macros have one typical timing view, which stands in at both
   corners.
