@@ -167,10 +167,11 @@ Weaknesses
   netlist slack of the core's worst path, from the step register into the LLR
   memory's flop stages, fell from 118.8 to 55.3 ps with them in runs of the
   same script, while the estimate still meets the clock.
-* The proof ``tracker_spacing`` passed after the sign flips in 2,251 s of wall
-  time on a shared machine at a load of about eight, close to its limit of
-  2,400 s, so on a busier machine it can end at its time limit. Its time before
-  the change was not measured.
+* The proof ``tracker_spacing`` keeps the SCL core's sign flips off. With
+  free flip bits it passed in 2,251 s against its 2,400 s limit, and with them
+  tied off in 80 s (``formal/run_formal.py --only tracker_spacing``). The
+  channel words are free inputs, so a flip adds no value that they do not
+  already take, but the flip registers themselves are not in that proof.
 * The (512, 164) decode takes 790 of its 800-cycle budget.
 * The ASAP7 macros have one typical timing view, which stands in at both
   corners.
