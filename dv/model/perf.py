@@ -6,12 +6,13 @@ import hashlib
 import multiprocessing
 import os
 import sys
+from types import SimpleNamespace
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from cmrmodel import bler, channel, construct, decoder, encode, records, scramble, slots, topvec  # noqa: E402
+from cmrmodel import bler, channel, construct, decoder, encode, pbch, records, scramble, slots, topvec  # noqa: E402
 
 # Targets of the specification
 LATENCY_LIMIT = 1000
@@ -26,6 +27,23 @@ BLER_FACTOR = 1.3
 # -7.2, -7.3 and -7.5 dB, AL 16 gave 39 and 58 at -10.3 and -10.4 dB.
 BLER_SNR = {8: -7.3, 16: -10.4}
 BLER_COUNT = 5000
+
+# PBCH error-rate points, Es/N0 in dB, chosen as BLER_SNR from the
+# floating-point L = 8 baseline with the point's known bits (perf.py
+# bler-snr). Without known bits, 1,000 realizations gave 3, 5, 13 and 18
+# errors at -7.4, -7.6, -7.8 and -8.0 dB, and 5,000 gave 41 at -7.8 dB and 52
+# at -7.9 dB. With the SFN and half-frame bits known, 1,000 gave 4, 5, 10 and
+# 14 at -8.4, -8.6, -8.8 and -9.0 dB, and 5,000 gave 51 at -8.8 dB.
+PBCH_BLER_SNR = {"pbch": -7.9, "pbch_known": -8.8}
+
+# The ten SFN bits (a_1 to a_6 and a_24 to a_27) and the half-frame bit a_28
+SFN_MASK = sum(1 << i for i in (1, 2, 3, 4, 5, 6, 24, 25, 26, 27, 28))
+PBCH_MASKS = {"pbch": 0, "pbch_known": SFN_MASK}
+PBCH_LMAX = 1
+PBCH_PER_SLOT = slots.NUM_PBCH
+PBCH_UNITS = 8
+PBCH_TYPE = 3
+PBCH_FOUND = 0
 
 RNTIS = [0x4601, 0xFFFF, 0x1234, 0xBEEF, 0x0042, 0x7A31, 0xC0DE, 0x0101]
 CINITS = [0x2F1E0D, 0x51A3C7]
@@ -55,6 +73,11 @@ def slim(result):
 
 
 def decode_one(arguments):
+    if isinstance(arguments[0], str):
+        _, soft, n_id, lmax, v, mask, kval, list_size, et_en = arguments
+        result = pbch.decode(soft, n_id, lmax, v, mask, kval, list_size=list_size, et_en=et_en)
+        return SimpleNamespace(found=result.found, payload=result.payload, metric=result.metric,
+                               applied_mask=result.applied_mask)
     soft, job, rntis = arguments
     return slim(decoder.decode_job(soft, job, rntis))
 
@@ -77,6 +100,18 @@ class Decodes:
         self.results[key] = decode_one((soft, job, rntis))
         return self.results[key]
 
+    def pbch(self, soft, n_id, lmax, v, mask, kval, list_size=8, et_en=0):
+        arguments = ("pbch", np.asarray(soft, dtype=np.int64), n_id, lmax, v, mask, kval,
+                     list_size, et_en)
+        key = hashlib.sha1(arguments[1].tobytes() + repr(arguments[2:]).encode()).hexdigest()
+        if key in self.results:
+            return self.results[key]
+        if self.requests is not None:
+            self.requests[key] = arguments
+            return SimpleNamespace(found=False, payload=0, metric=0, applied_mask=0)
+        self.results[key] = decode_one(arguments)
+        return self.results[key]
+
     def prefetch(self, model, processes):
         """Collect every decode that the model's records need, then run them at once."""
         self.requests = {}
@@ -84,6 +119,8 @@ class Decodes:
             model.slot_records(slot)
         work = list(self.requests.items())
         self.requests = None
+        # The slot model keeps its own PBCH results, which now hold placeholders
+        model.pbch_results.clear()
         if not work:
             return
         with multiprocessing.get_context("fork").Pool(processes) as pool:
@@ -102,6 +139,7 @@ class PerfWriter(topvec.Writer):
         super().__init__(name, params)
         self.decodes = Decodes()
         self.model.decode = self.decodes
+        self.model.pbch_decode = self.decodes.pbch
         self.perf = []
 
     def packet(self, event):
@@ -120,7 +158,15 @@ class PerfWriter(topvec.Writer):
             self.feed(beat)
 
     def config(self, config, commit=True):
-        self.apb_event({"apb": "config", "config": config, "commit": commit})
+        for address, value in config_writes(config):
+            self.apb_write({}, address, value, expect=0)
+        if commit:
+            self.apb_write({}, slots.CTRL, slots.CTRL_COMMIT, expect=0)
+
+    def raw_packet(self, soft):
+        """A packet of the given soft bits. DCIs and PBCH blocks placed in it are
+        listed by the caller."""
+        self.packet({"packet": {"soft": np.asarray(soft, dtype=np.int64)}})
 
     def finish(self):
         if self.held:
@@ -159,6 +205,91 @@ class PerfWriter(topvec.Writer):
         jobs = sum(len(slot.jobs) for slot in self.model.queues)
         log(f"{self.name}: {len(self.model.queues)} slots, {jobs} jobs, "
             f"generation {self.model.generation}")
+
+
+# PBCH configuration and blocks
+
+
+def pbch_config(n_id=0, lmax=PBCH_LMAX, mask=0, kval=0, descs=()):
+    """PBCH fields of a configuration: descs holds (valid, cce, v) per descriptor,
+    from descriptor 0 on, the rest left as they are."""
+    return {"n_id": n_id, "lmax": lmax, "mask": mask, "kval": kval, "desc": list(descs)}
+
+
+def pbch_writes(fields):
+    writes = []
+    if "n_id" in fields or "lmax" in fields:
+        writes.append((slots.PBCH_CFG, slots.pbch_cfg_word(fields.get("n_id", 0),
+                                                           fields.get("lmax", 0))))
+    if "mask" in fields:
+        writes.append((slots.PBCH_KMASK, fields["mask"] & 0xFFFFFFFF))
+    if "kval" in fields:
+        writes.append((slots.PBCH_KVAL, fields["kval"] & 0xFFFFFFFF))
+    for index, entry in enumerate(fields.get("desc", [])):
+        if len(entry) == 4:
+            index, valid, cce, v = entry
+        else:
+            valid, cce, v = entry
+        writes.append((slots.PBCH_DESC0 + 4 * index, slots.pbch_desc_word(valid, cce, v)))
+    return writes
+
+
+def config_writes(config):
+    """Register writes of a configuration, its PBCH fields last."""
+    plain = {name: value for name, value in config.items() if name != "pbch"}
+    return topvec.config_writes(plain) + pbch_writes(config.get("pbch", {}))
+
+
+def pbch_block(payload, n_id, lmax, v, snr_db, generator):
+    """Quantized soft bits of one PBCH block sent over QPSK and AWGN."""
+    bits = pbch.encode(payload, n_id, lmax, v & (0x3 if lmax == 0 else 0x7))
+    return channel.quantize(channel.qpsk_awgn_llr(bits, snr_db, generator))
+
+
+def agreeing_payload(generator, mask, kval):
+    """Random payload whose bits under mask carry the known values."""
+    payload = int(generator.integers(0, 1 << 32))
+    return (payload & ~mask | kval & mask) & 0xFFFFFFFF
+
+
+def place_pbch(writer, soft, generator, snr_db=2.0, used=None, agree=1.0):
+    """Writes a PBCH block at every valid PBCH descriptor of the latest slot whose
+    units are free in used (and marks them), under the slot's N_ID, L_max and V,
+    and lists it for the testbench's CRC check. With probability agree its
+    payload carries the known values."""
+    bank = writer.model.last_open.bank
+    placed = 0
+    for index in range(slots.NUM_PBCH):
+        desc = bank.pbch_desc(index)
+        if not desc["valid"]:
+            continue
+        cce = desc["cce"]
+        if used is not None:
+            if used[cce:cce + PBCH_UNITS].any():
+                continue
+            used[cce:cce + PBCH_UNITS] = True
+        if generator.random() < agree:
+            payload = agreeing_payload(generator, bank.known_mask, bank.known_val)
+        else:
+            payload = int(generator.integers(0, 1 << 32))
+        start = slots.SB_PER_CCE * cce
+        soft[start:start + slots.SB_PER_CCE * PBCH_UNITS] = pbch_block(
+            payload, bank.n_id, bank.lmax, desc["v"], snr_db, generator)
+        writer.blocks.append((writer.model.epoch, writer.model.seq, bank.n_id, bank.lmax,
+                              payload))
+        placed += 1
+    return placed
+
+
+def dci_packet_soft(writer, spec, name):
+    """Soft bits of a packet of DCIs as the scenario writer forms them, with every
+    DCI listed for the testbench's CRC check."""
+    placed = []
+    beats = topvec.packet_soft_bits(writer.model.last_open.bank, spec, name, placed)
+    writer.sent += [(writer.model.epoch, writer.model.seq, payload, rnti)
+                    for payload, rnti in placed]
+    return np.array([value for beat in beats for value in slots.unpack_beat(beat)],
+                    dtype=np.int64)
 
 
 def base_config(list_size=8, et=0, mu=0, sizes=(40, 0, 0, 0), cinits=CINITS):
@@ -211,6 +342,54 @@ def latency(processes):
     return writer
 
 
+def pbch_job_index(writer, pdesc):
+    return next(job.index for job in writer.model.last_open.jobs
+                if job.pbch and job.desc == pdesc)
+
+
+def pbch_latency(processes):
+    """One PBCH job alone in a full packet, its block first (CCE 0) or last
+    (CCE 88), without and with the SFN and half-frame bits known. Then one DCI
+    first in a slot that also holds four PBCH jobs."""
+    writer = PerfWriter("pbch_latency", {"seed": 23, "watchdog": 200000})
+    generator = channel.rng("perf/pbch_latency")
+    config = base_config(sizes=(40, 0, 0, 0))
+    config["desc"] = unused([0])
+    for known, mask in (("plain", 0), ("known", SFN_MASK)):
+        for where in ("first", "last"):
+            cce = 0 if where == "first" else slots.PBCH_CCE_MAX
+            n_id = int(generator.integers(0, slots.NID_MAX + 1))
+            kval = int(generator.integers(0, 1 << 32))
+            v = int(generator.integers(0, 8))
+            config["pbch"] = pbch_config(n_id, PBCH_LMAX, mask, kval, [(1, cce, v)])
+            writer.config(config)
+            config = {}
+            writer.strobe({"gap": 200, "wait": "all", "delay": 4})
+            soft = generator.integers(-32, 32, slots.MAX_CCE * slots.SB_PER_CCE)
+            place_pbch(writer, soft, generator)
+            writer.raw_packet(soft)
+            writer.perf.append(f"L pbch_{known}_{where} {writer.model.epoch} {writer.model.seq} "
+                               f"{pbch_job_index(writer, 0)} {last_beat(cce, PBCH_UNITS)} "
+                               f"{LATENCY_LIMIT}")
+
+    # A CSS DCI at CCE 0 ahead of four PBCH jobs, whose blocks fill CCE 64 to 95
+    descs = [(1, 64 + PBCH_UNITS * i, i) for i in range(slots.NUM_PBCH)]
+    config = {"desc": [descriptor(0, 0, 8, [0], css=1)],
+              "pbch": pbch_config(321, PBCH_LMAX, SFN_MASK, 0x0A5C3F21, descs)}
+    writer.config(config)
+    writer.strobe({"gap": 200, "wait": "all", "delay": 4})
+    spec = {"cces": 96, "content": "random",
+            "dcis": [{"cce": 0, "al": 8, "size": 0, "rnti": 0, "snr": 2.0}]}
+    soft = dci_packet_soft(writer, spec, "pbch_latency/dci")
+    place_pbch(writer, soft, generator)
+    writer.raw_packet(soft)
+    if [job.pbch for job in writer.model.last_open.jobs] != [False] + [True] * 4:
+        raise ValueError("pbch_latency: the slot does not hold one DCI job and four PBCH jobs")
+    writer.perf.append(f"L a40_al8_first_pbch {writer.model.epoch} {writer.model.seq} 0 "
+                       f"{last_beat(0, 8)} {LATENCY_LIMIT}")
+    return writer
+
+
 # Slot
 
 
@@ -245,6 +424,44 @@ def slot(processes):
         writer.packet({"packet": {"cces": 96, "content": "random", "dcis": specs}})
         if len(writer.model.last_open.jobs) != slots.MAX_JOBS:
             raise ValueError(f"{name}: {len(writer.model.last_open.jobs)} jobs, not 40")
+        writer.perf.append(f"S {name} {writer.model.epoch} {writer.model.seq} {SLOT_LIMIT}")
+    return writer
+
+
+def pbch_slot(processes):
+    """Slots of 4 PBCH and 36 PDCCH jobs, all N = 512, L = 8, early termination
+    off. The first has exactly 36 pairs on CCE 0 to 63 and the PBCH blocks on CCE
+    64 to 95. The second has 40 pairs, so four are skipped, and PBCH blocks that
+    overlap candidates, with the SFN and half-frame bits known."""
+    writer = PerfWriter("pbch_slot", {"seed": 29, "watchdog": 300000})
+    generator = channel.rng("perf/pbch_slot")
+    cases = [
+        ("pbch_slot_cycles", [(16, 0, 4, [0, 1]), (8, 0, 8, [0]), (4, 0, 16, [0]), (8, 0, 4, [1])],
+         [(1, 64 + PBCH_UNITS * i, i) for i in range(slots.NUM_PBCH)], 0,
+         [(0, 8, 1), (16, 16, 0), (40, 8, 0), (48, 4, 0)]),
+        ("pbch_slot_cycles_full", [(16, 0, 6, [0]), (8, 0, 12, [0]), (4, 0, 22, [0])],
+         [(1, 8, 1), (1, 40, 2), (1, 64, 5), (1, 88, 7)], SFN_MASK,
+         [(16, 16, 0), (48, 8, 0), (32, 4, 0)]),
+    ]
+    first = True
+    for name, layout, descs, mask, dcis in cases:
+        config = base_config(sizes=(140, 40, 0, 0)) if first else {}
+        first = False
+        config["desc"] = slot_descriptors(layout)
+        config["desc"] += unused(range(len(config["desc"]), slots.NUM_DESC))
+        config["pbch"] = pbch_config(int(generator.integers(0, slots.NID_MAX + 1)), PBCH_LMAX,
+                                     mask, int(generator.integers(0, 1 << 32)), descs)
+        writer.config(config)
+        writer.strobe({"gap": 200, "wait": "all", "delay": 4})
+        specs = [{"cce": cce, "al": al, "size": size, "rnti": 0, "snr": 1.0}
+                 for cce, al, size in dcis]
+        soft = dci_packet_soft(writer, {"cces": 96, "content": "random", "dcis": specs},
+                               f"pbch_slot/{name}")
+        place_pbch(writer, soft, generator)
+        writer.raw_packet(soft)
+        jobs = writer.model.last_open.jobs
+        if len(jobs) != slots.MAX_JOBS or sum(job.pbch for job in jobs) != slots.NUM_PBCH:
+            raise ValueError(f"{name}: {len(jobs)} jobs, {sum(job.pbch for job in jobs)} PBCH")
         writer.perf.append(f"S {name} {writer.model.epoch} {writer.model.seq} {SLOT_LIMIT}")
     return writer
 
@@ -394,7 +611,41 @@ def random_size(generator):
     return 0 if generator.random() < 0.1 else int(generator.integers(12, 141))
 
 
-def random_config(generator, whole):
+KNOWN_MASKS = (0, SFN_MASK, SFN_MASK & ~(1 << 25), 1 << 28 | 1 << 26 | 0xE0000000)
+
+
+def random_pbch(generator, whole):
+    """PBCH fields of a random configuration, or a random part of them. A part may
+    hold a refused value (N_ID above 1007, LMAX code 3, CCE above 88)."""
+    fields = {}
+    legal = whole or generator.random() < 0.9
+    if whole or generator.random() < 0.5:
+        fields["n_id"] = int(generator.integers(0, slots.NID_MAX + 1))
+        fields["lmax"] = int(generator.integers(0, 3))
+        if not legal:
+            if generator.random() < 0.5:
+                fields["n_id"] = int(generator.integers(slots.NID_MAX + 1, 1024))
+            else:
+                fields["lmax"] = 3
+            legal = True
+    if whole or generator.random() < 0.5:
+        choice = int(generator.integers(0, len(KNOWN_MASKS) + 1))
+        fields["mask"] = (int(generator.integers(0, 1 << 32)) if choice == len(KNOWN_MASKS)
+                          else KNOWN_MASKS[choice])
+        fields["kval"] = int(generator.integers(0, 1 << 32))
+    count = slots.NUM_PBCH if whole else int(generator.integers(0, slots.NUM_PBCH + 1))
+    fields["desc"] = []
+    for index in sorted(generator.choice(slots.NUM_PBCH, count, replace=False).tolist()):
+        cce = int(generator.integers(0, slots.PBCH_CCE_MAX + 1))
+        if not legal:
+            cce = int(generator.integers(slots.PBCH_CCE_MAX + 1, 128))
+            legal = True
+        fields["desc"].append((index, int(generator.random() < 0.6), cce,
+                               int(generator.integers(0, 8))))
+    return fields
+
+
+def random_config(generator, whole, pbch_fields=False):
     """A full configuration, or a random part of one."""
     config = {}
     if whole or generator.random() < 0.5:
@@ -410,6 +661,8 @@ def random_config(generator, whole):
     indices = range(slots.NUM_DESC) if whole else generator.choice(slots.NUM_DESC, count,
                                                                      replace=False)
     config["desc"] = [random_descriptor(generator, int(i)) for i in indices]
+    if pbch_fields:
+        config["pbch"] = random_pbch(generator, whole)
     return config
 
 
@@ -433,11 +686,24 @@ def packet_dcis(writer, generator):
     return specs
 
 
+def stress_packet(writer, generator, name):
+    """A full packet with up to three DCIs and a PBCH block at each valid PBCH
+    descriptor whose units no DCI uses. One block in five carries a payload that
+    contradicts the known values."""
+    dcis = packet_dcis(writer, generator)
+    soft = dci_packet_soft(writer, {"cces": 96, "content": "random", "dcis": dcis}, name)
+    used = np.zeros(slots.MAX_CCE, dtype=bool)
+    for dci in dcis:
+        used[dci["cce"]:dci["cce"] + dci["al"]] = True
+    place_pbch(writer, soft, generator, snr_db=1.0, used=used, agree=0.8)
+    writer.raw_packet(soft)
+
+
 def stress(name, slot_count, commit_count, abort_count, seed):
     generator = np.random.default_rng(seed)
     writer = PerfWriter(name, {"seed": seed, "backpressure": 20, "gaps": 5,
                                "watchdog": 60000 * (slot_count + 4)})
-    writer.config(random_config(generator, True))
+    writer.config(random_config(generator, True, pbch_fields=True))
     commit_slots = set(generator.choice(slot_count - 2, commit_count, replace=False).tolist())
     abort_slots = set(generator.choice(np.arange(1, slot_count), abort_count,
                                        replace=False).tolist())
@@ -461,7 +727,7 @@ def stress(name, slot_count, commit_count, abort_count, seed):
             accesses.append((offset, slots.CTRL, slots.CTRL_ABORT))
             aborts[region] += 1
         if index in commit_slots:
-            writes = topvec.config_writes(random_config(generator, False))
+            writes = config_writes(random_config(generator, False, pbch_fields=True))
             accesses += [(8 + 4 * i, address, value) for i, (address, value) in enumerate(writes)]
             if index + 1 not in commit_slots and (generator.random() < 0.15
                                                   or strobe_commits == 0):
@@ -474,8 +740,7 @@ def stress(name, slot_count, commit_count, abort_count, seed):
             at = max(at, offset)
             writer.apb_write({"at": at}, address, value)
             at += 4
-        writer.packet({"packet": {"cces": 96, "content": "random",
-                                  "dcis": packet_dcis(writer, generator)}})
+        stress_packet(writer, generator, f"{name}/packet{index}")
     writer.apb_event({"apb": "sync"})
     writer.apb_event({"apb": "read", "addr": slots.STATUS,
                       "expect": writer.model.generation << 16, "mask": 0xFFFF0000})
@@ -546,19 +811,74 @@ def bler_subset(processes, count=50):
     return writer
 
 
-def bler_batches(out, count, batches, processes):
+def pbch_frames(point, count):
+    """The realizations of one PBCH point (see bler.pbch_realizations)."""
+    return bler.pbch_realizations(PBCH_BLER_SNR[point], count, PBCH_MASKS[point],
+                                  f"perf/bler/{point}")
+
+
+def pbch_bler_writer(name, point, start, frames):
+    """Realizations in groups of four, one slot each, the blocks on CCE 0 to 31.
+    Every slot commits its group's N_ID, known values and V, so the packet holds
+    only the four blocks. Returns the writer and the map from (epoch, slot, job)
+    to (point, realization index)."""
+    slot_total = -(-len(frames) // PBCH_PER_SLOT)
+    writer = PerfWriter(name, {"seed": 17, "watchdog": 20000 * (slot_total + 4)})
+    writer.perf.append("D")
+    where = {}
+    config = base_config(cinits=(bler.C_INIT, bler.C_INIT))
+    config["desc"] = unused(range(slots.NUM_DESC))
+    for base in range(0, len(frames), PBCH_PER_SLOT):
+        group = frames[base:base + PBCH_PER_SLOT]
+        descs = [(1, PBCH_UNITS * job, frame.v) for job, frame in enumerate(group)]
+        descs += [(0, 0, 0)] * (PBCH_PER_SLOT - len(group))
+        config["pbch"] = pbch_config(group[0].n_id, PBCH_LMAX, PBCH_MASKS[point],
+                                     group[0].kval, descs)
+        writer.config(config)
+        config = {}
+        writer.strobe({"gap": 1500, "wait": "older", "delay": 4})
+        soft = np.zeros(PBCH_PER_SLOT * PBCH_UNITS * slots.SB_PER_CCE, dtype=np.int64)
+        for job, frame in enumerate(group):
+            begin = PBCH_UNITS * slots.SB_PER_CCE * job
+            soft[begin:begin + len(frame.llr)] = channel.quantize(frame.llr)
+            writer.blocks.append((writer.model.epoch, writer.model.seq, frame.n_id, PBCH_LMAX,
+                                  frame.payload))
+            where[(writer.model.epoch, writer.model.seq, pbch_job_index(writer, job))] = \
+                (point, start + base + job)
+        writer.raw_packet(soft)
+    return writer, where
+
+
+DCI_POINTS = {"al8": 8, "al16": 16}
+POINTS = ["al8", "al16", "pbch", "pbch_known"]
+
+
+def batch_names(points, batches):
+    return [f"{point}_batch{batch:02d}" for point in points for batch in range(batches)]
+
+
+def bler_batches(out, count, batches, processes, points=POINTS, first=None):
+    """Writes the batches of each point, or only its first `first` batches."""
     names = []
-    for al in (8, 16):
-        frames = bler_frames(al, count)
-        size = -(-count // batches)
-        for batch in range(batches):
+    size = -(-count // batches)
+    if size % PBCH_PER_SLOT:
+        raise ValueError(f"batches of {size} split the groups of {PBCH_PER_SLOT} PBCH blocks")
+    for point in points:
+        frames = bler_frames(DCI_POINTS[point], count) if point in DCI_POINTS \
+            else pbch_frames(point, count)
+        for batch in range(batches if first is None else min(first, batches)):
             start = batch * size
-            name = f"al{al}_batch{batch:02d}"
-            writer, where = bler_writer(name, {al: (start, frames[start:start + size])},
-                                        processes)
+            name = f"{point}_batch{batch:02d}"
+            if point in DCI_POINTS:
+                writer, where = bler_writer(name, {DCI_POINTS[point]:
+                                                   (start, frames[start:start + size])},
+                                            processes)
+                where = {key: (point, index) for key, (_, index) in where.items()}
+            else:
+                writer, where = pbch_bler_writer(name, point, start, frames[start:start + size])
             writer.write_all(out, processes)
             with open(os.path.join(out, name, "frames.txt"), "w") as handle:
-                handle.write(f"# written by perf.py: epoch slot job al realization\n")
+                handle.write("# written by perf.py: epoch slot job point realization\n")
                 for (epoch, seq, job), (level, index) in sorted(where.items()):
                     handle.write(f"{epoch} {seq} {job} {level} {index}\n")
             names.append(name)
@@ -572,29 +892,51 @@ FRAMES = {}
 
 
 def float_errors(arguments):
-    al, part, parts = arguments
-    frames = FRAMES[al]
+    point, part, parts = arguments
+    frames = FRAMES[point]
+    if point in DCI_POINTS:
+        al = DCI_POINTS[point]
+        return [index for index in range(part, len(frames), parts)
+                if not bler.float_frame_ok(frames[index][0], frames[index][1], al)]
     return [index for index in range(part, len(frames), parts)
-            if not bler.float_frame_ok(frames[index][0], frames[index][1], al)]
+            if not bler.pbch_float_ok(frames[index], PBCH_MASKS[point])]
+
+
+def load_frames(point, count, snr_db=None):
+    if point in DCI_POINTS:
+        al = DCI_POINTS[point]
+        return list(bler.realizations(al, BLER_SNR[al] if snr_db is None else snr_db, count,
+                                      name=f"perf/bler/al{al}"))
+    return bler.pbch_realizations(PBCH_BLER_SNR[point] if snr_db is None else snr_db, count,
+                                  PBCH_MASKS[point], f"perf/bler/{point}")
 
 
 def bler_snr(points, count, processes):
     """Block errors of the floating-point baseline alone on the shared realizations,
-    at each (AL, Es/N0) point, for choosing the operating points of BLER_SNR."""
+    at each (point, Es/N0) pair, for choosing the operating points of BLER_SNR and
+    PBCH_BLER_SNR."""
     parts = processes * 2
-    for al, snr_db in points:
-        FRAMES[al] = list(bler.realizations(al, snr_db, count, name=f"perf/bler/al{al}"))
+    for point, snr_db in points:
+        FRAMES[point] = load_frames(point, count, snr_db)
         with multiprocessing.get_context("fork").Pool(processes) as pool:
-            done = pool.map(float_errors, [(al, part, parts) for part in range(parts)])
+            done = pool.map(float_errors, [(point, part, parts) for part in range(parts)])
         errors = sum(len(indexes) for indexes in done)
-        log(f"AL {al} at Es/N0 {snr_db:+.2f} dB: floating point {errors} of {count} "
+        log(f"{point} at Es/N0 {snr_db:+.2f} dB: floating point {errors} of {count} "
             f"({errors / count:.4f})")
     return 0
 
 
+def pbch_fields(beats):
+    """STATUS, SLOT, JOB and PAYLOAD (bit i = a_i) of a PBCH record."""
+    payload_word = beats[2] >> 32 if len(beats) > 2 else 0
+    return {"STATUS": (beats[0] >> 58) & 0x3, "SLOT": (beats[0] >> 40) & 0xFFFF,
+            "JOB": (beats[0] >> 18) & 0x3F,
+            "PAYLOAD": sum(((payload_word >> (31 - i)) & 1) << i for i in range(32))}
+
+
 def rtl_outcomes(out, names):
-    """Per (al, realization): True when the instance's record carries the sent
-    payload under RNTI index 0. Also returns the batches that did not finish."""
+    """Per (point, realization): the instance's record of it, unpacked. Also returns
+    the batches that did not finish."""
     outcome = {}
     missing = []
     for name in names:
@@ -603,8 +945,8 @@ def rtl_outcomes(out, names):
             for line in handle:
                 if line.startswith("#"):
                     continue
-                epoch, seq, job, al, index = (int(v) for v in line.split())
-                frames[(epoch, seq, job)] = (al, index)
+                epoch, seq, job, point, index = line.split()
+                frames[(int(epoch), int(seq), int(job))] = (point, int(index))
         path = os.path.join(out, name, "received.txt")
         if not os.path.exists(path):
             missing.append(name)
@@ -614,8 +956,12 @@ def rtl_outcomes(out, names):
                 fields = line.split()
                 epoch = int(fields[0])
                 beats = [int(word, 16) for word in fields[2:]]
-                record = records.unpack(beats)
-                if record.get("TYPE") != records.TYPE_JOB:
+                kind = beats[0] >> 60
+                if kind == records.TYPE_JOB:
+                    record = records.unpack(beats)
+                elif kind == PBCH_TYPE:
+                    record = pbch_fields(beats)
+                else:
                     continue
                 key = (epoch, record["SLOT"], record["JOB"])
                 if key in frames:
@@ -625,41 +971,66 @@ def rtl_outcomes(out, names):
     return outcome, missing
 
 
-def bler_check(out, count, batches, processes):
-    names = [f"al{al}_batch{batch:02d}" for al in (8, 16) for batch in range(batches)]
-    outcome, missing = rtl_outcomes(out, names)
+def frame_good(point, frame, record):
+    if point in DCI_POINTS:
+        payload = frame[0]
+        return (record["STATUS"] == records.DCI and record["RIDX"] == 0
+                and list(record["PAYLOAD"]) == [int(b) for b in payload])
+    return record["STATUS"] == PBCH_FOUND and record["PAYLOAD"] == frame.payload
+
+
+def point_text(point):
+    if point in DCI_POINTS:
+        return f"AL {DCI_POINTS[point]} at Es/N0 {BLER_SNR[DCI_POINTS[point]]:+.1f} dB"
+    known = "known SFN and half-frame bits" if PBCH_MASKS[point] else "no known bits"
+    return f"PBCH, {known}, at Es/N0 {PBCH_BLER_SNR[point]:+.1f} dB"
+
+
+def bler_check(out, count, batches, processes, points=POINTS, first=None):
+    """Verdict of a run. With `first`, only the realizations of the first batches
+    of each point were run, and both sides are counted over those alone, which
+    is no verdict on the target."""
+    if first is not None and first < batches:
+        count = min(count, first * -(-count // batches))
+        batches = first
+    outcome, missing = rtl_outcomes(out, batch_names(points, batches))
     parts = processes * 2
-    for al in (8, 16):
-        FRAMES[al] = bler_frames(al, count)
+    for point in points:
+        FRAMES[point] = load_frames(point, count)
     with multiprocessing.get_context("fork").Pool(processes) as pool:
-        done = pool.map(float_errors, [(al, part, parts) for al in (8, 16)
+        done = pool.map(float_errors, [(point, part, parts) for point in points
                                        for part in range(parts)])
     failed = bool(missing)
     for name in missing:
         log(f"batch {name}: records missing")
-    for position, al in enumerate((8, 16)):
+    for position, point in enumerate(points):
         float_count = sum(len(errors) for errors in done[position * parts:(position + 1) * parts])
-        frames = FRAMES[al]
         rtl_count = 0
         seen = 0
-        for index, (payload, _) in enumerate(frames):
-            record = outcome.get((al, index))
+        for index, frame in enumerate(FRAMES[point]):
+            record = outcome.get((point, index))
             if record is None:
                 continue
             seen += 1
-            good = (record["STATUS"] == records.DCI and record["RIDX"] == 0
-                    and list(record["PAYLOAD"]) == [int(b) for b in payload])
-            rtl_count += not good
-        log(f"AL {al} at Es/N0 {BLER_SNR[al]:+.1f} dB: instance {rtl_count} of {seen}, "
+            rtl_count += not frame_good(point, frame, record)
+        log(f"{point_text(point)}: instance {rtl_count} of {seen}, "
             f"floating point {float_count} of {count}")
-        log(f"FIGURE bler_al{al}_rtl {rtl_count / max(seen, 1):.5f}")
-        log(f"FIGURE bler_al{al}_float {float_count / count:.5f}")
+        name = f"bler_{point}" if point not in DCI_POINTS else f"bler_al{DCI_POINTS[point]}"
+        log(f"FIGURE {name}_rtl {rtl_count / max(seen, 1):.5f}")
+        log(f"FIGURE {name}_float {float_count / count:.5f}")
         if seen != count:
             failed = True
         elif rtl_count > BLER_FACTOR * float_count:
-            log(f"TARGET MISSED bler_al{al}: {rtl_count} block errors against "
+            log(f"TARGET MISSED {name}: {rtl_count} block errors against "
                 f"{BLER_FACTOR} x {float_count}")
             failed = True
+    if "pbch" in points and "pbch_known" in points \
+            and not PBCH_BLER_SNR["pbch_known"] < PBCH_BLER_SNR["pbch"]:
+        log("TARGET MISSED bler_pbch_known: its point does not lie below the other's SNR")
+        failed = True
+    if first is not None and not failed:
+        log(f"BLER PARTIAL: the first {count} realizations of each point only")
+        return 1
     log("BLER FAILED" if failed else "BLER PASSED")
     return 1 if failed else 0
 
@@ -670,6 +1041,8 @@ def bler_check(out, count, batches, processes):
 SCENARIOS = {
     "latency": latency,
     "slot": slot,
+    "pbch_latency": pbch_latency,
+    "pbch_slot": pbch_slot,
     "et_noise": et_noise,
     "et_first_crc": et_first_crc,
     "et_dci": et_dci,
@@ -678,7 +1051,8 @@ SCENARIOS = {
     "reconfig_full_b": reconfig_full_b,
     "bler_subset": bler_subset,
 }
-DEFAULT = ["latency", "slot", "et_noise", "et_first_crc", "et_dci", "reconfig", "bler_subset"]
+DEFAULT = ["latency", "slot", "pbch_latency", "pbch_slot", "et_noise", "et_first_crc", "et_dci",
+           "reconfig", "bler_subset"]
 
 
 def main(argv=None):
@@ -690,18 +1064,30 @@ def main(argv=None):
     parser.add_argument("--count", type=int, default=BLER_COUNT)
     parser.add_argument("--batches", type=int, default=10)
     parser.add_argument("--processes", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--point", action="append", default=[], metavar="AL:DB",
-                        help="with bler-snr: an aggregation level and Es/N0 to measure")
+    parser.add_argument("--point", action="append", default=[], metavar="POINT:DB",
+                        help="with bler-snr: a point (al8, al16, pbch, pbch_known) and the "
+                        "Es/N0 to measure it at")
+    parser.add_argument("--first", type=int, metavar="N",
+                        help="with bler-batches and bler-check: the first N batches of each "
+                        "point only (a partial run, never a pass)")
+    parser.add_argument("--points", default=",".join(POINTS),
+                        help="with bler-batches and bler-check: the points, comma-separated")
     args = parser.parse_args(argv)
     os.makedirs(args.out, exist_ok=True)
+    points = args.points.split(",")
+    if any(point not in POINTS for point in points):
+        parser.error(f"--points: choose from {', '.join(POINTS)}")
     if args.action == "bler-batches":
-        bler_batches(args.out, args.count, args.batches, args.processes)
+        bler_batches(args.out, args.count, args.batches, args.processes, points, args.first)
         return 0
     if args.action == "bler-check":
-        return bler_check(args.out, args.count, args.batches, args.processes)
+        return bler_check(args.out, args.count, args.batches, args.processes, points,
+                          args.first)
     if args.action == "bler-snr":
-        points = [(int(point.split(":")[0]), float(point.split(":")[1])) for point in args.point]
-        return bler_snr(points, args.count, args.processes)
+        pairs = [(point.split(":")[0], float(point.split(":")[1])) for point in args.point]
+        if any(point not in POINTS for point, _ in pairs):
+            parser.error(f"--point: choose from {', '.join(POINTS)}")
+        return bler_snr(pairs, args.count, args.processes)
     for name in args.only or DEFAULT:
         SCENARIOS[name](args.processes).write_all(args.out, args.processes)
     return 0
