@@ -166,3 +166,67 @@ Second review
      - One overrun entry per context, for the drops that follow its slot, posted
        after its summary. The context is released only after both.
      - sched: overrun_two_entries; top: overrun
+
+Broadcast channel path
+----------------------
+
+The plan of the broadcast channel path was reviewed the same way before its
+design work. Its rows continue the numbering of the first review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 13
+     - N_ID = 2, L_max 8, SFN = 8, every SFN bit and the half-frame bit known.
+       SFN bit 3 goes to CRC-input position 10, whose chip c(8) is 1, so its
+       transmitted value is 0. Restoring the asserted value 1 and then
+       descrambling reports SFN bit 3 as 0 with the CRC passed, and adding the
+       asserted value's CRC column to the syndrome makes the true path fail.
+     - high
+     - The transmitted value (asserted value XOR its chip) is used for the
+       flip pattern, the initial syndrome and the restore, never the asserted
+       value.
+     - model: test_review_row_13_transmitted_known_value; code, scl: pbch_chips;
+       result: pbch; top: pbch_known_chips (payload checked against the model
+       and py3gpp's BCH decoder)
+   * - 14
+     - A PBCH job is decoded after the commit at the next strobe changes the
+       known SFN values or N_ID, and the snapshot has no PBCH fields, so the job
+       mixes two generations while its record names one.
+     - medium
+     - The PBCH fields are part of the slot context's snapshot, and the chips,
+       known values, mask and L_max of a job live in its constructor buffer
+       until the result unit releases it.
+     - top: pbch_commit_race (each record's payload and generation checked);
+       sched: pbch_random_commits
+   * - 15
+     - Case B with 15 kHz data puts four SS/PBCH blocks in one slot, and FR2
+       case E eight, which two descriptors cannot cover.
+     - medium
+     - Four PBCH descriptors, and the host chooses which blocks to decode when
+       a slot holds more.
+     - top: pbch_full_list; perf: pbch_slot (the slot budget)
+   * - 16
+     - A CORESET of all 96 CCE units plus one SS/PBCH block needs 11,232 soft
+       bits against a bank of 10,368, so beats past the bank are dropped.
+     - medium
+     - PBCH soft bits share the 96 units of a bank. At most 56 non-overlapping
+       CCEs of CORESET per slot plus four blocks (32 units) fit, and the
+       interface specification states the shared capacity.
+     - top: pbch_fill_bank
+   * - 17
+     - PBCH jobs placed first delay a common-search-space DCI whose soft bits
+       come first by two PBCH decodes, and appending them in cycles of their
+       own makes expansion 98 cycles.
+     - medium
+     - PBCH jobs are appended after the UE-specific pass within the 96-cycle
+       bound, with their entries reserved from the start, so a full list skips
+       PDCCH pairs and never a PBCH job.
+     - sched: pbch_expand (list final at 99 cycles after the strobe); top:
+       pbch_full_list (order, skips, expansion time); perf: pbch_latency (a CSS DCI's latency with four PBCH jobs in the slot)

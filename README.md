@@ -1,15 +1,17 @@
 # Cormorant-SCL
 
 Cormorant-SCL is a 5G NR downlink control channel (PDCCH) blind decoder in
-SystemVerilog. One instance serves one cell. It takes the demapped soft bits of
+SystemVerilog, which also decodes the broadcast channel (PBCH) of its cell. One instance serves one cell. It takes the demapped soft bits of
 each slot on a 64-bit AXI4-Stream, expands the candidate descriptors written by
 firmware into decode jobs, and runs CRC-aided successive-cancellation list polar
 decoding (list size 2, 4 or 8, mother codes up to 512 bits) on every job. DCIs
 found under the configured RNTIs are posted as records on a 64-bit result
-stream with backpressure, together with one summary per slot.
+stream with backpressure, together with one summary per slot. Up to four
+SS/PBCH blocks per slot are decoded as jobs of the same pipeline, with
+known-bit aiding from the SFN and half-frame bits that the host predicts.
 
-This is release 1.0 (the VERSION register reads 0x00010000). It has every
-feature of its requirements. Its known issues, among them the missed
+The VERSION register reads 0x00010001 (release 1.1, release 1.0 with the
+broadcast channel path). Its known issues, among them the missed
 early-termination target, the synthesis netlist slack of one scheduler path,
 which layout closes, and the equivalence proof of the routed instance, which
 has not been obtained, are listed in `doc/known_issues.rst`.
@@ -62,6 +64,12 @@ has not been obtained, are listed in `doc/known_issues.rst`.
   termination with bit-identical records).
 - Job records and slot summaries, including separate overrun summaries for runs
   of dropped slots, and abort with a status on every job.
+- PBCH decoding (TS 38.212 section 7.1): four PBCH descriptors per bank, N_ID
+  and L_max, PBCH jobs appended after the UE-specific pass with their list
+  entries reserved, the second descrambling from chip 864 v, known bits frozen
+  through the payload interleaving, the first scrambling and the CRC
+  interleaver with the channel signs flipped by u_known G_N, and a three-beat
+  PBCH record with the payload in natural order and the mask that was applied.
 
 The specification is in `doc/`: the interface (`doc/interface.rst`), the
 microarchitecture, the decoding algorithm, code construction, rate recovery,
@@ -81,7 +89,7 @@ on `rtl/top/top.f`), `make test` (the reference model's own tests and every
 suite in both simulators, with the Verilator runs built for coverage),
 `make elab` (the synthesis lint of the whole design), `make coverage` (line,
 branch and cover-point coverage of those Verilator runs), `make formal` (the
-SymbiYosys proofs of `formal/`) and `make mutants` (the 30 rows of the mutant
+SymbiYosys proofs of `formal/`) and `make mutants` (the 42 rows of the mutant
 table). It runs `lint`, `elab` and `formal` beside `test`, `coverage` and
 `mutants`. `.ci/run` installs the packages and calls `make ci`.
 
@@ -118,9 +126,17 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Block error rate against the floating-point CA-SCL L = 8, A = 40, 5,000 realizations, AL 8 at -7.3 dB / AL 16 at -10.4 dB (baseline 1.10e-2 / 1.16e-2) | 1.07 / 1.05 times (1.18e-2 / 1.22e-2) | at most 1.3 times | `make bler`, on the RTL of release 1.0 and not run again since |
 | Reconfiguration: 200 commits and 20 aborts under traffic, no record lost, duplicated or under the wrong generation | passed | as stated | `make perf-full` |
 | SCL core cycles, (N, K) = (512, 64) / (512, 164), L = 8, early termination off | 498 / 790 | at most 650 / 800 | `make test` (dv/unit/scl, budget) |
+| SCL core cycles on a PBCH job, L = 8, early termination off, no known bits / SFN and half-frame known / all 32 known | 469 / 464 / 303 | within the (512, 64) budget of 650 | `make test` (dv/unit/scl, pbch_budget) |
+| PBCH latency, last soft bit of the block to the record's last beat, L = 8, block first (CCE 0) / last (CCE 88) in a full packet, no known bits | 585 / 487 cycles | at most 1,000 | `make test` (dv/perf, pbch_latency) |
+| The same with the SFN and half-frame bits known | 579 / 481 cycles | at most 1,000 | `make test` (dv/perf, pbch_latency) |
+| DCI latency, CSS AL 8 at CCE 0, in a slot that also holds four PBCH jobs | 517 cycles | at most 1,000 | `make test` (dv/perf, pbch_latency) |
+| Slot of 4 PBCH and 36 PDCCH jobs, N = 512, L = 8, early termination off, TLAST to summary: 36 pairs / 40 pairs with 4 skipped | 26,498 / 28,749 cycles | at most 45,000 | `make test` (dv/perf, pbch_slot) |
+| PBCH error rate against the floating-point CA-SCL L = 8 with known bits frozen at their values, 5,000 realizations, L_max 8: no known bits at -7.9 dB / SFN and half-frame bits known at -8.8 dB (baseline 1.04e-2 / 1.02e-2) | 1.04 / 1.08 times (54 / 55 block errors) | at most 1.3 times | the batches and check of `make bler`'s PBCH suite (dv/bler/bler_pbch), run batch by batch rather than through `make bler` itself |
 | Rate recovery, last soft bit written to its LLR buffer done, N = 512 | 6 to 7 cycles | at most 16 | `make test` (dv/unit/rate, cycles) |
+| Rate recovery cycles of a PBCH job against an AL 8 PDCCH job at the same CCE | equal in 21 of 21 pairs | no extra cycles | `make test` (dv/unit/rate, pbch_cycles) |
 | Code constructor cycles per job, N = 512 | 108 to 109 | at most 120 | `make test` (dv/unit/code, cycles) |
-| Core result to the record's last beat, A = 140 | 19 cycles | at most 40 | `make test` (dv/unit/result, latency) |
+| Code constructor cycles per PBCH job, any known mask | 108 to 114 | at most 120 | `make test` (dv/unit/code, pbch_cycles) |
+| Core result to the record's last beat, A = 140 / PBCH | 19 / 12 cycles | at most 40 | `make test` (dv/unit/result, latency and pbch_latency) |
 | Line / branch coverage over `rtl/`, lowest file | 95.0% (1,352 of 1,423) / 96.7% (5,081 of 5,253); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan hit | 88 of 88 | all | `make coverage` |
 | Formal proofs | 18 of 18 tasks pass (scheduler, expansion, close queue, result unit, FIFO, generations, sorter at L = 2, 4 and 8, tracker, and the SCL progress bound by k-induction at depth 6) | every proof passes | `make formal` |
