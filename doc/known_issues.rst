@@ -2,7 +2,8 @@ Known issues
 ============
 
 This page lists every missed target, unbuilt step and known weakness of
-release 1.0, each with its reason. A test or proof that fails and stays in is
+release 1.1 (release 1.0 with the broadcast channel path), each with its
+reason. A test or proof that fails and stays in is
 also listed in ``dv/known_issues.txt`` with the kind of failure expected,
 which the test and proof runners read, so that CI reports that failure as
 XFAIL and does not fail on it.
@@ -37,7 +38,7 @@ Missed targets
   the RTL of this release, ended after 2,778 s without relating the registers
   of the two netlists and asked for the reset to be named. A third run on the
   same netlist with ``i_rst_n`` named as the reset (low for one cycle) was
-  started and had not ended when this page was written. ``make pnr`` therefore
+  stopped with its session before it gave an answer. ``make pnr`` therefore
   fails on its equivalence step. The proof of the whole instance, or of each
   unit's part of it, is still owed. The units laid out alone were each proved
   on their own, but on earlier RTL for the scheduler.
@@ -157,9 +158,9 @@ Weaknesses
 * ``pbch_commit_race`` shows that the commit lands before the previous slot's
   PBCH records are posted (PBCHS reads 0 at the applying strobe), not that
   those jobs are still queued rather than decoding. ``pbch_full_list`` checks
-  order, skips and the 96-cycle expansion, but neither it nor any other
-  instance test measures the slot budget or the DCI latency with PBCH jobs
-  present (review rows 15 and 17).
+  order, skips and the 96-cycle expansion through the instance tests. The slot
+  budget and the DCI latency with PBCH jobs present (review rows 15 and 17) are
+  measured in ``dv/perf`` (``pbch_slot`` and ``pbch_latency``).
 * The cover points that the PBCH cases added to ``dv/tb/cmr_tb_cover.sv`` are
   not yet in the coverage figures, which were measured before them.
 * The SCL core's PBCH sign flips were synthesized with the core alone only
@@ -172,6 +173,23 @@ Weaknesses
   tied off in 80 s (``formal/run_formal.py --only tracker_spacing``). The
   channel words are free inputs, so a flip adds no value that they do not
   already take, but the flip registers themselves are not in that proof.
+* The PBCH error-rate figures come from the 20 batches of ``make bler``'s PBCH
+  suite (``dv/bler/bler_pbch``) and its check (``perf.py bler-check``), run
+  batch by batch on a shared machine rather than through ``make bler``
+  itself, and the DCI points of ``make bler`` were not run again on this
+  release's RTL. Both PBCH points are at L_max 8 with known values that agree
+  with the payload, and each SNR point comes from one scan of the baseline,
+  about 50 block errors deep, with no estimate of its spread. The generators of
+  both error-rate suites start one process per CPU.
+* No early-termination test has PBCH jobs: ``et_noise`` and ``et_dci`` run
+  PDCCH jobs only, so the rule that a PBCH record is the same with early
+  termination on or off is checked only by the SCL unit test ``pbch_et`` and
+  the model.
+* Mutant row 15 follows its line in ``cmr_code_crc_table`` to the stage that
+  the PBCH path inserted, where the same sum is now guarded by
+  ``cut_valid_r``. The operator and the fault are the same. Row 41 is waived:
+  its wider part-select is truncated when it is assigned to the 10-bit N_ID
+  field.
 * The (512, 164) decode takes 790 of its 800-cycle budget.
 * The ASAP7 macros have one typical timing view, which stands in at both
   corners.
