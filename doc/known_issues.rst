@@ -161,8 +161,6 @@ Weaknesses
   order, skips and the 96-cycle expansion through the instance tests. The slot
   budget and the DCI latency with PBCH jobs present (review rows 15 and 17) are
   measured in ``dv/perf`` (``pbch_slot`` and ``pbch_latency``).
-* The cover points that the PBCH cases added to ``dv/tb/cmr_tb_cover.sv`` are
-  not yet in the coverage figures, which were measured before them.
 * The SCL core's PBCH sign flips were synthesized with the core alone only
   (``make synth TOP=cmr_scl_core SYNTH_F=rtl/scl/scl.f``), not laid out. The
   netlist slack of the core's worst path, from the step register into the LLR

@@ -351,21 +351,21 @@ instance, because ``get_coverage()`` returns 0 in Verilator.
 The reports are left in ``build/coverage``: the merged data (``merged.dat``)
 and lcov files of the lines and branches, which ``genhtml`` can show.
 
-The figures of the last ``make coverage``, within the ``.ci/run`` of this
-release that was pinned to two CPUs (below):
+The figures of the last ``make coverage``, run on the Verilator data of the
+``make test`` pass of a clean-clone ``.ci/run`` of this release (below):
 
 ======================= ==================== ==================
 Figure (make coverage)  Measured             Target
 ======================= ==================== ==================
-Lines over ``rtl/``     1,352 of 1,423,      at least 90%
-                        95.0%
-Branches over ``rtl/``  5,081 of 5,253,      at least 90%
-                        96.7%
+Lines over ``rtl/``     1,519 of 1,603,      at least 90%
+                        94.8%
+Branches over ``rtl/``  5,575 of 5,742,      at least 90%
+                        97.1%
 Lowest file, lines      ``cmr_ram_1p``,
                         25.0%
 Lowest file, branches   ``cmr_ram_1r1w``,
                         35.0%
-Cover points hit        88 of 88             all
+Cover points hit        125 of 125           all
 ======================= ==================== ==================
 
 The RAM wrappers are the lowest files because most of their lines are the

@@ -137,8 +137,8 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Code constructor cycles per job, N = 512 | 108 to 109 | at most 120 | `make test` (dv/unit/code, cycles) |
 | Code constructor cycles per PBCH job, any known mask | 108 to 114 | at most 120 | `make test` (dv/unit/code, pbch_cycles) |
 | Core result to the record's last beat, A = 140 / PBCH | 19 / 12 cycles | at most 40 | `make test` (dv/unit/result, latency and pbch_latency) |
-| Line / branch coverage over `rtl/`, lowest file | 95.0% (1,352 of 1,423) / 96.7% (5,081 of 5,253); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
-| Cover points of the test plan hit | 88 of 88 | all | `make coverage` |
+| Line / branch coverage over `rtl/`, lowest file | 94.8% (1,519 of 1,603) / 97.1% (5,575 of 5,742); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
+| Cover points of the test plan hit | 125 of 125 | all | `make coverage` |
 | Formal proofs | 18 of 18 tasks pass (scheduler, expansion, close queue, result unit, FIFO, generations, sorter at L = 2, 4 and 8, tracker, and the SCL progress bound by k-induction at depth 6) | every proof passes | `make formal` |
 | Mutants killed, proved equivalent, waived | 27 / 2 / 1 of 30 | at most 2 waived | `make mutants` |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack | -84.4 ps at 63 endpoints of the scheduler's summary take, **missed** in the netlist and closed by layout (below); 410,130 cells, 67,937 um² | no negative slack | `make pnr` (synthesis step, the script of `make synth`) |
