@@ -795,10 +795,15 @@ units to a copy of the tree and runs its suite. These are deliberate test bugs
 and never part of the product. A copy that does not build is reported as such
 and is not counted as killed, and so is a wall-clock time-out.
 
-The table holds 30 rows. ``make mutants`` kills 27 of them. Rows 1 and 3
+The table holds 42 rows. Rows 32 to 43 were drawn for the broadcast channel
+path with ``scripts/mutants.py draw --count 12 --seed pbch --changed-since
+aaf2ba4``, which takes only the RTL lines that differ from release 1.0, and
+the earlier rows stay. ``make mutants`` kills 38 of them. Rows 1 and 3
 survive their suites and are proved equivalent by eqy under stated conditions
-(``dv/mutants/eqy``), and row 27 is waived with its reason in
-``dv/mutants/waivers.tsv``. Row 13's old and new text follow the rename of its
+(``dv/mutants/eqy``), and rows 27 and 41 are waived with their reasons in
+``dv/mutants/waivers.tsv``. Row 15 follows its line in the CRC table to the
+stage that the PBCH path inserted, where the same sum is guarded by
+``cut_valid_r``. Row 13's old and new text follow the rename of its
 signal to ``refused_nxt`` when PSLVERR became a register: the line, the
 operator and the fault are the same. Lines that later changes moved are found
 again by their text.

@@ -140,7 +140,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Line / branch coverage over `rtl/`, lowest file | 94.8% (1,519 of 1,603) / 97.1% (5,575 of 5,742); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan hit | 125 of 125 | all | `make coverage` |
 | Formal proofs | 18 of 18 tasks pass (scheduler, expansion, close queue, result unit, FIFO, generations, sorter at L = 2, 4 and 8, tracker, and the SCL progress bound by k-induction at depth 6) | every proof passes | `make formal` |
-| Mutants killed, proved equivalent, waived | 27 / 2 / 1 of 30 | at most 2 waived | `make mutants` |
+| Mutants killed, proved equivalent, waived | 38 / 2 / 2 of 42 (12 rows drawn over the lines of the broadcast channel path) | at most 2 waived | `make mutants` |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack | -84.4 ps at 63 endpoints of the scheduler's summary take, **missed** in the netlist and closed by layout (below); 410,130 cells, 67,937 um² | no negative slack | `make pnr` (synthesis step, the script of `make synth`) |
 | Layout of the whole instance at 2.5 ns, WC and BC corners (the SCL core within it) | worst setup +113.7 ps (WC), worst hold +12.1 ps (BC), 0 router DRC violations, every net routed, routed netlist not proved (no answer after 2,778 s), **missed** | no negative slack, no DRC violation, every net routed, proved | `make pnr` |
 | Layout of units alone, earlier RTL (`cmr_sched`, `cmr_result`, `cmr_rate_recovery`, `cmr_code_constructor`, `cmr_regs` of release 1.0; `cmr_softbit_buf` on the new macros) | worst setup +109.1 ps (WC), worst hold +16.9 ps (BC), 0 router DRC violations, every net routed, each proved equal to its RTL | as above | `make pnr` (PNR_TOPS as listed) |
