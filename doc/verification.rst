@@ -880,14 +880,13 @@ A proof listed as undecided gets 120 s of solving after its front end, where
 it used to get 120 s in all, which could stop it before its engines started.
 No proof is listed at present.
 
-The ``.ci/run`` of this release ran on a clean clone with an empty HOME,
-pinned to two CPUs with ``taskset`` (so ``nproc`` and ``JOBS`` were 2), while
-the other six cores ran the layout's equivalence proof and other jobs. It
-passed in 2,752 s (45.9 minutes) of wall time: 336 tests (168 in each
-simulator), the model's 53 tests, 18 of 18 proofs, 88 of 88 cover points and
-30 mutants. Its CPU time was not recorded. The sorter proof at L = 8 took 843 s
-of it. No 8-core run was made after these changes. The last 8-core run, before
-them, took 31.4 minutes and 129 minutes of CPU time.
+The ``.ci/run`` of this release (with the broadcast channel path) ran on a
+clean clone with an empty HOME on all eight cores, which it shared with the
+layout's equivalence proof (four threads) and the PBCH error-rate run (three
+jobs). It passed in 1,844 s (30.7 minutes) of wall time: 424 tests (212 in
+each simulator), the model's 82 tests, 18 of 18 proofs, 125 of 125 cover
+points and 42 mutants. It was not run pinned to two CPUs. Release 1.0's run,
+with 336 tests and 30 mutants, took 45.9 minutes pinned to two CPUs.
 
 Known issues
 ------------
