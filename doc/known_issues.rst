@@ -172,11 +172,9 @@ Weaknesses
   tied off in 80 s (``formal/run_formal.py --only tracker_spacing``). The
   channel words are free inputs, so a flip adds no value that they do not
   already take, but the flip registers themselves are not in that proof.
-* The PBCH error-rate figures come from the 20 batches of ``make bler``'s PBCH
-  suite (``dv/bler/bler_pbch``) and its check (``perf.py bler-check``), run
-  batch by batch on a shared machine rather than through ``make bler``
-  itself, and the DCI points of ``make bler`` were not run again on this
-  release's RTL. Both PBCH points are at L_max 8 with known values that agree
+* The PBCH error-rate figures come from the PBCH half of ``make bler``
+  (``dv/bler/run_bler.py --only pbch``). The DCI points of ``make bler`` were
+  not run again on this release's RTL. Both PBCH points are at L_max 8 with known values that agree
   with the payload, and each SNR point comes from one scan of the baseline,
   about 50 block errors deep, with no estimate of its spread. The generators of
   both error-rate suites start one process per CPU.

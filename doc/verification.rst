@@ -261,15 +261,13 @@ PBCH, no known bits, -7.9 dB         54 of 5,000 (1.04 times)     52
 PBCH, SFN and half-frame bits known  55 of 5,000 (1.08 times)     51
 ==================================== ============================ ============
 
-This run was not made through ``make bler``. The batches were written by
-``perf.py bler-batches`` and its writer, simulated one or two at a time in the
-event simulator with the suite's own command line, and judged by ``perf.py
-bler-check --points pbch,pbch_known``, because the machine was shared. A batch
-of 500 blocks took 40 to 60 s of wall time (55 to 93 CPU seconds) to simulate
-and about a minute to write, and the baseline over both points about 15
-minutes on two loaded cores. The PBCH part of ``make bler`` should therefore
-take about 20 minutes on eight free cores, most of it the writer, which
-handles one batch at a time.
+The first such run was made batch by batch, one or two batches at a time,
+because the machine was shared. The PBCH half of ``make bler``
+(``dv/bler/run_bler.py --sim event --only pbch``, three simulator jobs) then
+gave the same block errors at both points and passed its check in 2,405 s of
+wall time on a machine shared with CI and the layout's equivalence proof. A
+batch of 500 blocks takes 30 to 60 s to simulate and about a minute to write,
+and the writer handles one batch at a time.
 
 PBCH tests of the instance
 --------------------------

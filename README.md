@@ -131,7 +131,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | The same with the SFN and half-frame bits known | 579 / 481 cycles | at most 1,000 | `make test` (dv/perf, pbch_latency) |
 | DCI latency, CSS AL 8 at CCE 0, in a slot that also holds four PBCH jobs | 517 cycles | at most 1,000 | `make test` (dv/perf, pbch_latency) |
 | Slot of 4 PBCH and 36 PDCCH jobs, N = 512, L = 8, early termination off, TLAST to summary: 36 pairs / 40 pairs with 4 skipped | 26,498 / 28,749 cycles | at most 45,000 | `make test` (dv/perf, pbch_slot) |
-| PBCH error rate against the floating-point CA-SCL L = 8 with known bits frozen at their values, 5,000 realizations, L_max 8: no known bits at -7.9 dB / SFN and half-frame bits known at -8.8 dB (baseline 1.04e-2 / 1.02e-2) | 1.04 / 1.08 times (54 / 55 block errors) | at most 1.3 times | the batches and check of `make bler`'s PBCH suite (dv/bler/bler_pbch), run batch by batch rather than through `make bler` itself |
+| PBCH error rate against the floating-point CA-SCL L = 8 with known bits frozen at their values, 5,000 realizations, L_max 8: no known bits at -7.9 dB / SFN and half-frame bits known at -8.8 dB (baseline 1.04e-2 / 1.02e-2) | 1.04 / 1.08 times (54 / 55 block errors) | at most 1.3 times | the PBCH half of `make bler` (`dv/bler/run_bler.py --sim event --only pbch`, 2,405 s on three jobs of a shared machine) |
 | Rate recovery, last soft bit written to its LLR buffer done, N = 512 | 6 to 7 cycles | at most 16 | `make test` (dv/unit/rate, cycles) |
 | Rate recovery cycles of a PBCH job against an AL 8 PDCCH job at the same CCE | equal in 21 of 21 pairs | no extra cycles | `make test` (dv/unit/rate, pbch_cycles) |
 | Code constructor cycles per job, N = 512 | 108 to 109 | at most 120 | `make test` (dv/unit/code, cycles) |
