@@ -21,18 +21,21 @@ Missed targets
   decode. No exact rule can stop a list before its CRC checks, so the target
   cannot be met while outputs stay bit-identical.
 * Synthesis netlist timing of the instance. The routed instance meets 2.5 ns
-  at both corners (``make pnr``, worst setup +113.7 ps at WC), but the netlist
-  that synthesis writes for it misses by 84.4 ps at 63 endpoints, all on the
-  scheduler's summary take from the head of the close queue into the summary
-  beat counters and back into the queue head (``make pnr``, synthesis step,
-  the same script as ``make synth``). Layout's repair closes it. The same
-  script gave +62.7 ps on the RTL before the scheduler's stop ahead of the
-  deadline, so the netlist slack of this path moves by about 150 ps between
-  runs, and the path should be shortened in the RTL.
+  at both corners (``make pnr``, worst setup +235.3 ps at WC), but the netlist
+  that synthesis writes for it misses by 80.3 ps at 83 endpoints (``make
+  pnr``, synthesis step, the same script as ``make synth``): one from
+  ``i_paddr`` into the APB read data register, whose read multiplexer grew
+  with the PBCH words, and 82 in the scheduler's expansion from the stage-2
+  skip flag into the job list (-38.6 ps). Layout's repair closes both. On
+  release 1.0 the same script missed by 84.4 ps on the scheduler's summary
+  take instead, so the netlist slack of these paths moves by tens of ps
+  between runs, and they should be shortened in the RTL.
 * Equivalence of the routed instance (``make pnr``). The whole instance is
   laid out with every net routed, no router DRC violation and no negative
   setup or hold slack at WC and BC, and the synthesized instance passes both
-  netlist tests, but the routed netlist has no proof, after two runs. The
+  netlist tests, but the routed netlist has no proof, after three runs. The
+  run on release 1.1 ended at its budget of 3,000 s before it had compared any
+  point. The two runs on release 1.0 went as follows. The
   first ended at its budget of 3,000 s with 68 of 8,694 compare points
   undecided, in the node unit's rank registers among others. The second, on
   the RTL of this release, ended after 2,778 s without relating the registers

@@ -161,26 +161,32 @@ check of the instance. The SCL core, about 227,000 of the instance's cells, is l
 as part of it and was not run alone. Slacks are in ps at the worst endpoint,
 areas in um\ :sup:`2` without fill and tap cells.
 
-==================================== ================= =================
-Figure                               First run         Sign-off run
-==================================== ================= =================
-WC setup / hold                      179.5 / 49.3      113.7 / 52.8
-BC setup / hold                      637.4 / 8.0       609.6 / 12.1
-Failing endpoints, every corner      0                 0
-Slew, capacitance, fan-out faults    0                 0
-Router DRC violations                0                 0
-Unrouted nets                        0                 0
-Cells after layout (without fill)    461,265           462,594
-Macros                               66                66
-Cell / macro area                    60,653 / 12,283   60,851 / 12,283
-Core area / utilization              152,133 / 47.9 %  152,301 / 48.0 %
-Synthesis / layout wall time (s)     455 / 1,534       323 / 1,464
-Equivalence                          no answer in      no answer after
-                                     3,000 s           2,778 s
-==================================== ================= =================
+==================================== ================= ================= =================
+Figure                               First run         Release 1.0       Release 1.1
+==================================== ================= ================= =================
+WC setup / hold                      179.5 / 49.3      113.7 / 52.8      235.3 / 44.6
+BC setup / hold                      637.4 / 8.0       609.6 / 12.1      671.1 / 12.8
+Failing endpoints, every corner      0                 0                 0
+Slew, capacitance, fan-out faults    0                 0                 0
+Router DRC violations                0                 0                 0
+Unrouted nets                        0                 0                 0
+Cells after layout (without fill)    461,265           462,594           483,054
+Macros                               66                66                66
+Cell / macro area                    60,653 / 12,283   60,851 / 12,283   63,433 / 12,283
+Core area / utilization              152,133 / 47.9 %  152,301 / 48.0 %  157,573 / 48.1 %
+Synthesis / layout wall time (s)     455 / 1,534       323 / 1,464       432 / 2,401
+Equivalence                          no answer in      no answer after   no answer in
+                                     3,000 s           2,778 s           3,000 s
+==================================== ================= ================= =================
 
 The first run took the RTL before the scheduler's stop ahead of the deadline,
-and the sign-off run the RTL of this release. The layout steps of the sign-off
+the release 1.0 run the RTL of that release, and the release 1.1 run the RTL
+with the broadcast channel path (``PNR_CORES=4``, ``PNR_SYNTH_THREADS=4``,
+``PNR_EQ_BUDGET_S=3000``, on a machine shared with CI and simulation runs,
+which is why its layout took longer). In the release 1.1 run the equivalence
+checker again ended at its budget, this time before it had compared any point
+(its report lists 102 outputs and 8,592 macro pins to compare).
+The release 1.0 paragraphs below describe the release 1.0 run. The layout steps of the sign-off
 run took, in seconds: floorplan 48, placement 383, clock tree 222, global route
 111, detailed route 196, fill 15, GDS merge 146 and the final report 220.
 Detailed routing ended with no violation in both runs, where the 22
@@ -210,15 +216,15 @@ equivalence step alone, and every other rule of the check passes.
 Netlist tests
 ~~~~~~~~~~~~~
 
-Both testbenches ran on the synthesized instance of the sign-off run in
-``make pnr``:
+Both testbenches ran on the synthesized instance in ``make pnr``, in the
+release 1.0 and the release 1.1 runs:
 
-===================================== ===========================================
-Test                                  Result
-===================================== ===========================================
-``netlist_reset/reset_from_x``        passed (1.5 s)
-``netlist_top/regs``                  passed (23.3 s)
-===================================== ===========================================
+===================================== ==================== ====================
+Test                                  Release 1.0          Release 1.1
+===================================== ==================== ====================
+``netlist_reset/reset_from_x``        passed (1.5 s)       passed (1.6 s)
+``netlist_top/regs``                  passed (23.3 s)      passed (36.3 s)
+===================================== ==================== ====================
 
 The instance testbench reads the decoded codeword through a tap bound to the
 result unit, which the netlist does not have, so on the netlist it checks each

@@ -125,7 +125,7 @@ The release RTL gives:
 Top                      Estimate Speed Netlist Failing Area   Cells   Registers
                          slack    spare WNS     ends
 ======================== ======== ===== ======= ======= ====== ======= =========
-``cmr_top``              29       798   -84.4   63      67,937 410,130 65,163
+``cmr_top``              0        809   -80.3   83      70,277 430,147 67,611
 ``cmr_scl_core``         96       924   54.5    0       32,234 226,690 25,617
 ``cmr_sched``            17       794   152.5   0       5,211  36,606  7,721
 ``cmr_regs``             248      802   474.1   0       1,732  11,829  3,234
@@ -133,7 +133,14 @@ Top                      Estimate Speed Netlist Failing Area   Cells   Registers
 ======================== ======== ===== ======= ======= ====== ======= =========
 
 The instance row is from the synthesis step of ``make pnr`` on the RTL of
-this release (six threads), which runs the same script as ``make synth``. The
+release 1.1, with the broadcast channel path (four threads), which runs the
+same script as ``make synth``. The unit rows are from release 1.0 and were not
+run again on the whole unit set. The PBCH changes were synthesized alone in
+their units with ``make synth``: the code constructor went from 9,362 to
+10,372 um\ :sup:`2` at +476 ps of netlist slack, the result unit from
++141.0 to +127.8 ps, the scheduler gave +82.1 ps (5,841 um\ :sup:`2`), the
+SCL core fell from +118.8 to +55.3 ps in runs of the same script, and the
+register file and rate recovery met with +633.6 and +149.3 ps. The
 SCL core and scheduler rows were measured on the RTL of their last change,
 which the release keeps, and the register file on the release RTL. The scheduler row is from the change that stops preparation one
 cycle ahead of the deadline (two threads). Before it the scheduler gave 101,
@@ -147,8 +154,16 @@ the drop. The soft-bit row was measured after its banks moved from 22
 ``fakeregfile_128x64`` to 42 ``fakeregfile_64x64`` macros (see the layout
 page), which added 3,654 um\ :sup:`2`.
 
-The netlist of the instance misses 2.5 ns by 84.4 ps at 63 endpoints, all in
-the scheduler: from the head of the close queue into the summary beat counters
+On release 1.1 the netlist of the instance misses 2.5 ns by 80.3 ps at 83
+endpoints: one from ``i_paddr`` into the APB read data register
+(``u_regs.prdata_r``, -80.3 ps), whose read multiplexer grew with the PBCH
+words, and 82 in the scheduler's expansion, from the stage-2 skip flag into the
+job list (``s2_skip_r`` to ``jobs_r``, -38.6 ps). Layout repairs both: the
+routed instance meets setup at the slow corner with +235.3 ps. The summary
+take of release 1.0 (below) is no longer among the failing paths.
+
+On release 1.0 the netlist of the instance missed 2.5 ns by 84.4 ps at 63
+endpoints, all in the scheduler: from the head of the close queue into the summary beat counters
 (``u_sched.u_slots.beats_r``, -84.4 ps, 15 ends), back into the queue head
 (-42.2 ps, 44 ends) and into the spilled beat count (-35.5 ps, 4 ends). This is
 the summary take, whose beat counters already take it one cycle late. Layout
