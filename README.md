@@ -12,8 +12,8 @@ known-bit aiding from the SFN and half-frame bits that the host predicts.
 
 The VERSION register reads 0x00010001 (release 1.1, release 1.0 with the
 broadcast channel path). Its known issues, among them the missed
-early-termination target, the synthesis netlist slack of one scheduler path,
-which layout closes, and the equivalence proof of the routed instance, which
+early-termination target, the synthesis netlist slack of the APB read data and of
+the scheduler's expansion, which layout closes, and the equivalence proof of the routed instance, which
 has not been obtained, are listed in `doc/known_issues.rst`.
 
 ```
