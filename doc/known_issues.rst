@@ -45,8 +45,8 @@ Missed targets
   fails on its equivalence step. The proof of the whole instance, or of each
   unit's part of it, is still owed. The units laid out alone were each proved
   on their own, but on earlier RTL for the scheduler.
-* CI time on two CPUs. The ``.ci/run`` of this release passed in 30.7 minutes
-  on eight shared cores. It was not run pinned to two CPUs, where release 1.0,
+* CI time on two CPUs. The ``.ci/run`` of this release passed in 13.4 minutes
+  on eight free cores and in 30.7 minutes on eight shared ones. It was not run pinned to two CPUs, where release 1.0,
   with fewer tests, took 45.9 minutes against the half hour that CI aims at,
   so on two CPUs it is expected above the aim, though well inside the
   120-minute limit of CI.

@@ -883,7 +883,9 @@ clean clone with an empty HOME on all eight cores, which it shared with the
 layout's equivalence proof (four threads) and the PBCH error-rate run (three
 jobs). It passed in 1,844 s (30.7 minutes) of wall time: 424 tests (212 in
 each simulator), the model's 82 tests, 18 of 18 proofs, 125 of 125 cover
-points and 42 mutants. It was not run pinned to two CPUs. Release 1.0's run,
+points and 42 mutants. A last run on the final commit, with the machine
+otherwise idle, passed in 805 s (13.4 minutes) with the same counts. Neither
+was run pinned to two CPUs. Release 1.0's run,
 with 336 tests and 30 mutants, took 45.9 minutes pinned to two CPUs.
 
 Known issues

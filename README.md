@@ -145,7 +145,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Layout of the whole instance at 2.5 ns, WC and BC corners (the SCL core within it) | worst setup +235.3 ps (WC), worst hold +12.8 ps (BC), 0 router DRC violations, every net routed, 483,054 cells; routed netlist not proved (no answer within 3,000 s), **missed** | no negative slack, no DRC violation, every net routed, proved | `make pnr` |
 | Layout of units alone, earlier RTL (`cmr_sched`, `cmr_result`, `cmr_rate_recovery`, `cmr_code_constructor`, `cmr_regs` of release 1.0; `cmr_softbit_buf` on the new macros) | worst setup +109.1 ps (WC), worst hold +16.9 ps (BC), 0 router DRC violations, every net routed, each proved equal to its RTL | as above | `make pnr` (PNR_TOPS as listed) |
 | Synthesized instance: one top-level test, and reset from unknown state with every control output known | passed | as stated | `make pnr` (pnr-gate) |
-| CI run (`.ci/run` on a clean clone, empty HOME) | 30.7 min on 8 cores shared with the layout's equivalence proof and an error-rate run; not measured on two CPUs for this release (45.9 min there for release 1.0, with fewer tests) | about half an hour | `.ci/run` |
+| CI run (`.ci/run` on a clean clone, empty HOME) | 13.4 min on 8 free cores (30.7 min on 8 cores shared with a layout proof and an error-rate run); not measured on two CPUs for this release (45.9 min there for release 1.0, with fewer tests) | about half an hour | `.ci/run` |
 
 The synthesis figures and their variation between runs are in
 `doc/synthesis.rst`, the layout figures in `doc/layout.rst`, and the coverage,
