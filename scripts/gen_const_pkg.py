@@ -100,9 +100,9 @@ def crc_tables():
     return poly, pow_vec, init
 
 
-def state_after(seed_bits, taps):
-    seq = helper._calc_m_seq(GOLD_W, np.asarray(seed_bits), taps, GOLD_NC + GOLD_W)
-    return sum(int(seq[GOLD_NC + i]) << i for i in range(GOLD_W))
+def state_after(seed_bits, taps, offset=GOLD_NC):
+    seq = helper._calc_m_seq(GOLD_W, np.asarray(seed_bits), taps, offset + GOLD_W)
+    return sum(int(seq[offset + i]) << i for i in range(GOLD_W))
 
 
 def gold_tables():

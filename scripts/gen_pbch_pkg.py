@@ -75,11 +75,6 @@ def scrambling(perm, lmax_index):
     return mask, j_of
 
 
-def gold_state(seed, taps, offset):
-    seq = helper._calc_m_seq(const.GOLD_W, np.asarray(seed), taps, offset + const.GOLD_W)
-    return sum(int(seq[offset + i]) << i for i in range(const.GOLD_W))
-
-
 def gold_bits(x1, x2, count):
     s1 = [(x1 >> i) & 1 for i in range(const.GOLD_W)]
     s2 = [(x2 >> i) & 1 for i in range(const.GOLD_W)]
@@ -95,12 +90,12 @@ def gold_tables(nid_w):
     x1_adv, x2_adv = [], []
     for v in range(NUM_V):
         offset = const.GOLD_NC + E * v
-        x1_adv.append(gold_state(unit, [0, 3], offset))
+        x1_adv.append(const.state_after(unit, [0, 3], offset))
         cols = []
         for b in range(nid_w):
             seed = np.zeros(const.GOLD_W, dtype=int)
             seed[b] = 1
-            cols.append(gold_state(seed, [0, 1, 2, 3], offset))
+            cols.append(const.state_after(seed, [0, 1, 2, 3], offset))
         x2_adv.append(cols)
 
     # Chips c(0..115) as an N_ID-free part and one N_ID mask per chip
