@@ -153,6 +153,19 @@ reset while a beat is on hold                the beat is lost, neither written n
 A job may start decoding before its slot's packet has ended, as soon as its own
 soft bits have been written.
 
+A job's soft bits are complete when the beat that holds its last soft bit,
+soft bit 108 (CCE + AL) - 1 (108 (CCE + 8) - 1 for a PBCH job), lies within
+its slot's written length. Otherwise the job waits until the length is frozen,
+decodes what was written with zeros for the rest, and its record has
+``INCOMPLETE`` set. A DCI record can still report a DCI then, because the CRC
+under the RNTI guards it, but a PBCH record is never FOUND from incomplete soft
+bits (see Broadcast channel). For example, a packet whose ``TLAST`` comes with
+beat 499 (the first 500 beats, soft bits 0 to 3,999) completes CCE 0 to 36, so
+a job at CCE 32 with AL 4 (last soft bit 3,887, beat 485) is complete and a job
+at CCE 36 with AL 1 (last soft bit 3,995, beat 499) is complete too, while a
+job at CCE 36 with AL 2 (last soft bit 4,103, beat 512) is incomplete. A
+slot that received no packet has every job incomplete.
+
 Slots and contexts
 ------------------
 
@@ -489,19 +502,21 @@ that slot. Records of a slot are in job order. Fields not listed are 0.
 
 Job record, beat 0:
 
-====== ======== ==================================================
-Bits   Field    Meaning
-====== ======== ==================================================
-63:60  TYPE     1
-59:58  STATUS   0 DCI, 1 NO_DCI, 2 DEADLINE, 3 ABORTED
-55:40  SLOT     slot sequence number
-39:24  GEN      generation of the slot's configuration
-23:18  JOB      job index
-17:12  DESC     index of the descriptor that created the job
-11:5   CCE      first CCE
-4:2    AL       aggregation level code
-1:0    SIZE     size-table index of the pair that created the job
-====== ======== ==================================================
+====== ========== ==================================================
+Bits   Field      Meaning
+====== ========== ==================================================
+63:60  TYPE       1
+59:58  STATUS     0 DCI, 1 NO_DCI, 2 DEADLINE, 3 ABORTED
+56     INCOMPLETE the job's soft bits were not all written (see
+                  Soft-bit input), 0 for DEADLINE and ABORTED
+55:40  SLOT       slot sequence number
+39:24  GEN        generation of the slot's configuration
+23:18  JOB        job index
+17:12  DESC       index of the descriptor that created the job
+11:5   CCE        first CCE
+4:2    AL         aggregation level code
+1:0    SIZE       size-table index of the pair that created the job
+====== ========== ==================================================
 
 Job record, beat 1:
 
@@ -524,19 +539,21 @@ its status. Its STATUS is 0 FOUND, 1 NOT_FOUND, 2 DEADLINE or 3 ABORTED.
 
 PBCH record, beat 0:
 
-====== ======== ==================================================
-Bits   Field    Meaning
-====== ======== ==================================================
-63:60  TYPE     3
-59:58  STATUS   0 FOUND, 1 NOT_FOUND, 2 DEADLINE, 3 ABORTED
-55:40  SLOT     slot sequence number
-39:24  GEN      generation of the slot's configuration
-23:18  JOB      job index
-13:12  PDESC    index of the PBCH descriptor
-11:5   CCE      first CCE
-2:0    V        SSB index LSBs used for the second scrambling (bit 2
-                is 0 at L_max 4)
-====== ======== ==================================================
+====== ========== ==================================================
+Bits   Field      Meaning
+====== ========== ==================================================
+63:60  TYPE       3
+59:58  STATUS     0 FOUND, 1 NOT_FOUND, 2 DEADLINE, 3 ABORTED
+56     INCOMPLETE the block's soft bits were not all written, 0 for
+                  DEADLINE and ABORTED
+55:40  SLOT       slot sequence number
+39:24  GEN        generation of the slot's configuration
+23:18  JOB        job index
+13:12  PDESC      index of the PBCH descriptor
+11:5   CCE        first CCE
+2:0    V          SSB index LSBs used for the second scrambling (bit 2
+                  is 0 at L_max 4)
+====== ========== ==================================================
 
 PBCH record, beat 1:
 
@@ -675,6 +692,12 @@ v' read from the decoded a_25 and a_26, the first scrambling undone and the
 payload interleaving undone. METRIC and CYCLES are as for a DCI. With early
 termination on or off a PBCH job yields the same record except for CYCLES.
 
+A PBCH job whose soft bits are incomplete is decoded as usual, but its record
+is NOT_FOUND with ``INCOMPLETE`` set, whatever the decoder found. Its METRIC and
+PAYLOAD are 0, and CYCLES and MASK are as for any NOT_FOUND record. A block
+that was never received would otherwise decode as the all-zero CRC input, which
+passes CRC24C because the PBCH CRC has no leading ones and no RNTI.
+
 Requests that meet a PBCH job:
 
 =============================================== ============================================
@@ -690,6 +713,8 @@ full job list                                   PDCCH pairs are skipped, every v
 PBCH block overlapping a candidate's CCEs       both jobs decode from the same soft bits
 deadline expiry or ABORT before a PBCH job      PBCH record with status DEADLINE or
 starts                                          ABORTED, beat 2 zero
+packet ends before the block's last soft bit    record NOT_FOUND with INCOMPLETE set,
+(ended before the block or inside it)           METRIC and PAYLOAD 0
 commit changing N_ID or the known bits while    every PBCH job runs under its own slot's
 the previous slot's PBCH jobs are queued        snapshot, and its record names that slot's
                                                 generation
