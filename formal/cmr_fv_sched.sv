@@ -379,50 +379,25 @@ module cmr_fv_sched
     end
   end
 
-  // Deadline of each slot from the interface rule: loaded at the next strobe,
-  // expired from s + 2 + max(V, 0), and cleared when the context is released
-  logic dl_prev_open_r;
-  logic dl_prev_ctx_r;
-  logic dl_load_r;
-  logic dl_load_ctx_r;
-  logic [1:0] dl_armed_r;
-  logic [1:0][4:0] dl_left_r;
-  logic signed [CPMS_W+1:0] dl_value;
+  // Deadline of each slot. The bank keeps mu at 0, so V is at most 15 and
+  // five bits of count are enough.
+  logic [1:0] dl_late;
+  logic [1:0] dl_expired;
 
-  assign dl_value = $signed(
-      {2'b00, bank_r.glob.cycles_per_ms}
-  ) - $signed(
-      {{(CPMS_W + 2 - GUARD_W) {1'b0}}, bank_r.glob.deadline_guard}
+  cmr_sched_deadline_track #(
+      .LEFT_W(5)
+  ) u_deadline (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_slot_strobe(i_slot_strobe),
+      .i_slot_accept(slot_accept),
+      .i_open_ctx   (open_ctx),
+      .i_open       (open_r),
+      .i_ctx_free   (free),
+      .i_glob       (bank_r.glob),
+      .o_late       (dl_late),
+      .o_expired    (dl_expired)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dl_prev_open_r <= 1'b0;
-      dl_prev_ctx_r <= 1'b0;
-      dl_load_r <= 1'b0;
-      dl_load_ctx_r <= 1'b0;
-      dl_armed_r <= '0;
-      dl_left_r <= '0;
-    end else begin
-      dl_load_r <= 1'b0;
-      if (i_slot_strobe) begin
-        dl_load_r <= dl_prev_open_r;
-        dl_load_ctx_r <= dl_prev_ctx_r;
-        dl_prev_open_r <= slot_accept;
-        if (slot_accept) dl_prev_ctx_r <= open_ctx;
-      end
-      for (int c = 0; c < 2; c++) begin
-        if (free[c]) begin
-          dl_armed_r[c] <= 1'b0;
-        end else if (dl_load_r && (dl_load_ctx_r == 1'(c))) begin
-          dl_armed_r[c] <= open_r[c];
-          dl_left_r[c]  <= (dl_value < 1) ? 5'd0 : 5'(dl_value);
-        end else if (dl_armed_r[c] && (dl_left_r[c] != '0)) begin
-          dl_left_r[c] <= dl_left_r[c] - 5'd1;
-        end
-      end
-    end
-  end
 
   // A PBCH entry has the fixed PBCH fields, as expand.sby proves
   for (genvar c = 0; c < 2; c++) begin : g_pbch_shape
@@ -575,14 +550,11 @@ module cmr_fv_sched
   // Deadline: a job prepared in cycle t reads its soft bits from t + 1, which
   // must be before the expiry, and DEADLINE retirements come only after it
   f_prep_deadline :
-  assert property (@(posedge i_clk)
-    !i_rst_n || !prep_start ||
-    (!(dl_armed_r[prep_job.ctx] && (dl_left_r[prep_job.ctx] <= 5'd1)) &&
-     !(dl_load_r && (dl_load_ctx_r == prep_job.ctx) && (dl_value < 1))));
+  assert property (@(posedge i_clk) !i_rst_n || !prep_start || !dl_late[prep_job.ctx]);
 
   f_deadline_retire :
   assert property (@(posedge i_clk)
     !push_job || (pushed.kind != CLOSE_RETIRE) || (pushed.status != ST_DEADLINE) ||
-    (dl_armed_r[pushed.job.ctx] && (dl_left_r[pushed.job.ctx] == '0)));
+    dl_expired[pushed.job.ctx]);
 
 endmodule

@@ -319,57 +319,26 @@ module cmr_sched_sva
                      !(i_abort_req && i_ctx_busy[i_prep_job.ctx]))
   else $error("job of an aborted slot prepared");
 
-  // Deadline of each slot from the interface rule: loaded at the next strobe
-  // from the bank after its commit, expired from s + 2 + max(V, 0), cleared at
-  // the release. A job prepared in cycle t reads its soft bits from t + 1.
-  logic dl_prev_open_r;
-  logic dl_prev_ctx_r;
-  logic dl_load_r;
-  logic dl_load_ctx_r;
-  logic [1:0] dl_armed_r;
-  logic [1:0][CPMS_W-1:0] dl_left_r;
-  logic signed [CPMS_W+1:0] dl_value;
+  // Deadline of each slot, for a job prepared in cycle t that reads its soft
+  // bits from t + 1
+  logic [1:0] dl_late;
 
-  assign dl_value = $signed(
-      {2'b00, i_glob.cycles_per_ms >> i_glob.mu}
-  ) - $signed(
-      {{(CPMS_W + 2 - GUARD_W) {1'b0}}, i_glob.deadline_guard}
+  cmr_sched_deadline_track u_deadline (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_slot_strobe(i_slot_strobe),
+      .i_slot_accept(i_slot_accept),
+      .i_open_ctx   (i_open_ctx),
+      .i_open       (open_valid_r),
+      .i_ctx_free   (i_ctx_free),
+      .i_glob       (i_glob),
+      .o_late       (dl_late),
+      .o_expired    ()
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dl_prev_open_r <= 1'b0;
-      dl_prev_ctx_r <= 1'b0;
-      dl_load_r <= 1'b0;
-      dl_load_ctx_r <= 1'b0;
-      dl_armed_r <= '0;
-      dl_left_r <= '0;
-    end else begin
-      dl_load_r <= 1'b0;
-      if (i_slot_strobe) begin
-        dl_load_r <= dl_prev_open_r;
-        dl_load_ctx_r <= dl_prev_ctx_r;
-        dl_prev_open_r <= i_slot_accept;
-        if (i_slot_accept) dl_prev_ctx_r <= i_open_ctx;
-      end
-      for (int c = 0; c < 2; c++) begin
-        if (i_ctx_free[c]) begin
-          dl_armed_r[c] <= 1'b0;
-        end else if (dl_load_r && (dl_load_ctx_r == 1'(c))) begin
-          dl_armed_r[c] <= open_valid_r[c];
-          dl_left_r[c]  <= (dl_value < 1) ? '0 : dl_value[CPMS_W-1:0];
-        end else if (dl_armed_r[c] && (dl_left_r[c] != '0)) begin
-          dl_left_r[c] <= dl_left_r[c] - CPMS_W'(1);
-        end
-      end
-    end
-  end
 
   s_prep_deadline :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_prep_start |->
-      !(dl_armed_r[i_prep_job.ctx] && (dl_left_r[i_prep_job.ctx] <= CPMS_W'(1))) &&
-      !(dl_load_r && (dl_load_ctx_r == i_prep_job.ctx) && (dl_value < 1)))
+    i_prep_start |-> !dl_late[i_prep_job.ctx])
   else $error("job prepared in the cycle before its deadline expiry or later");
 
 endmodule
