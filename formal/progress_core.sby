@@ -6,7 +6,7 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS cmr_pkg.sv cmr_scl_pkg.sv fakeregfile_32x46.sv cmr_ram_1r1w.sv cmr_path_sorter.sv cmr_crc_tracker.sv cmr_scl_pe_array.sv cmr_scl_llr_mem.sv cmr_scl_psum.sv cmr_scl_node.sv cmr_scl_info.sv cmr_scl_ctrl.sv cmr_scl_core.sv cmr_scl_progress_pkg.sv progress_core.sv --top cmr_progress_formal --unroll-limit=100000 --blackboxed-module cmr_scl_llr_mem --blackboxed-module cmr_scl_psum --blackboxed-module cmr_scl_pe_array
+read_slang -D SYNTHESIS cmr_pkg.sv cmr_scl_pkg.sv fakeregfile_32x46.sv cmr_ram_1r1w.sv cmr_path_sorter.sv cmr_crc_tracker.sv cmr_scl_pe_array.sv cmr_scl_llr_mem.sv cmr_scl_psum.sv cmr_scl_node.sv cmr_scl_info.sv cmr_scl_ctrl.sv cmr_scl_core.sv cmr_scl_progress_pkg.sv cmr_scl_progress_track.sv progress_core.sv --top cmr_progress_formal --unroll-limit=100000 --blackboxed-module cmr_scl_llr_mem --blackboxed-module cmr_scl_psum --blackboxed-module cmr_scl_pe_array
 hierarchy -top cmr_progress_formal
 proc
 flatten
@@ -33,4 +33,5 @@ rtl/scl/cmr_scl_info.sv
 rtl/scl/cmr_scl_ctrl.sv
 rtl/scl/cmr_scl_core.sv
 dv/sva/cmr_scl_progress_pkg.sv
+dv/sva/cmr_scl_progress_track.sv
 formal/progress_core.sv

@@ -67,217 +67,126 @@ module cmr_scl_progress_inv_sva
     input logic       i_tracker_check
 );
 
-  // Controller states, as encoded in the controller
-  localparam logic [2:0] S_IDLE = 3'd0;
-  localparam logic [2:0] S_FIRST = 3'd1;
-  localparam logic [2:0] S_STEP = 3'd2;
-  localparam logic [2:0] S_NODE = 3'd3;
-  localparam logic [2:0] S_DRAIN = 3'd4;
-  localparam logic [2:0] S_DONE = 3'd5;
-
-  typedef enum logic [2:0] {
-    P_IDLE  = 3'd0,
-    P_FIRST = 3'd1,
-    P_NODE  = 3'd2,
-    P_DRAIN = 3'd3,
-    P_STOP  = 3'd4
-  } phase_e;
-
-  // Phase of the job, as in the progress checker
-  phase_e phase_r;
-  logic [AGE_W-1:0] age_r;
-  logic [AGE_W-1:0] limit_r;
-  logic [NODE_IDX_W-1:0] started_r;
-  logic [NODE_IDX_W-1:0] nodes_r;
-  logic [AGE_W-1:0] chunks_r;
-  logic last_node;
-
-  // Cycles since the last two node decisions and the tracker chunks of their events
-  logic [SINCE_W-1:0] since_r;
-  logic [SINCE_W-1:0] since_prev_r;
-  logic [AGE_W-1:0] event_chunks_r;
-  logic [AGE_W-1:0] event_chunks_prev_r;
-
-  assign last_node = started_r == nodes_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      phase_r <= P_IDLE;
-      age_r <= '0;
-      limit_r <= '0;
-      started_r <= '0;
-      nodes_r <= '0;
-      chunks_r <= '0;
-    end else begin
-      if (age_r != '1) age_r <= age_r + 1'b1;
-      if (i_job_begin) begin
-        phase_r <= P_FIRST;
-        age_r <= AGE_W'(1);
-        limit_r <= AGE_W'(FIRST_CYCLES);
-        started_r <= '0;
-        nodes_r <= i_node_count;
-      end else if (i_finish) begin
-        phase_r <= P_IDLE;
-      end else if (i_flush) begin
-        phase_r <= P_STOP;
-        age_r   <= AGE_W'(1);
-        limit_r <= AGE_W'(STOP_CYCLES);
-      end else if (i_node_start) begin
-        phase_r <= P_NODE;
-        age_r <= AGE_W'(1);
-        limit_r <= node_period(i_node, i_job_r.n_log, i_job_r.list_code);
-        chunks_r <= event_chunks(i_node);
-        started_r <= started_r + 1'b1;
-      end else if (i_node_done && last_node) begin
-        phase_r <= P_DRAIN;
-        age_r   <= AGE_W'(1);
-        limit_r <= AGE_W'(DRAIN_CYCLES) + chunks_r;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_r <= '1;
-      since_prev_r <= '1;
-      event_chunks_r <= AGE_W'(1);
-      event_chunks_prev_r <= AGE_W'(1);
-    end else if (i_node_done) begin
-      since_r <= SINCE_W'(1);
-      since_prev_r <= (since_r == '1) ? since_r : since_r + 1'b1;
-      event_chunks_r <= chunks_r;
-      event_chunks_prev_r <= event_chunks_r;
-    end else begin
-      if (since_r != '1) since_r <= since_r + 1'b1;
-      if (since_prev_r != '1) since_prev_r <= since_prev_r + 1'b1;
-    end
-  end
-
-  // Pipeline position of the node and the event windows of the tracker
+  // Phase and decision counters, as in the progress checker
+  progress_t track;
   int after_walk;
   logic flip_node;
-  logic [AGE_W-1:0] since;
-  logic [AGE_W-1:0] since_prev;
-  logic issue_last;
-  logic issue_prev;
-  logic read_last;
-  logic read_prev;
-  logic syndrome_last;
-  logic syndrome_prev;
-  logic check_last;
-  logic check_prev;
 
-  function automatic logic in_window(logic [AGE_W-1:0] value, int unsigned low,
-                                     logic [AGE_W-1:0] high);
-    return (32'(value) >= low) && (value <= high);
-  endfunction
+  cmr_scl_progress_track u_track (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_job_begin (i_job_begin),
+      .i_node_count(i_node_count),
+      .i_job_r     (i_job_r),
+      .i_node_start(i_node_start),
+      .i_node      (i_node),
+      .i_node_r    (i_node_r),
+      .i_node_done (i_node_done),
+      .i_flush     (i_flush),
+      .i_finish    (i_finish),
+      .o_track     (track),
+      .o_after_walk(after_walk),
+      .o_job_age   (),
+      .o_job_budget()
+  );
 
-  assign after_walk = int'(age_r) - int'(walk_cycles(i_node_r, i_job_r.n_log));
   assign flip_node = (i_node_r.kind == NODE_R1) || (i_node_r.kind == NODE_SPC);
-  assign since = AGE_W'(since_r);
-  assign since_prev = AGE_W'(since_prev_r);
-  assign issue_last = in_window(since, 4, AGE_W'(3) + event_chunks_r);
-  assign issue_prev = in_window(since_prev, 4, AGE_W'(3) + event_chunks_prev_r);
-  assign read_last = in_window(since, 5, AGE_W'(4) + event_chunks_r);
-  assign read_prev = in_window(since_prev, 5, AGE_W'(4) + event_chunks_prev_r);
-  assign syndrome_last = in_window(since, 6, AGE_W'(5) + event_chunks_r);
-  assign syndrome_prev = in_window(since_prev, 6, AGE_W'(5) + event_chunks_prev_r);
-  assign check_last = since == AGE_W'(6) + event_chunks_r;
-  assign check_prev = since_prev == AGE_W'(6) + event_chunks_prev_r;
 
   // Phases follow the controller states
   a_phase_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r <= P_STOP);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track.phase <= P_STOP);
   a_first_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == P_FIRST) |->
-                   (i_state == S_FIRST) && (limit_r == AGE_W'(FIRST_CYCLES)) && (age_r >= 1) &&
-                   (age_r <= 3) && (32'(i_fetch_age) == 32'(age_r) - 1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase == P_FIRST) |->
+                   (i_state == S_FIRST) && (track.limit == AGE_W'(FIRST_CYCLES)) &&
+                   (track.age >= 1) && (track.age <= 3) &&
+                   (32'(i_fetch_age) == 32'(track.age) - 1));
   a_node_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (phase_r == P_NODE) |-> (i_state == S_STEP) || (i_state == S_NODE));
+                   (track.phase == P_NODE) |-> (i_state == S_STEP) || (i_state == S_NODE));
   a_drain_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (phase_r == P_DRAIN) || (phase_r == P_STOP) |-> (i_state == S_DRAIN) &&
-                   (32'(i_drain) == ((age_r > 5) ? 4 : 32'(age_r) - 1)));
+                   (track.phase == P_DRAIN) || (track.phase == P_STOP) |-> (i_state == S_DRAIN) &&
+                   (32'(i_drain) == ((track.age > 5) ? 4 : 32'(track.age) - 1)));
   a_idle_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (phase_r == P_IDLE) |-> (i_state == S_IDLE) || (i_state == S_DONE));
+                   (track.phase == P_IDLE) |-> (i_state == S_IDLE) || (i_state == S_DONE));
   a_stop_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (phase_r == P_STOP) |-> (limit_r == AGE_W'(STOP_CYCLES)));
+                   (track.phase == P_STOP) |-> (track.limit == AGE_W'(STOP_CYCLES)));
   a_drain_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == P_DRAIN) |->
-                   (limit_r == AGE_W'(DRAIN_CYCLES) + chunks_r) && (chunks_r >= 1) &&
-                   (chunks_r <= 4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase == P_DRAIN) |->
+                   (track.limit == AGE_W'(DRAIN_CYCLES) + track.chunks) && (track.chunks >= 1) &&
+                   (track.chunks <= 4));
   a_job_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r != P_IDLE) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase != P_IDLE) |->
                    (32'(i_job_r.n_log) >= NLOG_MIN) && (32'(i_job_r.n_log) <= NLOG_MAX) &&
                    (i_job_r.list_code != LIST_RSVD));
   a_nodes_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (started_r <= nodes_r) &&
-                   (((phase_r != P_FIRST) && (phase_r != P_NODE)) ||
-                    (32'(started_r) + 32'(i_nodes_left) == 32'(nodes_r))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.started <= track.nodes) &&
+                   (((track.phase != P_FIRST) && (track.phase != P_NODE)) ||
+                    (32'(track.started) + 32'(i_nodes_left) == 32'(track.nodes))));
 
   // The walk
   a_node_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == P_NODE) |->
-                   (limit_r == node_period(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase == P_NODE) |->
+                   (track.limit == node_period(
       i_node_r, i_job_r.n_log, i_job_r.list_code
-  )) && (chunks_r == event_chunks(
+  )) && (track.chunks == event_chunks(
       i_node_r
-  )) && (chunks_r >= 1) && (chunks_r <= 4) && node_legal(
+  )) && (track.chunks >= 1) && (track.chunks <= 4) && node_legal(
       i_node_r, i_job_r.n_log
   ));
   a_walk_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (phase_r == P_NODE) && (i_state == S_STEP) |->
+                   (track.phase == P_NODE) && (i_state == S_STEP) |->
                    (i_parent > i_node_r.size_log) && (i_parent <= 4'(i_job_r.n_log)) &&
                    (AGE_W'(i_beat) < step_cycles(
       i_parent
-  )) && (!i_gap || ((i_beat == '0) && (i_parent == 4'd4))) && (age_r + walk_left(
+  )) && (!i_gap || ((i_beat == '0) && (i_parent == 4'd4))) && (track.age + walk_left(
       i_parent, i_beat, i_gap, i_node_r
   ) == walk_cycles(
       i_node_r, i_job_r.n_log
   )));
   a_walk_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (phase_r == P_NODE) && (i_state == S_NODE) |->
-                   (age_r >= walk_cycles(
+                   (track.phase == P_NODE) && (i_state == S_NODE) |->
+                   (track.age >= walk_cycles(
       i_node_r, i_job_r.n_log
   )));
 
   // The node pipeline, quiet between nodes
   a_pipe_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r != P_NODE) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase != P_NODE) |->
                    !i_busy && !i_first_ready && !i_sum_valid && !i_order_valid && !i_rank_valid &&
                    !i_step_valid && !i_capture);
   a_sorter_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (phase_r != P_NODE) && (phase_r != P_STOP) |-> !i_sort_stage1 && !i_sort_out);
+                   (track.phase != P_NODE) && (track.phase != P_STOP) |->
+                   !i_sort_stage1 && !i_sort_out);
   a_sorter_stopping :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == P_STOP) |->
-                   (!i_sort_stage1 || (age_r == 1)) && (!i_sort_out || (age_r <= 2)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase == P_STOP) |->
+                   (!i_sort_stage1 || (track.age == 1)) && (!i_sort_out || (track.age <= 2)));
 
   // The node pipeline, one stage per cycle after the last capture beat
   a_node_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == P_NODE) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase == P_NODE) |->
                    i_busy && (i_kind == i_node_r.kind) &&
                    (AGE_W'(i_rounds) == node_rounds(
       i_node_r, i_job_r.list_code
   )) && (i_last_round == ((i_round + 1'b1) == i_rounds)));
   a_node_capture :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == P_NODE) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase == P_NODE) |->
                    ((i_step_valid && i_step_capture && i_step_last) == (after_walk == 0)) &&
                    ((i_capture && i_capture_last) == (after_walk == 1)));
   a_node_flip :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == P_NODE) && flip_node |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase == P_NODE) && flip_node |->
                    !i_sum_valid && (i_order_valid == (after_walk == 2)) &&
                    (i_rank_valid == (after_walk == 3)) && (i_first_ready == (after_walk == 4)) &&
                    (i_sort_stage1 == ((after_walk >= 5) && (after_walk[0] == 1'b1))) &&
                    (i_sort_out == ((after_walk >= 6) && (after_walk[0] == 1'b0))) &&
                    (32'(i_round) == ((after_walk >= 5) ? (after_walk - 5) / 2 : 0)));
   a_node_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == P_NODE) && !flip_node |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase == P_NODE) && !flip_node |->
                    ((i_sum_valid && i_sum_last) == (after_walk == 2)) && !i_order_valid &&
                    !i_rank_valid && (i_first_ready == (after_walk == 3)) &&
                    (i_sort_stage1 == (after_walk == 4)) && (i_sort_out == (after_walk == 5)) &&
@@ -286,57 +195,58 @@ module cmr_scl_progress_inv_sva
   // Events of the last two nodes through the event stages and the tracker
   a_event_chunks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (event_chunks_r >= 1) && (event_chunks_r <= 4) && (event_chunks_prev_r >= 1) &&
-                   (event_chunks_prev_r <= 4) &&
-                   ((since_prev_r == '1) || (since_prev >= since + 6)));
+                   (track.event_chunks >= 1) && (track.event_chunks <= 4) &&
+                   (track.event_chunks_prev >= 1) && (track.event_chunks_prev <= 4) &&
+                   (track.since_prev_full || (track.since_prev >= track.since + 6)));
   a_events_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (phase_r == P_IDLE) || (phase_r == P_FIRST) |->
-                   (since >= AGE_W'(7) + event_chunks_r));
+                   (track.phase == P_IDLE) || (track.phase == P_FIRST) |->
+                   (track.since >= AGE_W'(7) + track.event_chunks));
   a_events_in_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (phase_r == P_NODE) || (phase_r == P_STOP) |->
-                   (since_r == '1) || (since >= age_r));
+                   (track.phase == P_NODE) || (track.phase == P_STOP) |->
+                   track.since_full || (track.since >= track.age));
   a_events_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == P_DRAIN) |->
-                   (since == age_r) && (event_chunks_r == chunks_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase == P_DRAIN) |->
+                   (track.since == track.age) && (track.event_chunks == track.chunks));
   a_event_stages :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_info_update == (since == 1)) && (i_info_event == (since == 2)) &&
-                   (i_event == (since == 3)));
+                   (i_info_update == (track.since == 1)) && (i_info_event == (track.since == 2)) &&
+                   (i_event == (track.since == 3)));
   a_event_bits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((since != 1) || (nbits_chunks(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((track.since != 1) || (nbits_chunks(
       i_info_nbits
-  ) == event_chunks_r)) && ((since != 2) || (nbits_chunks(
+  ) == track.event_chunks)) && ((track.since != 2) || (nbits_chunks(
       i_info_event_nbits
-  ) == event_chunks_r)) && ((since != 3) || (nbits_chunks(
+  ) == track.event_chunks)) && ((track.since != 3) || (nbits_chunks(
       i_event_nbits
-  ) == event_chunks_r)));
+  ) == track.event_chunks)));
   a_tracker_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_tracker_ready || ((since_r == '1) && (since_prev_r == '1))) &&
-                   (32'(i_tracker_count) == 32'(issue_last) + 32'(issue_prev)) &&
+                   (i_tracker_ready || (track.since_full && track.since_prev_full)) &&
+                   (32'(i_tracker_count) == 32'(track.issue_last) + 32'(track.issue_prev)) &&
                    (i_tracker_write_ptr == i_tracker_read_ptr + 2'(i_tracker_count)));
   a_tracker_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_last ? ((nbits_chunks(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track.issue_last ? ((nbits_chunks(
       i_tracker_head_nbits
-  ) == event_chunks_r) && (AGE_W'(i_tracker_chunk) == since - 4)) : issue_prev ? ((nbits_chunks(
+  ) == track.event_chunks) && (AGE_W'(i_tracker_chunk) == track.since - 4)) :
+      track.issue_prev ? ((nbits_chunks(
       i_tracker_head_nbits
-  ) == event_chunks_prev_r) && (AGE_W'(i_tracker_chunk) == since_prev - 4)) :
+  ) == track.event_chunks_prev) && (AGE_W'(i_tracker_chunk) == track.since_prev - 4)) :
       (i_tracker_chunk == '0));
   a_tracker_stages :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_tracker_read == (read_last || read_prev)) &&
-                   (i_tracker_syndrome == (syndrome_last || syndrome_prev)) &&
-                   (i_tracker_check == (check_last || check_prev)));
+                   (i_tracker_read == (track.read_last || track.read_prev)) &&
+                   (i_tracker_syndrome == (track.syndrome_last || track.syndrome_prev)) &&
+                   (i_tracker_check == (track.check_last || track.check_prev)));
   a_tracker_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (!i_tracker_read || (i_tracker_read_last ==
-                    ((since == AGE_W'(4) + event_chunks_r) ||
-                     (since_prev == AGE_W'(4) + event_chunks_prev_r)))) &&
+                    ((track.since == AGE_W'(4) + track.event_chunks) ||
+                     (track.since_prev == AGE_W'(4) + track.event_chunks_prev)))) &&
                    (!i_tracker_syndrome || (i_tracker_syndrome_last ==
-                    ((since == AGE_W'(5) + event_chunks_r) ||
-                     (since_prev == AGE_W'(5) + event_chunks_prev_r)))));
+                    ((track.since == AGE_W'(5) + track.event_chunks) ||
+                     (track.since_prev == AGE_W'(5) + track.event_chunks_prev)))));
 
 endmodule
 

@@ -1,9 +1,52 @@
-// Cycle budgets of the SCL core's schedule, shared by the formal harness and the checker
+// Cycle budgets and phases of the SCL core's schedule, shared by the formal harness and the checkers
 package cmr_scl_progress_pkg;
   import cmr_pkg::*;
 
   localparam int unsigned AGE_W = 8;
-  localparam int unsigned SINCE_W = 4;
+
+  // Controller states, as encoded in the controller
+  localparam logic [2:0] S_IDLE = 3'd0;
+  localparam logic [2:0] S_FIRST = 3'd1;
+  localparam logic [2:0] S_STEP = 3'd2;
+  localparam logic [2:0] S_NODE = 3'd3;
+  localparam logic [2:0] S_DRAIN = 3'd4;
+  localparam logic [2:0] S_DONE = 3'd5;
+
+  // Phases of a job
+  typedef enum logic [2:0] {
+    P_IDLE  = 3'd0,
+    P_FIRST = 3'd1,
+    P_NODE  = 3'd2,
+    P_DRAIN = 3'd3,
+    P_STOP  = 3'd4
+  } phase_e;
+
+  // Phase of a job and its bound, and the last two node decisions: cycles
+  // since each (saturated), their tracker chunks and the tracker stages that
+  // their events occupy now
+  typedef struct packed {
+    phase_e                phase;
+    logic [AGE_W-1:0]      age;
+    logic [AGE_W-1:0]      limit;
+    logic [NODE_IDX_W-1:0] started;
+    logic [NODE_IDX_W-1:0] nodes;
+    logic [AGE_W-1:0]      chunks;
+    logic                  last_node;
+    logic [AGE_W-1:0]      since;
+    logic [AGE_W-1:0]      since_prev;
+    logic                  since_full;
+    logic                  since_prev_full;
+    logic [AGE_W-1:0]      event_chunks;
+    logic [AGE_W-1:0]      event_chunks_prev;
+    logic                  issue_last;
+    logic                  issue_prev;
+    logic                  read_last;
+    logic                  read_prev;
+    logic                  syndrome_last;
+    logic                  syndrome_prev;
+    logic                  check_last;
+    logic                  check_prev;
+  } progress_t;
 
   // Start to the first node's first beat, the last node's done to the finish
   // (before the tracker's chunks), and a stop to the finish

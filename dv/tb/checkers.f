@@ -9,6 +9,7 @@ dv/cover/cmr_result_cover.sv
 dv/cover/cmr_top_cover.sv
 dv/sva/cmr_path_sorter_sva.sv
 dv/sva/cmr_scl_progress_pkg.sv
+dv/sva/cmr_scl_progress_track.sv
 dv/sva/cmr_scl_progress_sva.sv
 dv/sva/cmr_scl_progress_inv_sva.sv
 dv/sva/cmr_regs_sva.sv
