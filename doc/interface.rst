@@ -53,14 +53,19 @@ and records are lost, and the soft-bit banks are treated as empty. A soft-bit
 beat that is on hold (see Soft-bit input) when reset comes is lost, neither
 written nor counted.
 
-``o_pready`` is a register. It is 0 during reset and in the first cycle after
-it, and 1 in every later cycle, whether or not an access is in progress, because
-the master samples it only in the access phase. An APB access whose setup phase
-is the first cycle after reset is therefore served normally, with no wait state.
-A read returns the reset values, because it samples the registers in that first
-cycle (see Registers). An access phase that was held through reset gets one wait
-state and completes in the second cycle after reset, and a read then returns the
-values of the first cycle after reset.
+``o_pready`` is a register. It is 0 during reset, in the first cycle after it
+and in the wait state of every read, which is the cycle after the read's setup
+phase. It is 1 in every other cycle, whether or not an access is in progress,
+because the master samples it only in the access phase. So a write completes
+with no wait state and a read with exactly one (see Registers). An APB access
+whose setup phase is the first cycle after reset is served normally. A read
+set up there returns the registers as they stand in the second cycle after
+reset (see Read timing), so it sees the status bits set by an event of the
+first cycle after reset. An access phase that was held through reset is served
+as if the first cycle after reset were its setup phase. A held write gets one
+wait state and completes in the second cycle after reset. A held read gets two
+wait states and completes in the third cycle after reset, with the values of
+the second cycle after reset.
 
 ``o_sb_tready`` is 0 until the cycle after the first slot strobe after reset.
 
@@ -308,8 +313,9 @@ write.
 Registers
 ---------
 
-Registers are 32 bits wide at word-aligned byte addresses. The slave has no
-wait states, except for an access phase held through reset (see Reset). PSLVERR
+Registers are 32 bits wide at word-aligned byte addresses. Writes complete with
+no wait state and reads with exactly one, refused reads included (see Read
+timing), except for an access phase held through reset (see Reset). PSLVERR
 is returned, with no effect and read data 0, for an unmapped or unaligned
 address, a write with PSTRB other than 4'hF, a write to a read-only register, a
 shadow write set up while COMMIT_PENDING is set, and a write of an illegal
@@ -401,65 +407,77 @@ ERROR       any ERR_STATUS bit is set by an event
 Read timing
 ~~~~~~~~~~~
 
-``o_prdata`` is driven from a register. The read data is sampled at the end of
-the setup phase and presented in the access phase, so a read returns every
-register as it stands in its setup cycle, after the clock edge that starts that
-cycle. A change made at the edge that ends the setup cycle, or later, is seen by
-the next read. From the first clock edge of reset on, ``o_prdata`` is 0 in
-every cycle that is not the access phase of a read, and it is 0 for a read that
-ends with PSLVERR. Writes and W1C clears take effect at the clock edge that ends
-the access phase, and PSLVERR is decided one cycle earlier (see Error timing).
+A read takes three cycles: its setup phase (cycle c), a wait state (cycle c+1,
+``o_pready`` 0) and the cycle in which it completes (cycle c+2, ``o_pready``
+1). The address is decoded at the end of the setup phase, and ``o_prdata`` is
+loaded from the register file at the end of the wait state. So a read returns
+every register as it stands in its wait state, after the clock edge that starts
+that cycle. A change made at the edge that ends the wait state, or later, is
+seen by the next read. From the first clock edge of reset on, ``o_prdata`` is 0
+in every cycle but the last of a read, the wait state included, and it is 0 for
+a read that ends with PSLVERR. Writes have no wait state. They and W1C clears
+take effect at the clock edge that ends the access phase, and PSLVERR is decided
+one cycle earlier (see Error timing).
 
 An event in cycle e sets its IRQ_STATUS and ERR_STATUS bits at the edge that ends
 cycle e and steps its counter one edge later, at the end of cycle e+1. A strobe
 in cycle s that applies a commit changes COMMIT_PENDING, GENERATION and the
 active bank at the end of cycle s. So a read whose setup phase is cycle c sees
-an event's status bit when e is at most c-1, its count when e is at most c-2,
-and the commit when s is at most c-1. The busy bits of STATUS and SLOT_SEQ are
-read as they stand in cycle c.
+an event's status bit when e is at most c, its count when e is at most c-1, and
+the commit when s is at most c. The busy bits of STATUS and SLOT_SEQ are read as
+they stand in cycle c+1.
 
 For example, when ``o_irq`` rises in cycle 501 because a DCI record set
-IRQ_STATUS.DCI at the end of cycle 500, a read set up in cycle 501 returns DCI
-set, while DCIS includes that record only in a read set up in cycle 502 or
-later.
+IRQ_STATUS.DCI at the end of cycle 500, a read set up in cycle 500 already
+returns DCI set, because it samples in cycle 501. DCIS includes that record
+only in a read set up in cycle 501 or later, which completes in cycle 503.
 
 Reads that meet other requests:
 
 =============================================== ============================================
 Case                                            Outcome
 =============================================== ============================================
-event or applying strobe in the setup or        the read returns the value before it, and
-access phase of a read                          the next read sees it
-counter event in the cycle before a read's      the read returns the count before it
+event or applying strobe in the setup phase of  the read sees its status bit and the
+a read                                          commit, but not its count
+event or applying strobe in the wait state or   the read returns the value before it, and
+the last cycle of a read                        the next read sees it
+counter event in the cycle before a read's      the read sees the count after it
 setup phase
-read set up in the first cycle after reset      no wait state, reset values, an event of
-                                                that cycle is not seen
-read access phase held through reset            one wait state, completes in the second
+read set up in the first cycle after reset      one wait state, values of the second cycle
+                                                after reset, so a status bit set by an
+                                                event of the first cycle is seen and its
+                                                count is not
+read access phase held through reset            two wait states, completes in the third
                                                 cycle after reset with the values of the
-                                                first cycle after reset
+                                                second cycle after reset
 read set up right after a write's access        the read sees the write, including a W1C
 phase (back to back)                            clear and a bit that an event in the
                                                 write's access phase set again
-write set up right after a read's access phase  the read's data is not affected
-read set up right after a read's access phase   each read returns the values of its own
-                                                setup cycle
+write set up right after a read completes       the read's data is not affected, and the
+                                                write has no wait state
+read set up right after a read completes        each read returns the values of its own
+                                                wait state
 =============================================== ============================================
 
 Error timing
 ~~~~~~~~~~~~
 
-``o_pslverr`` is driven from two registers, an access flag and the refusal, and
-is gated by reset. Both are loaded at the end of the setup phase, or at the end
-of the wait cycle of an access phase held through reset, so we decide a refusal
-in that cycle. The decision uses the address, PWRITE, PSTRB and PWDATA of that
-cycle and COMMIT_PENDING as it stands in it, after the clock edge that starts
-it. APB keeps the transfer's signals stable into the access phase, so the only
-input that can differ there is COMMIT_PENDING, which an applying strobe in the
-setup cycle clears. The decision holds for the whole transfer. A write refused
-in its setup cycle has no effect even when COMMIT_PENDING is clear in its access
-phase, and a write accepted in its setup cycle is taken. ``o_pslverr`` is 1 only
-in the access phase of a refused transfer and 0 in every other cycle, including
-the setup phase that decided it.
+``o_pslverr`` is driven from two registers, a completion flag and the refusal,
+and is gated by reset. The refusal is loaded at the end of the setup phase, or
+at the end of the first cycle after reset for an access phase held through
+reset, so we decide a refusal in that cycle. The completion flag is loaded at
+the same edge for a write and at the end of the wait state for a read. The
+decision uses the address,
+PWRITE, PSTRB and PWDATA of that cycle and COMMIT_PENDING as it stands in it,
+after the clock edge that starts it. APB keeps the transfer's signals stable
+into the access phase, so the only input that can differ there is
+COMMIT_PENDING, which an applying strobe in the setup cycle clears. A read is
+refused for its address only. The decision holds for the whole transfer. A
+write refused in its setup cycle has no effect even when COMMIT_PENDING is clear
+in its access phase, and a write accepted in its setup cycle is taken.
+``o_pslverr`` is 1 only in the cycle in which a refused transfer completes and
+0 in every other cycle, including the setup phase that decided it and the wait
+state of a refused read.
 
 For example, when firmware writes COMMIT and then, back to back, a descriptor,
 COMMIT_PENDING is set at the edge that ends the COMMIT write's access phase.
@@ -484,12 +502,16 @@ write's access phase (back to back)             cycle is an applying strobe cycl
                                                 then applies that COMMIT
 shadow write set up right after a CANCEL        written, also when the CANCEL's access phase
 write's access phase                            was the cycle of an applying strobe
-access set up right after a refused access      PSLVERR only in the refused access phase
-access set up in the first cycle after reset    no wait state, decided from the reset values
+access set up right after a refused access      PSLVERR only in the cycle in which the
+                                                refused access completes
+access set up in the first cycle after reset    decided from the reset values, a write with
+                                                no wait state and a read with one
 write access phase held through reset           one wait state, decided in the first cycle
                                                 after reset from the reset values, so a
                                                 shadow write that COMMIT_PENDING would have
                                                 refused before the reset is written
+read access phase held through reset            two wait states, decided in the first cycle
+                                                after reset, PSLVERR in the third
 =============================================== ============================================
 
 Records
