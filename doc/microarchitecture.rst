@@ -94,6 +94,18 @@ expansion one cycle later, from the updated active bank. Expansion reads the
 descriptors of the active bank directly. They cannot change while it runs,
 because only an accepted strobe applies a commit.
 
+The APB side registers its decode at the end of the setup phase: the word
+address, the refusal and the target of a shadow write. A write completes in the
+next cycle and takes only ``i_pwdata`` from the bus. A read is given one wait
+state, in which the read multiplexer selects from the registered word address
+over the globals, the counters and both banks, and ``o_prdata`` is loaded at
+its end. We added the wait state because the multiplexer grew with the PBCH
+words and missed the clock when it started from ``i_paddr``, behind the port's
+input delay. ``o_pready`` is a register that drops only in that wait state and
+in the first cycle after reset. A flag marks the wait state, so that an access
+phase held through reset, which also meets ``o_pready`` low, is still told
+apart from it and decoded in the first cycle after reset.
+
 Soft-bit read stream
 --------------------
 

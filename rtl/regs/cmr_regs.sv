@@ -1,9 +1,10 @@
 // Register file: APB4 slave with a shadow bank for firmware and an active bank
 // for the hardware. A COMMIT write arms a copy of the shadow bank into the
 // active bank, which an accepted slot strobe carries out together with a
-// generation step. Accesses have no wait states. Read data, the refusal and the
-// target of a shadow write are registered in the setup phase, so the APB outputs
-// come from flops and a shadow write takes only PWDATA from the bus.
+// generation step. The word address, the refusal and the target of a shadow
+// write are registered in the setup phase. Writes complete without a wait state,
+// and a read waits one cycle, in which the read data is selected from the
+// registered address, so no path runs from the address port into the read data.
 module cmr_regs
   import cmr_pkg::*;
 (
@@ -142,9 +143,11 @@ module cmr_regs
   logic irq_r;
   logic abort_dec_r;
   logic access_r;
+  logic access_nxt;
+  logic read_wait_r;
   logic refused_r;
   logic shadow_write_r;
-  logic [INDEX_W-1:0] write_index_r;
+  logic [WORD_W-1:0] access_word_r;
   logic [NUM_CNT-1:0][CNT_W-1:0] count_r;
   logic [NUM_CNT-1:0] count_inc_r;
 
@@ -157,9 +160,7 @@ module cmr_regs
   logic is_global;
   logic global_hit;
   logic global_ro;
-  logic [31:0] global_data;
   bank_word_t shadow_word;
-  bank_word_t active_word;
   logic bank_hit;
   logic value_ok;
   logic mapped;
@@ -174,6 +175,14 @@ module cmr_regs
   logic cancel_write;
   logic apply;
   logic abort_dec;
+
+  // Read decode, from the registered word address
+  logic [INDEX_W-1:0] read_index;
+  logic read_active_half;
+  logic read_global;
+  logic [31:0] global_data;
+  bank_word_t shadow_read;
+  bank_word_t active_read;
   logic [31:0] read_data;
 
   // Events
@@ -298,6 +307,7 @@ module cmr_regs
 
   // Registered read data
   logic capture;
+  logic pready_nxt;
   logic [31:0] prdata_nxt;
   logic [31:0] prdata_r;
 
@@ -309,18 +319,37 @@ module cmr_regs
   assign is_global = (i_paddr[11:10] == 2'b00) && (addr_index < I_CFG);
 
   assign shadow_word = read_bank(shadow_r, addr_index);
-  assign active_word = read_bank(active_r, addr_index);
   assign bank_hit = in_bank_range && shadow_word.hit;
 
   // Global registers
   always_comb begin
-    global_hit  = 1'b1;
-    global_ro   = 1'b1;
-    global_data = '0;
+    global_hit = 1'b1;
+    global_ro  = 1'b1;
     case (word)
+      W_ID, W_VERSION, W_STATUS, W_SLOT_SEQ: global_ro = 1'b1;
+      W_CTRL, W_IRQ_STATUS, W_IRQ_ENABLE, W_ERR_STATUS: global_ro = 1'b0;
+      default: begin
+        global_hit = 1'b0;
+        for (int c = 0; c < NUM_CNT; c++) begin
+          if (word == W_CNT_FIRST + WORD_W'(c)) global_hit = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  // Read decode, registered in the setup phase
+  assign read_index = access_word_r[INDEX_W-1:0];
+  assign read_active_half = access_word_r[INDEX_W];
+  assign read_global = (access_word_r[WORD_W-1:INDEX_W] == 2'b00) && (read_index < I_CFG);
+
+  assign shadow_read = read_bank(shadow_r, read_index);
+  assign active_read = read_bank(active_r, read_index);
+
+  always_comb begin
+    global_data = '0;
+    case (access_word_r)
       W_ID: global_data = ID_VALUE;
       W_VERSION: global_data = VERSION_VALUE;
-      W_CTRL: global_ro = 1'b0;
       W_STATUS: begin
         global_data[0] = pending_r;
         global_data[1] = i_abort_busy;
@@ -328,26 +357,13 @@ module cmr_regs
         global_data[3] = i_ctx_busy[1];
         global_data[31:16] = generation_r;
       end
-      W_IRQ_STATUS: begin
-        global_ro = 1'b0;
-        global_data[IRQ_W-1:0] = irq_status_r;
-      end
-      W_IRQ_ENABLE: begin
-        global_ro = 1'b0;
-        global_data[IRQ_W-1:0] = irq_enable_r;
-      end
+      W_IRQ_STATUS: global_data[IRQ_W-1:0] = irq_status_r;
+      W_IRQ_ENABLE: global_data[IRQ_W-1:0] = irq_enable_r;
       W_SLOT_SEQ: global_data[SEQ_W-1:0] = i_slot_seq;
-      W_ERR_STATUS: begin
-        global_ro = 1'b0;
-        global_data[ERR_W-1:0] = err_status_r;
-      end
+      W_ERR_STATUS: global_data[ERR_W-1:0] = err_status_r;
       default: begin
-        global_hit = 1'b0;
         for (int c = 0; c < NUM_CNT; c++) begin
-          if (word == W_CNT_FIRST + WORD_W'(c)) begin
-            global_hit  = 1'b1;
-            global_data = count_r[c];
-          end
+          if (access_word_r == W_CNT_FIRST + WORD_W'(c)) global_data = count_r[c];
         end
       end
     endcase
@@ -389,12 +405,19 @@ module cmr_regs
     end
   end
 
-  // Setup phase, or the wait cycle of an access phase held through reset
-  assign capture = i_psel && !(i_penable && pready_r) && i_rst_n;
+  // Setup phase, or the first cycle after reset of an access phase held
+  // through it. PREADY is low then and in a read's wait state, which the wait
+  // flag tells apart.
+  assign capture = i_psel && !(i_penable && (pready_r || read_wait_r)) && i_rst_n;
 
-  // The access phase and its refusal come from the cycle before. A refusal
-  // decided there stands even if an applying strobe clears COMMIT_PENDING in
-  // between. Gated by reset so that no access completes in a reset cycle.
+  // A write completes in the cycle after its capture and a read one cycle
+  // later, with PREADY low in between
+  assign pready_nxt = !(capture && !i_pwrite);
+  assign access_nxt = (capture && i_pwrite) || read_wait_r;
+
+  // The completing cycle and the refusal decided at the capture. A refusal
+  // stands even if an applying strobe clears COMMIT_PENDING in between. Gated
+  // by reset so that no access completes in a reset cycle.
   assign access = access_r && i_rst_n;
   assign refused = refused_r;
 
@@ -406,16 +429,16 @@ module cmr_regs
   assign commit_write = ctrl_write && i_pwdata[CTRL_COMMIT];
   assign cancel_write = ctrl_write && i_pwdata[CTRL_CANCEL];
 
-  // Read data, 0 for writes and refused accesses
+  // Read data, 0 for refused reads
   always_comb begin
     read_data = '0;
-    if (is_global) read_data = global_data;
-    else if (active_half) read_data = active_word.data;
-    else read_data = shadow_word.data;
+    if (read_global) read_data = global_data;
+    else if (read_active_half) read_data = active_read.data;
+    else read_data = shadow_read.data;
   end
 
-  // Read data is sampled in the cycle before the access completes
-  assign prdata_nxt = (capture && !i_pwrite && !refused_nxt) ? read_data : '0;
+  // Read data is sampled in the wait state
+  assign prdata_nxt = (read_wait_r && !refused_r) ? read_data : '0;
   assign o_prdata = prdata_r;
   assign o_pslverr = access && refused;
   assign o_pready = pready_r && i_rst_n;
@@ -430,7 +453,9 @@ module cmr_regs
   assign o_abort_req = access && abort_dec_r;
 
   // Shadow bank writes
-  assign shadow_nxt = shadow_write_r ? write_bank(shadow_r, write_index_r, i_pwdata) : shadow_r;
+  assign shadow_nxt = shadow_write_r ? write_bank(
+      shadow_r, access_word_r[INDEX_W-1:0], i_pwdata
+  ) : shadow_r;
 
   // Event sources
   assign err_set[ERR_BEATS] = i_events.err_beats;
@@ -478,9 +503,10 @@ module cmr_regs
       pready_r <= 1'b0;
       prdata_r <= '0;
       access_r <= 1'b0;
+      read_wait_r <= 1'b0;
       refused_r <= 1'b0;
       shadow_write_r <= 1'b0;
-      write_index_r <= '0;
+      access_word_r <= '0;
       shadow_r <= BANK_RESET;
       active_r <= BANK_RESET;
       generation_r <= '0;
@@ -493,12 +519,15 @@ module cmr_regs
       count_r <= '0;
       count_inc_r <= '0;
     end else begin
-      pready_r <= 1'b1;
+      pready_r <= pready_nxt;
       prdata_r <= prdata_nxt;
-      access_r <= capture;
-      refused_r <= refused_nxt;
+      access_r <= access_nxt;
+      read_wait_r <= capture && !i_pwrite;
       shadow_write_r <= shadow_write_nxt;
-      if (capture) write_index_r <= addr_index;
+      if (capture) begin
+        refused_r <= refused_nxt;
+        access_word_r <= word;
+      end
       shadow_r <= shadow_nxt;
       if (apply) begin
         active_r <= shadow_r;
@@ -522,9 +551,10 @@ module cmr_regs
   assign o_generation = generation_r;
   assign o_irq = irq_r && i_rst_n;
 
-  // PPROT carries nothing for this slave, and both halves share one hit map
+  // PPROT carries nothing for this slave. The decode takes only the hit map
+  // of the bank words and the read only their data.
   logic unused_inputs;
-  assign unused_inputs = ^{i_pprot, active_word.hit};
+  assign unused_inputs = ^{i_pprot, shadow_word.data, shadow_read.hit, active_read.hit};
 
 `ifndef SYNTHESIS
   // APB protocol
@@ -546,19 +576,30 @@ module cmr_regs
   a_wait_holds_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_psel && i_penable && !pready_r |=> i_psel && i_penable);
-  a_no_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_pready);
+  a_wait_on_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (o_pready == !read_wait_r));
+  a_read_waits_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |=> (read_wait_r == !$past(
+      i_pwrite
+  )) ##1 !read_wait_r);
   a_access_follows_bus :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    access == (i_psel && i_penable && pready_r));
   a_error_only_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_pslverr |-> i_psel && i_penable && o_pready);
-  a_error_decided_before :
+  a_write_error_decided_before :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   capture |=> (o_pslverr == (i_psel && i_penable && $past(
+                   capture && i_pwrite |=> (o_pslverr == (i_psel && i_penable && $past(
       refused_nxt
   ))));
+  a_read_error_decided_before :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   capture && !i_pwrite |=> !o_pslverr ##1 (o_pslverr == $past(
+      refused_nxt, 2
+  )));
   a_refused_write_no_effect :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> !o_abort_req ##1 $stable(
       shadow_r
@@ -567,10 +608,12 @@ module cmr_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> (o_prdata == '0));
   a_read_data_only_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (o_prdata != '0) |-> i_psel && i_penable && !i_pwrite);
-  a_read_data_from_setup :
+                   (o_prdata != '0) |-> i_psel && i_penable && !i_pwrite && o_pready);
+  a_read_address_from_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_wait_r |-> (access_word_r == word));
+  a_read_data_from_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   capture && !i_pwrite && !refused_nxt |=> (o_prdata == $past(
+                   read_wait_r && !refused_r |=> (o_prdata == $past(
       read_data
   )));
 
@@ -578,7 +621,7 @@ module cmr_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_write_r |-> access && i_pwrite);
   a_shadow_write_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   shadow_write_r |-> (write_index_r == addr_index) && bank_hit && !active_half);
+                   shadow_write_r |-> (access_word_r == word) && bank_hit && !active_half);
   a_shadow_write_not_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_write_r |-> !o_pslverr);
 
