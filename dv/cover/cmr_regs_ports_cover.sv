@@ -11,7 +11,9 @@ module cmr_regs_ports_cover #(
     input logic               i_pwrite,
     input logic               i_capture,
     input logic               i_access,
+    input logic               i_read_wait,
     input logic               i_refused,
+    input logic               i_read_refused,
     input logic               i_is_global,
     input logic [ WORD_W-1:0] i_word,
     input logic [  IRQ_W-1:0] i_irq_set,
@@ -31,6 +33,7 @@ module cmr_regs_ports_cover #(
   localparam logic [WORD_W-1:0] W_CNT_FIRST = WORD_W'(8);
 
   logic setup_read;
+  logic wait_read;
   logic access_read;
   logic counter_read;
   logic counter_steps;
@@ -38,6 +41,7 @@ module cmr_regs_ports_cover #(
   logic setup_shadow_write;
 
   assign setup_read = i_capture && !i_penable && !i_pwrite && !i_refused;
+  assign wait_read = i_read_wait && !i_read_refused;
   assign access_read = i_access && !i_pwrite;
   assign setup_shadow_write = i_capture && !i_penable && i_pwrite && i_shadow;
   assign counter_read = i_is_global && (i_word >= W_CNT_FIRST) && (i_word < W_CNT_FIRST + NUM_CNT);
@@ -45,17 +49,24 @@ module cmr_regs_ports_cover #(
 
   always_ff @(posedge i_clk) after_reset <= !i_rst_n;
 
-  // Events between the setup and the access phase of a read
+  // Events from the setup phase of a read to the cycle in which it completes
   cp_read_irq_event_setup :
   cover property (@(posedge i_clk) setup_read && i_is_global && (i_word == W_IRQ_STATUS)
+                  && (i_irq_set != '0));
+  cp_read_irq_event_wait :
+  cover property (@(posedge i_clk) wait_read && i_is_global && (i_word == W_IRQ_STATUS)
                   && (i_irq_set != '0));
   cp_read_irq_event_access :
   cover property (@(posedge i_clk) access_read && i_is_global && (i_word == W_IRQ_STATUS)
                   && (i_irq_set != '0));
   cp_read_count_step_setup :
   cover property (@(posedge i_clk) setup_read && counter_steps);
+  cp_read_count_step_wait :
+  cover property (@(posedge i_clk) wait_read && counter_steps);
   cp_read_status_apply_setup :
   cover property (@(posedge i_clk) setup_read && i_is_global && (i_word == W_STATUS) && i_apply);
+  cp_read_status_apply_wait :
+  cover property (@(posedge i_clk) wait_read && i_is_global && (i_word == W_STATUS) && i_apply);
   cp_read_status_apply_access :
   cover property (@(posedge i_clk) access_read && i_is_global && (i_word == W_STATUS) && i_apply);
 
@@ -113,6 +124,8 @@ bind cmr_regs cmr_regs_ports_cover u_ports_cover (
     .i_pwrite      (i_pwrite),
     .i_capture     (capture),
     .i_access      (access),
+    .i_read_wait   (read_wait_r),
+    .i_read_refused(refused_r),
     .i_refused     (refused_nxt),
     .i_is_global   (is_global),
     .i_word        (word),

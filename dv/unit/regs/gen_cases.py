@@ -162,6 +162,19 @@ def write_cases(rng, count):
     return cases
 
 
+# Read timing: the latest cycle, counted from a read's setup phase, in which an
+# event, applying strobe or input change is still returned by that read. Status
+# bits and the commit change at the end of their cycle, counters one cycle
+# later, and the read samples in its wait state, one cycle after the setup.
+READ_SEES_UP_TO = {"irq": 0, "err": 0, "commit": 0, "count": -1, "busy": 1, "seq": 1}
+
+
+def read_timing_cases():
+    """Source, cycle relative to the setup phase (-2 to 2), and whether the read sees it."""
+    return [(source, offset, int(offset <= last))
+            for source, last in READ_SEES_UP_TO.items() for offset in range(-2, 3)]
+
+
 class Packer:
     def __init__(self):
         self.value = 0
@@ -291,6 +304,10 @@ def main():
     with open(os.path.join(args.out, "writes.txt"), "w") as out:
         for addr, data, strb, err, read_addr, read_err, expect in write_cases(rng, 3000):
             out.write(f"{addr:03x} {data:08x} {strb:x} {err} {read_addr:03x} {read_err} {expect:08x}\n")
+
+    with open(os.path.join(args.out, "read_timing.txt"), "w") as out:
+        for source, offset, seen in read_timing_cases():
+            out.write(f"{source} {offset} {seen}\n")
 
     with open(os.path.join(args.out, "banks.txt"), "w") as out:
         for _ in range(4):

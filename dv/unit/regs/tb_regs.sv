@@ -126,17 +126,19 @@ module tb_regs;
     end
     if (!rst_n && (pready || pslverr || irq || abort_req)) fail("output active in reset");
     if (pslverr && !(psel && penable && pready)) fail("PSLVERR outside a completing access phase");
-    if (reset_edge_seen && !(psel && penable && !pwrite) && (prdata !== '0))
-      fail("read data outside a read access");
+    if (reset_edge_seen && !(psel && penable && !pwrite && pready) && (prdata !== '0))
+      fail("read data outside the last cycle of a read");
     if (!rst_n) reset_edge_seen = 1'b1;
   end
 
   // APB master, called and returning at a falling edge. The strobe and the
-  // events can be placed in the setup or the access cycle of the transfer.
+  // events can be placed in the setup or the first access cycle of the
+  // transfer. A write must complete without a wait state and a read with one.
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output bit err,
                      input int strobe_at = NONE, input bit accept = 1'b1, input int event_at = NONE,
                      input event_t event_value = '0);
+    int waits;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -152,14 +154,19 @@ module tb_regs;
     slot_strobe = (strobe_at == IN_ACCESS);
     slot_accept = (strobe_at == IN_ACCESS) && accept;
     events = (event_at == IN_ACCESS) ? event_value : '0;
+    waits = 0;
     forever begin
       #1;
       if (pready) break;
+      if (pslverr) fail("PSLVERR in a wait state");
+      waits++;
       @(negedge clk);
       slot_strobe = 1'b0;
       slot_accept = 1'b0;
       events = '0;
     end
+    expect_eq($sformatf("wait states of a %s at %h", write ? "write" : "read", addr), 64'(waits),
+              64'(write ? 0 : 1));
     rdata = prdata;
     err   = pslverr;
     @(negedge clk);
@@ -543,9 +550,25 @@ module tb_regs;
     check_reg(A_COUNT + 12'h14, 3);
   endtask
 
-  // Two transfers back to back: the second setup phase follows the first access
-  // phase at once. The strobe is placed in the first transfer's access phase or in
-  // the second transfer's setup or access phase.
+  // Access phase of a transfer from its first cycle on: a read gets exactly one
+  // wait state. Returns at the falling edge after the completing cycle.
+  task automatic access_phase(input string what, output bit err);
+    #1;
+    if (!pwrite) begin
+      if (pready || pslverr) fail({"no wait state on the read of ", what});
+      @(negedge clk);
+      slot_strobe = 1'b0;
+      slot_accept = 1'b0;
+      #1;
+    end
+    if (!pready) fail({"more wait states than expected in ", what});
+    err = pslverr;
+    @(negedge clk);
+  endtask
+
+  // Two transfers back to back: the second setup phase follows the cycle in
+  // which the first completes. The strobe is placed in the first transfer's
+  // first access cycle or in the second transfer's setup or first access cycle.
   task automatic apb_pair(
       input bit first_write, input logic [11:0] first_addr, input logic [31:0] first_data,
       input bit second_write, input logic [11:0] second_addr, input logic [31:0] second_data,
@@ -560,10 +583,7 @@ module tb_regs;
     penable = 1'b1;
     slot_strobe = (strobe_at == IN_FIRST_ACCESS);
     slot_accept = (strobe_at == IN_FIRST_ACCESS) && accept;
-    #1;
-    if (!pready) fail("wait state in the first of two transfers");
-    first_err = pslverr;
-    @(negedge clk);
+    access_phase("first of two transfers", first_err);
     penable = 1'b0;
     pwrite = second_write;
     paddr = second_addr;
@@ -577,10 +597,7 @@ module tb_regs;
     penable = 1'b1;
     slot_strobe = (strobe_at == IN_ACCESS);
     slot_accept = (strobe_at == IN_ACCESS) && accept;
-    #1;
-    if (!pready) fail("wait state in the second of two transfers");
-    second_err = pslverr;
-    @(negedge clk);
+    access_phase("second of two transfers", second_err);
     psel = 1'b0;
     penable = 1'b0;
     slot_strobe = 1'b0;
@@ -724,9 +741,10 @@ module tb_regs;
   endtask
 
   // One read with event pulses in the cycle before its setup phase, in the setup
-  // phase and in the access phase. The access must complete at once.
+  // phase, in the wait state and in the cycle in which it completes
   task automatic read_around(input logic [11:0] addr, input event_t earlier, input event_t in_setup,
-                             input event_t in_access, output logic [31:0] data);
+                             input event_t in_wait, input event_t in_last,
+                             output logic [31:0] data);
     events = earlier;
     @(negedge clk);
     psel = 1'b1;
@@ -737,9 +755,13 @@ module tb_regs;
     events = in_setup;
     @(negedge clk);
     penable = 1'b1;
-    events  = in_access;
+    events  = in_wait;
     #1;
-    if (!pready) fail("wait state on a read");
+    if (pready) fail("no wait state on a read");
+    @(negedge clk);
+    events = in_last;
+    #1;
+    if (!pready) fail("second wait state on a read");
     data = prdata;
     @(negedge clk);
     psel = 1'b0;
@@ -748,19 +770,20 @@ module tb_regs;
   endtask
 
   task automatic check_around(input string what, input logic [11:0] addr, input event_t earlier,
-                              input event_t in_setup, input event_t in_access,
+                              input event_t in_setup, input event_t in_wait, input event_t in_last,
                               input logic [31:0] want);
     logic [31:0] data;
-    read_around(addr, earlier, in_setup, in_access, data);
+    read_around(addr, earlier, in_setup, in_wait, in_last, data);
     expect_eq(what, 64'(data), 64'(want));
   endtask
 
-  // A read returns the registers as they stand in its setup phase
+  // A read returns the registers as they stand in its wait state
   task automatic run_read_timing();
     event_t none;
     event_t summary;
     event_t dci;
     event_t done;
+    event_t pbch;
     event_t record;
     logic [31:0] data;
     bit err;
@@ -768,37 +791,36 @@ module tb_regs;
     summary = '{summary: 1'b1, default: 1'b0};
     dci = '{dci: 1'b1, default: 1'b0};
     done = '{abort_done: 1'b1, default: 1'b0};
+    pbch = '{pbch: 1'b1, default: 1'b0};
     record = '{record: 1'b1, default: 1'b0};
 
-    // Status bits: an event of the cycle before the setup phase is seen, later ones are not
-    check_around("IRQ_STATUS, event before setup", A_IRQ_STATUS, summary, none, none, 32'h01);
-    check_around("IRQ_STATUS, event in setup", A_IRQ_STATUS, none, dci, none, 32'h01);
-    check_reg(A_IRQ_STATUS, 32'h03);
-    check_around("IRQ_STATUS, event in access", A_IRQ_STATUS, none, none, done, 32'h03);
+    // Status bits: events up to the setup phase are seen, later ones are not
+    check_around("IRQ_STATUS, event before setup", A_IRQ_STATUS, summary, none, none, none, 32'h01);
+    check_around("IRQ_STATUS, event in setup", A_IRQ_STATUS, none, dci, none, none, 32'h03);
+    check_around("IRQ_STATUS, event in wait", A_IRQ_STATUS, none, none, done, none, 32'h03);
     check_reg(A_IRQ_STATUS, 32'h0B);
+    check_around("IRQ_STATUS, event in last cycle", A_IRQ_STATUS, none, none, none, pbch, 32'h0B);
+    check_reg(A_IRQ_STATUS, 32'h2B);
 
     // Counters step one cycle later than status bits
-    check_around("RECORDS, event before setup", A_COUNT + 12'h08, record, none, none, 32'd0);
-    check_reg(A_COUNT + 12'h08, 32'd1);
-    pulse(record);
-    idle(1);
+    check_around("RECORDS, event before setup", A_COUNT + 12'h08, record, none, none, none, 32'd1);
+    check_around("RECORDS, event in setup", A_COUNT + 12'h08, none, record, none, none, 32'd1);
     check_reg(A_COUNT + 12'h08, 32'd2);
-    check_around("RECORDS, event in setup", A_COUNT + 12'h08, none, record, none, 32'd2);
-    check_around("RECORDS, event in access", A_COUNT + 12'h08, none, none, record, 32'd3);
-    check_reg(A_COUNT + 12'h08, 32'd3);
+    check_around("RECORDS, event in wait", A_COUNT + 12'h08, none, none, record, none, 32'd2);
+    check_around("RECORDS, event in last cycle", A_COUNT + 12'h08, none, none, none, record, 32'd3);
     check_reg(A_COUNT + 12'h08, 32'd4);
 
-    // A commit applied in the setup or the access phase of a STATUS read
+    // A commit applied in the setup phase or the wait state of a STATUS read
     write_reg(A_CTRL, COMMIT, 1'b0);
     apb(1'b0, A_STATUS, '0, 4'h0, data, err, IN_SETUP);
-    expect_eq("STATUS, commit applied in setup", 64'(data), 64'(32'h0000_0001));
+    expect_eq("STATUS, commit applied in setup", 64'(data), 64'(32'h0001_0000));
     check_reg(A_STATUS, 32'h0001_0000);
     write_reg(A_CTRL, COMMIT, 1'b0);
     apb(1'b0, A_STATUS, '0, 4'h0, data, err, IN_ACCESS);
-    expect_eq("STATUS, commit applied in access", 64'(data), 64'(32'h0001_0001));
+    expect_eq("STATUS, commit applied in wait", 64'(data), 64'(32'h0001_0001));
     check_reg(A_STATUS, 32'h0002_0000);
 
-    // Inputs of STATUS and SLOT_SEQ changing in the access phase
+    // Inputs of STATUS and SLOT_SEQ are taken in the wait state
     ctx_busy = 2'b01;
     slot_seq = 16'h0011;
     psel = 1'b1;
@@ -809,26 +831,30 @@ module tb_regs;
     penable = 1'b1;
     ctx_busy = 2'b10;
     abort_busy = 1'b1;
+    @(negedge clk);
+    ctx_busy   = 2'b01;
+    abort_busy = 1'b0;
     #1;
-    expect_eq("STATUS, inputs changed in access", 64'(prdata), 64'(32'h0002_0004));
+    expect_eq("STATUS, inputs changed in wait", 64'(prdata), 64'(32'h0002_000A));
     @(negedge clk);
     penable = 1'b0;
     paddr   = A_SLOT_SEQ;
     @(negedge clk);
     penable  = 1'b1;
     slot_seq = 16'h0012;
+    @(negedge clk);
+    slot_seq = 16'h0013;
     #1;
-    expect_eq("SLOT_SEQ, changed in access", 64'(prdata), 64'(32'h0000_0011));
+    expect_eq("SLOT_SEQ, changed in wait", 64'(prdata), 64'(32'h0000_0012));
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
-    check_reg(A_STATUS, 32'h0002_000A);
-    check_reg(A_SLOT_SEQ, 32'h0000_0012);
-    ctx_busy   = 2'b00;
-    abort_busy = 1'b0;
+    check_reg(A_STATUS, 32'h0002_0004);
+    check_reg(A_SLOT_SEQ, 32'h0000_0013);
+    ctx_busy = 2'b00;
 
     // Back to back: a W1C write then a read of the same register, and the reverse
-    write_reg(A_IRQ_STATUS, 32'h01, 1'b0);
+    write_reg(A_IRQ_STATUS, 32'h21, 1'b0);
     check_reg(A_IRQ_STATUS, 32'h0E);
     check_reg(A_IRQ_STATUS, 32'h0E);
     write_reg(A_IRQ_STATUS, 32'h0E, 1'b0);
@@ -838,6 +864,20 @@ module tb_regs;
     apb(1'b1, A_IRQ_STATUS, 32'h1F, 4'hF, data, err, NONE, 1'b1, IN_ACCESS, summary);
     check_reg(A_IRQ_STATUS, 32'h01);
 
+    // A W1C write, then at once a read with an event in its setup phase
+    write_reg(A_IRQ_STATUS, 32'h01, 1'b0);
+    apb(1'b0, A_IRQ_STATUS, '0, 4'h0, data, err, NONE, 1'b1, IN_SETUP, dci);
+    expect_eq("IRQ_STATUS after a W1C, event in setup", 64'(data), 64'(32'h02));
+    write_reg(A_IRQ_STATUS, 32'h02, 1'b0);
+    check_reg(A_IRQ_STATUS, 32'h00);
+
+    // A read, then at once a write of the same register
+    apb(1'b0, A_GUARD, '0, 4'h0, data, err);
+    write_reg(A_GUARD, 32'h0F0F, 1'b0);
+    expect_eq("DEADLINE_GUARD read before a write", 64'(data), 64'(32'h800));
+    check_reg(A_GUARD, 32'h0F0F);
+    write_reg(A_GUARD, 32'h800, 1'b0);
+
     // Back-to-back reads of different registers
     check_reg(A_ID, 32'h434D_5253);
     check_reg(A_GUARD, 32'h800);
@@ -845,59 +885,165 @@ module tb_regs;
     check_reg(A_GUARD + ACTIVE, 32'h800);
   endtask
 
-  // A read held through reset is served in the second cycle after it, with the
-  // values of the first cycle after reset
+  // Generated read timing: an event, a strobe or an input change placed from
+  // two cycles before a read's setup phase to the cycle in which it completes,
+  // and whether the read sees it. The next read must always see it.
+  task automatic run_read_sweep();
+    int fd;
+    string source;
+    int offset;
+    int seen;
+    int rows;
+    logic [11:0] addr;
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] data;
+    event_t pulse_value;
+    bit strobe_pulse;
+    fd = $fopen({build_dir, "/cases/read_timing.txt"}, "r");
+    if (fd == 0) fail("cannot open read_timing.txt");
+    rows = 0;
+    while ($fscanf(
+        fd, "%s %d %d", source, offset, seen
+    ) == 3) begin
+      pulse_value = '0;
+      strobe_pulse = 1'b0;
+      ctx_busy = 2'b00;
+      slot_seq = 16'h0100;
+      case (source)
+        "irq": begin
+          addr = A_IRQ_STATUS;
+          pulse_value.summary = 1'b1;
+          write_reg(A_IRQ_STATUS, 32'h3F, 1'b0);
+        end
+        "err": begin
+          addr = A_ERR_STATUS;
+          pulse_value.err_deadline = 1'b1;
+          write_reg(A_ERR_STATUS, 32'hF, 1'b0);
+        end
+        "count": begin
+          addr = A_COUNT + 12'h0C;
+          pulse_value.dci = 1'b1;
+        end
+        "commit": begin
+          addr = A_STATUS;
+          strobe_pulse = 1'b1;
+          write_reg(A_CTRL, COMMIT, 1'b0);
+        end
+        "busy":  addr = A_STATUS;
+        "seq":   addr = A_SLOT_SEQ;
+        default: fail({"read_timing.txt: unknown source ", source});
+      endcase
+      idle(3);
+      read_reg(addr, old_value);
+
+      // Cycles -2 and -1 idle, 0 setup, 1 wait state, 2 completing
+      for (int k = -2; k <= 2; k++) begin
+        events = (k == offset) ? pulse_value : '0;
+        slot_strobe = (k == offset) && strobe_pulse;
+        slot_accept = (k == offset) && strobe_pulse;
+        if (k == offset && source == "busy") ctx_busy = 2'b11;
+        if (k == offset && source == "seq") slot_seq = 16'h0101;
+        psel = (k >= 0);
+        penable = (k >= 1);
+        pwrite = 1'b0;
+        paddr = addr;
+        #1;
+        if (pready != (k != 1)) fail("o_pready out of step with the read");
+        if (k == 2) data = prdata;
+        @(negedge clk);
+      end
+      psel = 1'b0;
+      penable = 1'b0;
+      events = '0;
+      slot_strobe = 1'b0;
+      slot_accept = 1'b0;
+      idle(2);
+      read_reg(addr, new_value);
+      if (old_value == new_value)
+        fail($sformatf("read_timing: %s at %0d changed nothing", source, offset));
+      expect_eq($sformatf("read with %s at %0d", source, offset), 64'(data),
+                64'(seen ? new_value : old_value));
+      rows++;
+    end
+    $fclose(fd);
+    if (rows == 0) fail("no read timing rows");
+  endtask
+
+  // A read held through reset is served in the third cycle after it, with the
+  // values of the second cycle after reset
   task automatic run_read_reset();
-    event_t summary;
-    summary = '{summary: 1'b1, default: 1'b0};
-    for (int round = 0; round < 3; round++) begin
-      pulse(summary);
+    event_t first_cycle;
+    first_cycle = '{summary: 1'b1, record: 1'b1, default: 1'b0};
+    for (int round = 0; round < 4; round++) begin
+      pulse(first_cycle);
       write_reg(A_GUARD, 32'h0123, 1'b0);
       psel = 1'b1;
       penable = 1'b0;
       pwrite = 1'b0;
-      paddr = (round == 0) ? A_IRQ_STATUS : (round == 1) ? A_GUARD : A_ID;
+      case (round)
+        0: paddr = A_IRQ_STATUS;
+        1: paddr = A_GUARD;
+        2: paddr = A_ID;
+        default: paddr = A_COUNT + 12'h08;
+      endcase
       @(negedge clk);
       penable = 1'b1;
       rst_n   = 1'b0;
       repeat (2) @(negedge clk);
       rst_n  = 1'b1;
-      events = summary;
+      events = first_cycle;
       #1;
       if (pready) fail("pready in the first cycle after reset");
       @(negedge clk);
       events = '0;
       #1;
-      if (!pready || pslverr) fail("held read not served in the second cycle after reset");
+      if (pready || pslverr) fail("held read answered in the second cycle after reset");
+      @(negedge clk);
+      #1;
+      if (!pready || pslverr) fail("held read not served in the third cycle after reset");
       case (round)
-        0: expect_eq("IRQ_STATUS held through reset", 64'(prdata), 64'(0));
+        0: expect_eq("IRQ_STATUS held through reset", 64'(prdata), 64'(32'h01));
         1: expect_eq("DEADLINE_GUARD held through reset", 64'(prdata), 64'(32'h800));
-        default: expect_eq("ID held through reset", 64'(prdata), 64'(32'h434D_5253));
+        2: expect_eq("ID held through reset", 64'(prdata), 64'(32'h434D_5253));
+        default: expect_eq("RECORDS held through reset", 64'(prdata), 64'(0));
       endcase
       @(negedge clk);
       psel = 1'b0;
       penable = 1'b0;
       check_reg(A_IRQ_STATUS, 32'h01);
+      check_reg(A_COUNT + 12'h08, 32'h01);
       write_reg(A_IRQ_STATUS, 32'h01, 1'b0);
     end
 
-    // Setup phase in the first cycle after reset, with an event in that cycle
-    do_reset(2);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = A_IRQ_STATUS;
-    events = summary;
-    @(negedge clk);
-    penable = 1'b1;
-    events  = '0;
-    #1;
-    if (!pready) fail("wait state on a read set up right after reset");
-    expect_eq("IRQ_STATUS read set up right after reset", 64'(prdata), 64'(0));
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    check_reg(A_IRQ_STATUS, 32'h01);
+    // Setup phase in the first cycle after reset, with events in that cycle
+    for (int round = 0; round < 2; round++) begin
+      do_reset(2);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = (round == 0) ? A_IRQ_STATUS : A_COUNT + 12'h08;
+      events = first_cycle;
+      #1;
+      if (pready) fail("pready in the first cycle after reset");
+      @(negedge clk);
+      penable = 1'b1;
+      events  = '0;
+      #1;
+      if (pready) fail("no wait state on a read set up right after reset");
+      @(negedge clk);
+      #1;
+      if (!pready || pslverr) fail("read set up right after reset not served");
+      expect_eq(
+          round == 0 ? "IRQ_STATUS read set up right after reset" :
+                "RECORDS read set up right after reset",
+          64'(prdata), 64'(round == 0 ? 32'h01 : 0));
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      check_reg(A_IRQ_STATUS, 32'h01);
+      check_reg(A_COUNT + 12'h08, 32'h01);
+    end
   endtask
 
   // A transfer whose setup phase is the first cycle after reset
@@ -915,18 +1061,29 @@ module tb_regs;
     @(negedge clk);
     penable = 1'b1;
     #1;
-    expect_eq("pready in the access cycle", 64'(pready), 64'(1));
+    expect_eq("pready in the wait state", 64'(pready), 64'(0));
+    expect_eq("read data in the wait state", 64'(prdata), 64'(0));
+    @(negedge clk);
+    #1;
+    expect_eq("pready in the completing cycle", 64'(pready), 64'(1));
     expect_eq("ID in the first access", 64'(prdata), 64'(32'h434D_5253));
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
     check_reg(A_GUARD, 32'h800);
 
-    // Again with a write
+    // Again with a write, which has no wait state
     do_reset(2);
     apb(1'b1, A_GUARD, 32'h4321, 4'hF, data, err);
     expect_eq("first write error", 64'(err), 64'(0));
     check_reg(A_GUARD, 32'h4321);
+
+    // And with a refused read, PSLVERR only in its completing cycle
+    do_reset(2);
+    apb(1'b0, A_ID + 12'h1, '0, 4'h0, data, err);
+    expect_eq("first read of an unaligned address, error", 64'(err), 64'(1));
+    expect_eq("first read of an unaligned address, data", 64'(data), 64'(0));
+    check_reg(A_GUARD, 32'h800);
   endtask
 
   // Reset in mid-traffic, with a transfer waiting through it
@@ -1140,16 +1297,17 @@ module tb_regs;
     write_reg(A_IRQ_STATUS, 32'h3F, 1'b0);
 
     // PBCHS counts the event one cycle after IRQ_STATUS.PBCH is set
-    check_around("PBCHS, event before setup", A_PBCHS, pbch_event, none, none, 32'd0);
-    check_reg(A_PBCHS, 32'd1);
-    check_around("IRQ_STATUS, PBCH event before setup", A_IRQ_STATUS, none, none, none, 32'h20);
-    check_around("PBCHS, event in setup", A_PBCHS, none, pbch_event, none, 32'd1);
-    check_around("PBCHS, event in access", A_PBCHS, none, none, pbch_event, 32'd2);
-    check_reg(A_PBCHS, 32'd2);
-    check_reg(A_PBCHS, 32'd3);
+    check_around("PBCHS, event before setup", A_PBCHS, pbch_event, none, none, none, 32'd1);
+    check_around("IRQ_STATUS, PBCH event in setup", A_IRQ_STATUS, none, pbch_event, none, none,
+                 32'h20);
+    write_reg(A_IRQ_STATUS, 32'h20, 1'b0);
+    check_around("PBCHS, event in setup", A_PBCHS, none, pbch_event, none, none, 32'd2);
+    check_around("PBCHS, event in wait", A_PBCHS, none, none, pbch_event, none, 32'd3);
+    check_reg(A_PBCHS, 32'd4);
+    check_reg(A_PBCHS, 32'd4);
     repeat (5) pulse(pbch_event);
     idle(1);
-    check_reg(A_PBCHS, 32'd8);
+    check_reg(A_PBCHS, 32'd9);
     for (int c = 0; c < 7; c++) check_reg(A_COUNT + 12'(4 * c), 0);
     check_reg(A_ERR_STATUS, 32'h0);
 
@@ -1176,7 +1334,7 @@ module tb_regs;
     events = '0;
     write_reg(A_IRQ_STATUS, 32'h20, 1'b0);
     expect_eq("irq after the second PBCH clear", 64'(irq), 64'(0));
-    check_reg(A_PBCHS, 32'd10);
+    check_reg(A_PBCHS, 32'd11);
   endtask
 
   initial begin
@@ -1216,6 +1374,7 @@ module tb_regs;
       "reset_mid_traffic": run_reset_mid_traffic();
       "read_timing": run_read_timing();
       "read_reset": run_read_reset();
+      "read_sweep": run_read_sweep();
       "refusal_timing": run_refusal_timing();
       "pbch": run_pbch();
       default: fail({"unknown test ", test});
