@@ -1,4 +1,4 @@
-// APB4 master that counts wait states
+// APB4 master that counts wait states and checks them
 module cmr_tb_apb (
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -14,9 +14,11 @@ module cmr_tb_apb (
     input  logic        i_pslverr
 );
 
-  // Wait states outside a reset. An access phase held through a reset waits
-  // for the slave to leave reset, which the port checks time on their own.
+  // Wait states outside a reset, and transfers that did not get exactly one on
+  // a read and none on a write. An access phase held through a reset waits for
+  // the slave to leave reset, which the port checks time on their own.
   int unsigned wait_states = 0;
+  int unsigned wrong_waits = 0;
   logic held = 1'b0;
 
   initial begin
@@ -33,6 +35,7 @@ module cmr_tb_apb (
   // call must start right after a negedge of the clock.
   task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] data,
                           input logic [3:0] strobes, output logic [31:0] rdata, output logic error);
+    int unsigned waits;
     o_psel = 1'b1;
     o_penable = 1'b0;
     o_pwrite = write;
@@ -43,12 +46,15 @@ module cmr_tb_apb (
     @(negedge i_clk);
     o_penable = 1'b1;
     held = 1'b0;
+    waits = 0;
     forever begin
       @(posedge i_clk);
       if (!i_rst_n) held = 1'b1;
       if (i_pready) break;
-      if (!held) wait_states++;
+      if (!held) waits++;
     end
+    wait_states += waits;
+    if (!held && waits != (write ? 0 : 1)) wrong_waits++;
     rdata = i_prdata;
     error = i_pslverr;
     @(negedge i_clk);

@@ -4,6 +4,7 @@ module cmr_tb_port_checks (
     input logic        i_rst_n,
     input logic        i_psel,
     input logic        i_penable,
+    input logic        i_pwrite,
     input logic        i_pready,
     input logic        i_pslverr,
     input logic        i_sb_tready,
@@ -15,6 +16,7 @@ module cmr_tb_port_checks (
 );
 
   logic was_in_reset;
+  logic read_captured;
   logic [64:0] res_word;
   logic [64:0] res_word_r;
   logic [4:0] controls;
@@ -23,9 +25,12 @@ module cmr_tb_port_checks (
   assign res_word = {i_res_tlast, i_res_tdata};
   assign controls = {i_pready, i_pslverr, i_sb_tready, i_res_tvalid, i_irq};
 
+  // A read decoded in the cycle before: its setup phase, or the first cycle
+  // after reset of a read access phase held through it
   always @(posedge i_clk) begin
-    was_in_reset <= !i_rst_n;
-    res_word_r   <= res_word;
+    was_in_reset  <= !i_rst_n;
+    read_captured <= i_rst_n && i_psel && !i_pwrite && (!i_penable || was_in_reset);
+    res_word_r    <= res_word;
   end
 
   // Result stream holds a stalled beat
@@ -53,15 +58,16 @@ module cmr_tb_port_checks (
   assert property (@(posedge i_clk) !i_rst_n && was_in_reset |-> !i_pready && !i_pslverr && !i_irq)
   else $error("TEST FAILED: o_pready, o_pslverr or o_irq high in reset");
 
-  // PREADY is 0 in the first cycle after reset and 1 in every later one, so an
-  // access phase held through reset completes in the second cycle after it
+  // PREADY is 0 in the first cycle after reset and in the wait state of each
+  // read, and 1 in every other cycle. So a write held through reset completes
+  // in the second cycle after it and a read in the third.
   pready_after_reset_a :
   assert property (@(posedge i_clk) i_rst_n && was_in_reset |-> !i_pready)
   else $error("TEST FAILED: o_pready high in the first cycle after reset");
 
   pready_running_a :
-  assert property (@(posedge i_clk) i_rst_n && was_in_reset === 1'b0 |-> i_pready)
-  else $error("TEST FAILED: o_pready low after the first cycle after reset");
+  assert property (@(posedge i_clk) i_rst_n && was_in_reset === 1'b0 |-> i_pready == !read_captured)
+  else $error("TEST FAILED: o_pready not low exactly in the wait state of a read");
 
   outputs_known_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(controls))

@@ -102,6 +102,7 @@ module tb_top;
       .i_rst_n     (rst_n),
       .i_psel      (psel),
       .i_penable   (penable),
+      .i_pwrite    (pwrite),
       .i_pready    (pready),
       .i_pslverr   (pslverr),
       .i_sb_tready (sb_tready),
@@ -1051,7 +1052,11 @@ module tb_top;
     $display("%0d records checked, %0d of them retired where a decode could have finished",
              records_seen, records_retired);
     $display("%0d source beats, %0d APB wait states", source.beats_sent, apb.wait_states);
-    if (apb.wait_states != 0) fail("the APB slave inserted wait states");
+    if (apb.wrong_waits != 0)
+      fail($sformatf(
+           "%0d APB transfers without exactly one wait state on a read and none on a write",
+           apb.wrong_waits
+           ));
     if (start_next != start_count)
       fail($sformatf("%0d of %0d listed soft-bit read starts seen", start_next, start_count));
     if ((covers_required & 8) && cover_points.hits_expiry_before_start == 0)
