@@ -585,7 +585,8 @@ class Writer:
         for index, address in enumerate(event["addrs"]):
             for half, value in enumerate((self.model.shadow.image[address],
                                           self.model.active.image[address])):
-                timed = {"at": at + 4 * index + 2 * half + 2} if at >= 0 else {}
+                # A read takes three cycles with its wait state
+                timed = {"at": at + 6 * index + 3 * half + 3} if at >= 0 else {}
                 self.apb_read(timed, address + half * slots.ACTIVE_OFFSET, value)
 
     def read_counters(self, event):
