@@ -1,4 +1,5 @@
-// Proof harness of the active bank: it changes only at an accepting strobe
+// Proof harness of the active bank, which changes only at an accepting strobe,
+// and of the APB read wait state
 module cmr_fv_regs
   import cmr_pkg::*;
 (
@@ -61,19 +62,78 @@ module cmr_fv_regs
   assume property (@(posedge i_clk) !i_slot_accept || i_slot_strobe);
 
   // Previous cycle
-  logic  valid_r = 1'b0;
-  logic  rst_n_r;
-  logic  accept_r;
+  logic valid_r = 1'b0;
+  logic reset_seen_r = 1'b0;
+  logic rst_n_r;
+  logic accept_r;
   bank_t active_r;
-  gen_t  generation_r;
+  gen_t generation_r;
+  logic psel_r;
+  logic penable_r;
+  logic pready_r;
+  logic pwrite_r;
+  logic [11:0] paddr_r;
+  logic [31:0] pwdata_r;
+  logic [3:0] pstrb_r;
+  logic read_captured_r;
 
   always_ff @(posedge i_clk) begin
     valid_r <= 1'b1;
+    if (!i_rst_n) reset_seen_r <= 1'b1;
     rst_n_r <= i_rst_n;
     accept_r <= i_slot_strobe && i_slot_accept;
     active_r <= active;
     generation_r <= generation;
+    psel_r <= i_psel;
+    penable_r <= i_penable;
+    pready_r <= pready;
+    pwrite_r <= i_pwrite;
+    paddr_r <= i_paddr;
+    pwdata_r <= i_pwdata;
+    pstrb_r <= i_pstrb;
+    // A read setup phase, or a read access phase held through reset met in the
+    // first cycle after it
+    read_captured_r <= i_rst_n && i_psel && !i_pwrite && (!i_penable || !rst_n_r);
   end
+
+  // APB master: a setup phase or an access phase that is not ready is followed
+  // by an access phase of the same transfer
+  logic transfer_open;
+  assign transfer_open = valid_r && psel_r && (!penable_r || !pready_r);
+
+  a_enable_with_select :
+  assume property (@(posedge i_clk) !i_penable || i_psel);
+
+  a_access_follows :
+  assume property (@(posedge i_clk) !transfer_open || (i_psel && i_penable));
+
+  a_transfer_stable :
+  assume property (@(posedge i_clk)
+    !transfer_open || ((i_pwrite == pwrite_r) && (i_paddr == paddr_r) &&
+                       (i_pwdata == pwdata_r) && (i_pstrb == pstrb_r)));
+
+  // PREADY is low in reset and in the first cycle after it, and afterwards
+  // exactly in the cycle after a read was decoded
+  f_pready_after_reset :
+  assert property (@(posedge i_clk) !valid_r || rst_n_r || !pready);
+
+  f_read_wait_state :
+  assert property (@(posedge i_clk)
+    !reset_seen_r || !rst_n_r || !i_rst_n || (pready == !read_captured_r));
+
+  // PSLVERR and read data only in the cycle in which a transfer completes,
+  // from the first reset on
+  f_error_completes :
+  assert property (@(posedge i_clk) !reset_seen_r || !pslverr || (i_psel && i_penable && pready));
+
+  f_read_data_completes :
+  assert property (@(posedge i_clk)
+    !reset_seen_r || !i_rst_n || (prdata == '0) ||
+    (i_psel && i_penable && !i_pwrite && pready && !pslverr));
+
+  // A read cut by reset may still show its data in the first reset cycle
+  f_read_data_reset :
+  assert property (@(posedge i_clk) !valid_r || rst_n_r || (prdata == '0));
 
   // Bank and generation change together, only after an accepting strobe
   f_active_on_accept :

@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 2
+depth 3
 
 [engines]
 smtbmc yices
