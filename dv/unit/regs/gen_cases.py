@@ -5,66 +5,73 @@ import argparse
 import os
 import random
 import re
+import sys
 
-NUM_DESC, NUM_RNTI, NUM_SIZE, NUM_SEED, NUM_PBCH = 48, 8, 4, 2, 4
-A_MIN, A_MAX = 12, 140
-NID_MAX, LMAX_RESERVED, PBCH_CCE_MAX = 1007, 3, 88
-ACTIVE = 0x400
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from cmrmodel import slots  # noqa: E402
 
-# Global registers: address, name, access, reset, writable bits
-GLOBAL = [
-    (0x000, "ID", "ro", 0x434D5253, 0),
-    (0x004, "VERSION", "ro", 0x00010001, 0),
-    (0x008, "CTRL", "wo", 0, 0x7),
-    (0x00C, "STATUS", "ro", 0, 0),
-    (0x010, "IRQ_STATUS", "w1c", 0, 0x3F),
-    (0x014, "IRQ_ENABLE", "rw", 0, 0x3F),
-    (0x018, "SLOT_SEQ", "ro", 0, 0),
-    (0x01C, "ERR_STATUS", "w1c", 0, 0xF),
-] + [(0x020 + 4 * i, name, "ro", 0, 0) for i, name in enumerate(
-    ("SLOTS_OPENED", "SLOTS_DROPPED", "RECORDS", "DCIS", "BEATS_DROPPED", "PAIRS_SKIPPED",
-     "DEADLINE_JOBS", "PBCHS"))]
+# The register table is the reference model's: addresses, reset values,
+# writable bits and the legal field values all come from it
+NUM_DESC, NUM_RNTI, NUM_SIZE, NUM_PBCH = slots.NUM_DESC, slots.NUM_RNTI, slots.NUM_SIZE, slots.NUM_PBCH
+NUM_SEED = sum(1 for addr in slots.BANK_FIELDS if slots.CINIT0 <= addr < slots.DCI_SIZE0)
+NID_MAX, PBCH_CCE_MAX = slots.NID_MAX, slots.PBCH_CCE_MAX
+ACTIVE = slots.ACTIVE_OFFSET
 
-DESC_MASK = 0x7 | (0x7F << 4) | (0x7 << 12) | (0xF << 16) | (0xFF << 24)
-PBCH_CFG_MASK = 0x3FF | (0x3 << 16)
-PBCH_DESC_MASK = 0x1 | (0x7F << 4) | (0x7 << 12)
+COUNTERS = ("SLOTS_OPENED", "SLOTS_DROPPED", "RECORDS", "DCIS", "BEATS_DROPPED", "PAIRS_SKIPPED",
+            "DEADLINE_JOBS", "PBCHS")
+WRITABLE = {"CTRL": ("wo", slots.CTRL_COMMIT | slots.CTRL_CANCEL | slots.CTRL_ABORT),
+            "IRQ_STATUS": ("w1c", slots.IRQ_MASK),
+            "IRQ_ENABLE": ("rw", slots.IRQ_MASK),
+            "ERR_STATUS": ("w1c", slots.ERR_MASK)}
+
+
+def global_registers():
+    """Address, name, access, reset and writable bits of the registers outside the banks."""
+    rows = []
+    for name in ("ID", "VERSION", "CTRL", "STATUS", "IRQ_STATUS", "IRQ_ENABLE", "SLOT_SEQ",
+                 "ERR_STATUS") + COUNTERS:
+        addr = getattr(slots, name)
+        if name in WRITABLE:
+            access, mask = WRITABLE[name]
+        else:
+            assert addr in slots.READ_ONLY, name
+            access, mask = "ro", 0
+        rows.append((addr, name, access, slots.STATUS_REGS.get(addr, 0), mask))
+    return rows
+
+
+GLOBAL = global_registers()
+
+# Bank registers by name, the indexed ones at 4-byte steps from their base
+BANK_BASES = (("CFG", 1), ("DEADLINE_GUARD", 1), ("CYCLES_PER_MS", 1), ("CINIT", NUM_SEED),
+              ("DCI_SIZE", NUM_SIZE), ("RNTI", NUM_RNTI), ("DESC", NUM_DESC), ("PBCH_CFG", 1),
+              ("PBCH_KMASK", 1), ("PBCH_KVAL", 1), ("PBCH_DESC", NUM_PBCH))
 
 
 def bank_registers():
-    regs = [(0x040, "CFG", 0x3, 0x3 | (0x3 << 4) | (1 << 8)),
-            (0x044, "DEADLINE_GUARD", 0x800, 0xFFFF),
-            (0x048, "CYCLES_PER_MS", 0x61A80, 0xFFFFF)]
-    regs += [(0x050 + 4 * i, f"CINIT{i}", 0, 0x7FFFFFFF) for i in range(NUM_SEED)]
-    regs += [(0x060 + 4 * i, f"DCI_SIZE{i}", 0, 0xFF) for i in range(NUM_SIZE)]
-    regs += [(0x080 + 4 * i, f"RNTI{i}", 0, 0xFFFF) for i in range(NUM_RNTI)]
-    regs += [(0x100 + 4 * i, f"DESC{i}", 0, DESC_MASK) for i in range(NUM_DESC)]
-    regs += [(0x1C0, "PBCH_CFG", 0, PBCH_CFG_MASK),
-             (0x1C4, "PBCH_KMASK", 0, 0xFFFFFFFF),
-             (0x1C8, "PBCH_KVAL", 0, 0xFFFFFFFF)]
-    regs += [(0x1D0 + 4 * i, f"PBCH_DESC{i}", 0, PBCH_DESC_MASK) for i in range(NUM_PBCH)]
+    """Address, name, reset and writable bits of every shadow register."""
+    regs = []
+    for base, count in BANK_BASES:
+        first = getattr(slots, base if count == 1 else f"{base}0")
+        for i in range(count):
+            addr = first + 4 * i
+            name = base if count == 1 else f"{base}{i}"
+            regs.append((addr, name, slots.BANK_RESET[addr], slots.BANK_FIELDS[addr]))
+    assert sorted(addr for addr, _, _, _ in regs) == sorted(slots.BANK_FIELDS)
     return regs
 
 
 BANK = bank_registers()
 BANK_BY_ADDR = {addr: (name, reset, mask) for addr, name, reset, mask in BANK}
 GLOBAL_BY_ADDR = {addr: (name, access, reset, mask) for addr, name, access, reset, mask in GLOBAL}
+DESC_MASK = BANK_BY_ADDR[slots.DESC0][2]
+PBCH_CFG_MASK = BANK_BY_ADDR[slots.PBCH_CFG][2]
+PBCH_DESC_MASK = BANK_BY_ADDR[slots.PBCH_DESC0][2]
 
 
 def legal(addr, data):
     """Field values that a shadow write may carry."""
-    name = BANK_BY_ADDR[addr][0]
-    if name == "CFG":
-        return (data & 0x3) != 0
-    if name.startswith("DCI_SIZE"):
-        size = data & 0xFF
-        return size == 0 or A_MIN <= size <= A_MAX
-    if name.startswith("DESC"):
-        return ((data >> 4) & 0x7F) <= 95 and ((data >> 12) & 0x7) <= 4
-    if name == "PBCH_CFG":
-        return (data & 0x3FF) <= NID_MAX and ((data >> 16) & 0x3) != LMAX_RESERVED
-    if name.startswith("PBCH_DESC"):
-        return ((data >> 4) & 0x7F) <= PBCH_CCE_MAX
-    return True
+    return slots.legal_value(addr, data)
 
 
 def register_map():
