@@ -8,6 +8,7 @@
 module cmr_code_pbch
   import cmr_pkg::*;
   import cmr_pbch_pkg::*;
+  import cmr_pbch_chip_pkg::*;
 (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -28,8 +29,6 @@ module cmr_code_pbch
   localparam int unsigned ROWS = 8;
   localparam int unsigned GROUPS = PBCH_A / ROWS;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
-  localparam int unsigned SFN_BIT_2 = 25;
-  localparam int unsigned SFN_BIT_1 = 26;
 
   // Stage 0: job and cell configuration
   logic      stage0_r;
@@ -69,7 +68,7 @@ module cmr_code_pbch
 
   always_comb begin
     scr_sel = cfg_r.lmax == LMAX_64;
-    v_known = cfg_r.known_mask[SFN_BIT_2] && cfg_r.known_mask[SFN_BIT_1];
+    v_known = cfg_r.known_mask[PBCH_SFN_THIRD_LSB] && cfg_r.known_mask[PBCH_SFN_SECOND_LSB];
     for (int i = 0; i < PBCH_A; i++) begin
       fixed_bits[i] = !PBCH_SCR_MASK[scr_sel][PBCH_G_PERM[i]];
     end
@@ -98,7 +97,7 @@ module cmr_code_pbch
   always_ff @(posedge i_clk) begin
     if (stage0_r) begin
       scr_sel_r <= scr_sel;
-      v_prime_r <= {cfg_r.known_val[SFN_BIT_2], cfg_r.known_val[SFN_BIT_1]};
+      v_prime_r <= {cfg_r.known_val[PBCH_SFN_THIRD_LSB], cfg_r.known_val[PBCH_SFN_SECOND_LSB]};
       value_r   <= value_at_pos;
     end
   end
@@ -111,20 +110,10 @@ module cmr_code_pbch
   assign job_chips   = o_pbch[buf_sel_r].chips;
   assign o_known_pos = o_pbch[buf_sel_r].known_pos;
 
-  // The chip index v' M + j is a constant for each L_max group and v', so
-  // every position picks its chip with an 8:1 multiplexer.
-  logic [PBCH_A-1:0][1:0][3:0] chip_choice;
-
   always_comb begin
     for (int m = 0; m < PBCH_A; m++) begin
-      for (int group = 0; group < 2; group++) begin
-        for (int v_prime = 0; v_prime < 4; v_prime++) begin
-          chip_choice[m][group][v_prime] =
-              job_chips[v_prime*int'(PBCH_M[group])+int'(PBCH_SCR_J[group][m])];
-        end
-      end
       known_bits[m] = o_known_pos[m] &&
-          (value_r[m] ^ (PBCH_SCR_MASK[scr_sel_r][m] && chip_choice[m][scr_sel_r][v_prime_r]));
+          (value_r[m] ^ scrambling_chip(job_chips, scr_sel_r, v_prime_r, PBCH_POS_W'(m)));
     end
   end
 

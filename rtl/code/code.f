@@ -1,5 +1,6 @@
 rtl/common/cmr_pkg.sv
 rtl/common/cmr_pbch_pkg.sv
+rtl/common/cmr_pbch_chip_pkg.sv
 rtl/common/cmr_const_pkg.sv
 rtl/code/cmr_code_info_scan.sv
 rtl/code/cmr_code_tree.sv

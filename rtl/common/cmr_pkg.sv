@@ -78,6 +78,10 @@ package cmr_pkg;
   localparam int unsigned PBCH_CHIPS = 116;
   localparam int unsigned PBCH_REC_BEATS = 3;
 
+  // SFN bits a_25 (third LSB) and a_26 (second LSB), which give v' = 2 a_25 + a_26
+  localparam int unsigned PBCH_SFN_THIRD_LSB = 25;
+  localparam int unsigned PBCH_SFN_SECOND_LSB = 26;
+
   typedef logic [5:0] job_idx_t;
   typedef logic [5:0] desc_idx_t;
   typedef logic [6:0] cce_t;

@@ -9,6 +9,7 @@
 module cmr_result_extract
   import cmr_pkg::*;
   import cmr_pbch_pkg::*;
+  import cmr_pbch_chip_pkg::*;
 #(
     localparam int unsigned PAY_BEATS = REC_MAX_BEATS - 2
 ) (
@@ -45,9 +46,6 @@ module cmr_result_extract
   localparam int unsigned CHUNK_W = $clog2(NUM_CHUNK);
   localparam int unsigned SUM_W = OFFSET_W + 1;
   localparam int unsigned KNOWN_CNT_W = $clog2(PBCH_A + 1);
-  localparam int unsigned NUM_VPRIME = 4;
-  localparam int unsigned SFN_THIRD_LSB = 25;
-  localparam int unsigned SFN_SECOND_LSB = 26;
   localparam logic [3:0] NO_RNTI_INDEX = 4'hF;
 
   typedef enum logic [2:0] {
@@ -110,7 +108,6 @@ module cmr_result_extract
   logic [1:0] vprime_nxt;
   logic [1:0] vprime_r;
   logic scr_sel;
-  logic [NUM_VPRIME-1:0][PBCH_A-1:0] chip_of_v;
   logic [PBCH_A-1:0] chip;
   logic [PBCH_A-1:0] unscrambled;
   logic [PBCH_A-1:0] pbch_payload;
@@ -208,26 +205,18 @@ module cmr_result_extract
 
   always_comb begin
     crc_in = payload_r[PBCH_A-1:0] | (job_pbch.known_bits & job_pbch.known_pos);
-    vprime_nxt = {crc_in[PBCH_G_PERM[SFN_THIRD_LSB]], crc_in[PBCH_G_PERM[SFN_SECOND_LSB]]};
+    vprime_nxt = {
+      crc_in[PBCH_G_PERM[PBCH_SFN_THIRD_LSB]], crc_in[PBCH_G_PERM[PBCH_SFN_SECOND_LSB]]
+    };
   end
 
-  // First descrambling: a chip for each of the four values of v', then a mux
-  // per bit on the registered v'
+  // First descrambling on the registered v'
   assign scr_sel = (job_pbch.lmax == LMAX_64);
 
   always_comb begin
-    for (int v = 0; v < NUM_VPRIME; v++) begin
-      for (int m = 0; m < PBCH_A; m++) begin
-        chip_of_v[v][m] = 1'b0;
-        for (int s = 0; s < 2; s++) begin
-          if ((scr_sel == 1'(s)) && PBCH_SCR_MASK[s][m] &&
-              (v * int'(PBCH_M[s]) + int'(PBCH_SCR_J[s][m]) < PBCH_CHIPS)) begin
-            chip_of_v[v][m] = job_pbch.chips[v*int'(PBCH_M[s])+int'(PBCH_SCR_J[s][m])];
-          end
-        end
-      end
+    for (int m = 0; m < PBCH_A; m++) begin
+      chip[m] = scrambling_chip(job_pbch.chips, scr_sel, vprime_r, PBCH_POS_W'(m));
     end
-    chip = chip_of_v[vprime_r];
     unscrambled = payload_r[PBCH_A-1:0] ^ chip;
     for (int i = 0; i < PBCH_A; i++) pbch_payload[i] = unscrambled[PBCH_G_PERM[i]];
   end

@@ -1,5 +1,6 @@
 rtl/common/cmr_pkg.sv
 rtl/common/cmr_pbch_pkg.sv
+rtl/common/cmr_pbch_chip_pkg.sv
 rtl/common/cmr_const_pkg.sv
 rtl/sched/cmr_sched_pkg.sv
 rtl/scl/cmr_scl_pkg.sv
