@@ -261,6 +261,16 @@ module cmr_code_constructor
   endproperty
   a_emit_after_scan :
   assert property (p_emit_after_scan);
+
+  // The CRC table clears its initial syndrome when it starts, so the PBCH value
+  // from the known bits must be loaded after that start, in the same job.
+  property p_init_after_table_start;
+    @(posedge i_clk) disable iff (!i_rst_n) init_load |-> $past(
+        scan_start, 2
+    ) && !scan_start;
+  endproperty
+  a_init_after_table_start :
+  assert property (p_init_after_table_start);
 `endif
 
 endmodule
