@@ -18,6 +18,7 @@ package cmr_pkg;
   localparam int unsigned SB_PER_BEAT = 8;
   localparam int unsigned MAX_BEATS = 1296;
   localparam int unsigned MAX_SB = 10368;
+  localparam int unsigned BEAT_PTR_W = $clog2(MAX_BEATS + 1);
   localparam int unsigned SB_IDX_W = 14;
   localparam int unsigned TUSER_W = 5;
   localparam int unsigned TAG_W = 4;

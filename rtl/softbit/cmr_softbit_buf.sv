@@ -23,10 +23,11 @@ module cmr_softbit_buf
     input slot_seq_t i_strobe_seq,
 
     // Context status
-    output logic [1:0] o_frozen,
-    output logic [1:0] o_short,
-    output logic       o_disc_open,
-    output logic       o_disc_drop,
+    output logic [1:0]                 o_frozen,
+    output logic [1:0]                 o_short,
+    output logic [1:0][BEAT_PTR_W-1:0] o_written,
+    output logic                       o_disc_open,
+    output logic                       o_disc_drop,
 
     // Read stream
     input  logic                     i_rd_start,
@@ -43,7 +44,7 @@ module cmr_softbit_buf
 
   localparam int unsigned BEAT_W = SB_PER_BEAT * CH_W;
   localparam int unsigned WORD_ADDR_W = $clog2(MAX_BEATS);
-  localparam int unsigned PTR_W = $clog2(MAX_BEATS + 1);
+  localparam int unsigned PTR_W = BEAT_PTR_W;
 
   logic wr_valid;
   logic wr_ctx;
@@ -114,6 +115,9 @@ module cmr_softbit_buf
       .o_bank_addr (bank_raddr),
       .i_bank_rdata(bank_rdata[bank_ctx])
   );
+
+  // Written length of each bank in beats, for the result unit's INCOMPLETE flag
+  assign o_written = wptr;
 
   // The slot tag is counted locally from the strobes
   logic unused_strobe_seq;

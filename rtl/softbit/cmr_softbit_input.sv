@@ -352,4 +352,25 @@ module cmr_softbit_input
   a_hold_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_valid_r |-> started_r);
 
+  // A bank's written length only grows until its context opens again, and stays
+  // fixed once frozen, so a job's INCOMPLETE flag can be read at any time after
+  // its soft bits were read
+  for (genvar ctx = 0; ctx < 2; ctx++) begin : g_written
+    a_written_grows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(open_now && (i_open_ctx == 1'(ctx))) |=>
+        (wptr_r[ctx] == $past(
+        wptr_r[ctx]
+    )) || (wptr_r[ctx] == $past(
+        wptr_r[ctx]
+    ) + PTR_W'(1)));
+    a_frozen_length_fixed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        frozen_r[ctx] && !(open_now && (i_open_ctx == 1'(ctx))) |=> $stable(
+        wptr_r[ctx]
+    ));
+    a_written_in_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wptr_r[ctx]) <= MAX_BEATS);
+  end
+
 endmodule

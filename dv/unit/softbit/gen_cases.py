@@ -20,6 +20,8 @@ for name in ("Instance", "Beat", "pack_beats"):
 
 MAX_BEATS = 1296
 MAX_SB = 10368
+SB_PER_CCE = 108
+SB_PER_BEAT = 8
 STROBE_SPACING = 1000
 
 
@@ -32,6 +34,7 @@ class Scenario:
         self.lines = []
         self.cycle = 0
         self.pending_follow = []
+        self.pending_jobs = []
         self.held = None
 
     def random_beat(self):
@@ -140,6 +143,14 @@ class Scenario:
         self.lines.append(None)
         self.pending_follow.append((len(self.lines) - 1, self.model.last_open, start, count, cancel))
 
+    def job(self, cce, al_code):
+        """Read of a job's soft bits (CCE, AL = 2^al_code units, a PBCH block is
+        al_code 3) from the current slot, issued before its beats. The testbench
+        checks the INCOMPLETE rule against the exported written length when the
+        read ends."""
+        self.lines.append(None)
+        self.pending_jobs.append((len(self.lines) - 1, self.model.last_open, cce, al_code))
+
     def strobe_until_taken(self):
         while self.held is not None:
             self.strobe()
@@ -154,6 +165,17 @@ class Scenario:
             soft = list(slot.soft[start:start + count])
             soft += [0] * (count - len(soft))
             text = [f"follow {slot.ctx} {start} {count} {cancel}"]
+            text += [f"{word:016x}" for word in model.pack_beats(soft)]
+            self.lines[index] = "\n".join(text)
+        for index, slot, cce, al_code in self.pending_jobs:
+            start = SB_PER_CCE * cce
+            count = SB_PER_CCE << al_code
+            soft = list(slot.soft[start:start + count])
+            soft += [0] * (count - len(soft))
+            # The rule: complete when the beat of the last soft bit is within the written length
+            last_beat = (start + count - 1) // SB_PER_BEAT
+            written = len(slot.soft) // SB_PER_BEAT
+            text = [f"job {slot.ctx} {start} {count} {int(last_beat >= written)} {last_beat}"]
             text += [f"{word:016x}" for word in model.pack_beats(soft)]
             self.lines[index] = "\n".join(text)
         open_count, drop_count = self._count_discards()
@@ -376,6 +398,34 @@ def random_mix(s, count):
     s.strobe()
 
 
+def incomplete(s):
+    # PBCH block at CCE 40 (beats 540 to 647) and an AL 2 candidate at CCE 36
+    # (last beat 512): complete, packet ended before the block, inside it, with
+    # the block's last beat, and one beat before it
+    block_first, block_last = 540, 647
+    for length in (MAX_BEATS, block_first, 300, 600, block_last + 1, block_last):
+        s.strobe()
+        s.job(40, 3)
+        s.job(36, 1)
+        s.packet(length, gap=1)
+    # The example of the specification: TLAST with beat 499
+    s.strobe()
+    s.job(32, 2)
+    s.job(36, 0)
+    s.job(36, 1)
+    s.packet(500)
+    # A slot without a packet, and a packet cut short by the strobe
+    s.strobe()
+    s.job(40, 3)
+    s.job(0, 0)
+    s.strobe()
+    s.job(40, 3)
+    s.job(88, 3)
+    s.packet(600, last=False)
+    s.strobe()
+    s.strobe()
+
+
 SCENARIOS = {
     "straddle": straddle,
     "spurious_tlast": spurious_tlast,
@@ -390,6 +440,7 @@ SCENARIOS = {
     "strobe_with_beat": strobe_with_beat,
     "follow": follow,
     "early_hold": early_hold,
+    "incomplete": incomplete,
 }
 
 

@@ -1,6 +1,7 @@
 // Soft-bit buffer testbench: framing scenarios from the reference model are
 // replayed on the stream, and every closed slot is read back through the read
-// stream and compared, together with its flags and the discard counts.
+// stream and compared, together with its flags, written length and the discard
+// counts. Job reads also check the INCOMPLETE rule on the exported length.
 module tb_softbit_buf;
   import cmr_tb_pkg::*;
   import cmr_pkg::*;
@@ -25,6 +26,7 @@ module tb_softbit_buf;
   logic open_ctx;
   logic [1:0] frozen;
   logic [1:0] short_flag;
+  logic [1:0][BEAT_PTR_W-1:0] written;
   logic disc_open;
   logic disc_drop;
   logic rd_start;
@@ -52,6 +54,7 @@ module tb_softbit_buf;
       .i_strobe_seq ('0),
       .o_frozen     (frozen),
       .o_short      (short_flag),
+      .o_written    (written),
       .o_disc_open  (disc_open),
       .o_disc_drop  (disc_drop),
       .i_rd_start   (rd_start),
@@ -209,12 +212,16 @@ module tb_softbit_buf;
     int unsigned base;
     int unsigned valid;
     int unsigned index;
+    bit check_flag;
+    bit want_incomplete;
+    int unsigned last_beat;
   } read_t;
 
   int fd;
   read_t read_queue[$];
   logic [63:0] expected[$];
   int reads_done = 0;
+  int flags_checked = 0;
   bit [1:0] reading = '0;
 
   function automatic ch_sb_t expected_soft(read_t job, int unsigned index);
@@ -226,7 +233,7 @@ module tb_softbit_buf;
     return ch_sb_t'(word[(offset%8)*8+:CH_W]);
   endfunction
 
-  task automatic read_chunk(read_t job, int unsigned first, int unsigned count,
+  task automatic read_chunk(read_t job, int unsigned first, int unsigned count, bit final_chunk,
                             output bit cancelled);
     int unsigned beats;
     int unsigned got;
@@ -258,6 +265,17 @@ module tb_softbit_buf;
                  ));
         end
         if (rd_last !== (got == beats - 1)) fail("read stream last flag wrong");
+        // With the job's last beat read, the written length must tell its flag
+        if (job.check_flag && final_chunk && (got == beats - 1) &&
+            ((job.last_beat >= int'(written[job.ctx])) != job.want_incomplete))
+          fail($sformatf(
+               "job ending in beat %0d of ctx %0d: written length %0d, expected INCOMPLETE %0d",
+               job.last_beat,
+               job.ctx,
+               written[job.ctx],
+               job.want_incomplete
+               ));
+        if (job.check_flag && final_chunk && (got == beats - 1)) flags_checked++;
         got++;
         if ((job.cancel != 0) && (got == job.cancel)) begin
           @(negedge clk);
@@ -290,7 +308,7 @@ module tb_softbit_buf;
       for (int unsigned first = job.first; first < job.first + job.count; first += CHUNK) begin
         int unsigned count;
         count = (job.first + job.count - first < CHUNK) ? job.first + job.count - first : CHUNK;
-        read_chunk(job, first, count, cancelled);
+        read_chunk(job, first, count, first + CHUNK >= job.first + job.count, cancelled);
         if (cancelled) break;
       end
       void'(read_queue.pop_front());
@@ -380,6 +398,8 @@ module tb_softbit_buf;
     int unsigned cancel;
     int unsigned index;
     int unsigned checks;
+    int unsigned want_incomplete;
+    int unsigned last_beat;
     bit held;
     read_t job;
 
@@ -488,9 +508,14 @@ module tb_softbit_buf;
         job.ctx = 1'(ctx);
         job.first = 0;
         job.count = (length + TAIL < MAX_SB) ? length + TAIL : MAX_SB;
+        if (written[ctx] !== BEAT_PTR_W'((length + 7) / 8))
+          fail($sformatf(
+               "ctx %0d written length %0d beats, expected %0d", ctx, written[ctx], (length + 7) / 8
+               ));
         job.cancel = 0;
         job.valid = length;
         job.index = index;
+        job.check_flag = 1'b0;
         read_queue.push_back(job);
         checks++;
       end else if (word == "follow") begin
@@ -502,6 +527,21 @@ module tb_softbit_buf;
         job.cancel = cancel;
         job.valid = count;
         job.index = index;
+        job.check_flag = 1'b0;
+        read_queue.push_back(job);
+      end else if (word == "job") begin
+        if ($fscanf(fd, "%d %d %d %d %d", ctx, first, count, want_incomplete, last_beat) != 5)
+          fail("bad job line");
+        read_expected((count + 7) / 8, index);
+        job.ctx = 1'(ctx);
+        job.first = first;
+        job.count = count;
+        job.cancel = 0;
+        job.valid = count;
+        job.index = index;
+        job.check_flag = 1'b1;
+        job.want_incomplete = (want_incomplete != 0);
+        job.last_beat = last_beat;
         read_queue.push_back(job);
       end else if (word == "reset") begin
         drain_stream();
@@ -538,8 +578,8 @@ module tb_softbit_buf;
     wait_reads();
     $fclose(fd);
     $display(
-        "scenario %s: %0d beats, %0d held, %0d slot checks, %0d reads, discards open %0d drop %0d",
-        name, taken, holds_seen, checks, reads_done, open_pulses, drop_pulses);
+        "scenario %s: %0d beats, %0d held, %0d slot checks, %0d reads (%0d INCOMPLETE checks), discards open %0d drop %0d",
+        name, taken, holds_seen, checks, reads_done, flags_checked, open_pulses, drop_pulses);
     if (checks == 0) fail("no slot was checked");
     $display("TEST PASSED");
     $finish;
