@@ -291,6 +291,16 @@ package cmr_pkg;
     return 5'd1 << code;
   endfunction
 
+  // Beat that holds a job's last soft bit, 108 (CCE + AL) - 1
+  function automatic logic [BEAT_PTR_W-1:0] last_beat_of(cce_t cce, al_code_t al);
+    logic [7:0] cce_end;
+    logic [SB_IDX_W-1:0] last_sb;
+    cce_end = 8'(cce) + 8'(al_from_code(al));
+    last_sb = (SB_IDX_W'(cce_end) << 6) + (SB_IDX_W'(cce_end) << 5) + (SB_IDX_W'(cce_end) << 3) +
+        (SB_IDX_W'(cce_end) << 2) - SB_IDX_W'(1);
+    return BEAT_PTR_W'(last_sb >> 3);
+  endfunction
+
   function automatic int unsigned list_size(list_code_e code);
     return (code == LIST_2) ? 2 : (code == LIST_4) ? 4 : 8;
   endfunction

@@ -4,7 +4,8 @@
 // and enters the FIFO in one cycle once there is room for all its beats, and
 // the abort flag of its context is checked in that cycle. After a summary we
 // post the context's overrun entry, if any, and then release the context. A
-// PBCH job yields a three-beat PBCH record in place of its job record.
+// PBCH job yields a three-beat PBCH record in place of its job record. A
+// decoded job whose soft bits were not all written carries INCOMPLETE.
 module cmr_result
   import cmr_pkg::*;
 #(
@@ -32,6 +33,9 @@ module cmr_result
     input  overrun_t  [1:0] i_overrun,
     output logic      [1:0] o_ctx_free,
 
+    // Written length of each soft-bit bank in beats
+    input logic [1:0][BEAT_PTR_W-1:0] i_sb_written,
+
     // Result stream
     output logic             o_res_tvalid,
     input  logic             i_res_tready,
@@ -55,6 +59,7 @@ module cmr_result
   job_t ext_job;
   logic ext_aborted;
   logic ext_found;
+  logic ext_incomplete;
   logic [3:0] ext_rnti_index;
   rnti_t ext_rnti;
   logic [METRIC_OUT_W-1:0] ext_metric;
@@ -71,6 +76,7 @@ module cmr_result
   logic job_ctx;
   logic sum_ctx;
   status_e status;
+  logic incomplete;
   logic [1:0] pay_beats;
   logic [3:0] rnti_index;
   rnti_t rnti;
@@ -121,12 +127,14 @@ module cmr_result
       .i_pi        (i_pi),
       .i_pbch      (i_pbch),
       .i_ctx_cfg   (i_ctx_cfg),
+      .i_written   (i_sb_written),
       .o_cc_release(o_cc_release),
       .o_done      (ext_done),
       .i_take      (ext_take),
       .o_job       (ext_job),
       .o_aborted   (ext_aborted),
       .o_found     (ext_found),
+      .o_incomplete(ext_incomplete),
       .o_rnti_index(ext_rnti_index),
       .o_rnti      (ext_rnti),
       .o_metric    (ext_metric),
@@ -151,6 +159,9 @@ module cmr_result
     else status = i_close.status;
   end
 
+  // INCOMPLETE only on a decoded job that is not aborted
+  assign incomplete = is_decode && ext_incomplete && (status != ST_ABORTED);
+
   always_comb begin
     rnti_index = NO_RNTI_INDEX;
     rnti = '0;
@@ -171,6 +182,7 @@ module cmr_result
     job_beat0 = '0;
     job_beat0[63:60] = REC_JOB;
     job_beat0[59:58] = status;
+    job_beat0[56] = incomplete;
     job_beat0[55:40] = i_ctx_cfg[job_ctx].slot_seq;
     job_beat0[39:24] = i_ctx_cfg[job_ctx].generation;
     job_beat0[23:18] = job.job;
@@ -197,6 +209,7 @@ module cmr_result
     pbch_beat0 = '0;
     pbch_beat0[63:60] = REC_PBCH;
     pbch_beat0[59:58] = status;
+    pbch_beat0[56] = incomplete;
     pbch_beat0[55:40] = i_ctx_cfg[job_ctx].slot_seq;
     pbch_beat0[39:24] = i_ctx_cfg[job_ctx].generation;
     pbch_beat0[23:18] = job.job;
@@ -410,6 +423,13 @@ module cmr_result
   a_pbch_desc_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    job_fire && is_pbch |-> job.desc < desc_idx_t'(NUM_PBCH));
+  a_incomplete_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   job_fire && incomplete |-> (status == ST_DCI) || (status == ST_NO_DCI));
+  a_incomplete_block_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   job_fire && is_pbch && incomplete |->
+                   (status == ST_NO_DCI) && (metric == '0) && (pbch_payload == '0));
   a_ctx_free_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ctx_free));
 `endif

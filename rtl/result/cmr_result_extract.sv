@@ -5,7 +5,9 @@
 // payload position, release the code tables and hold the result until taken.
 // A PBCH result takes two more cycles: the known bits are laid over the
 // CRC-input bits and v' is read from them, then the first scrambling and the
-// payload interleaving are undone.
+// payload interleaving are undone. A job whose last soft-bit beat lies past
+// its bank's written length is flagged incomplete, and such a PBCH block is
+// never found.
 module cmr_result_extract
   import cmr_pkg::*;
   import cmr_pbch_pkg::*;
@@ -22,10 +24,11 @@ module cmr_result_extract
     input  core_res_t i_core_res,
 
     // Code tables and slot configuration
-    input  logic      [1:0][K_MAX-1:0][7:0] i_pi,
-    input  pbch_buf_t [1:0]                 i_pbch,
-    input  slot_cfg_t [1:0]                 i_ctx_cfg,
-    output logic                            o_cc_release,
+    input  logic      [1:0][     K_MAX-1:0][7:0] i_pi,
+    input  pbch_buf_t [1:0]                      i_pbch,
+    input  slot_cfg_t [1:0]                      i_ctx_cfg,
+    input  logic      [1:0][BEAT_PTR_W-1:0]      i_written,
+    output logic                                 o_cc_release,
 
     // Finished result
     output logic                                o_done,
@@ -33,6 +36,7 @@ module cmr_result_extract
     output job_t                                o_job,
     output logic                                o_aborted,
     output logic                                o_found,
+    output logic                                o_incomplete,
     output logic  [             3:0]            o_rnti_index,
     output rnti_t                               o_rnti,
     output logic  [METRIC_OUT_W-1:0]            o_metric,
@@ -83,6 +87,7 @@ module cmr_result_extract
   logic [A_MAX-1:0] a_mask_r;
   k_len_t k_used_r;
   logic [PBCH_A-1:0] pbch_mask_r;
+  logic [BEAT_PTR_W-1:0] last_beat_r;
 
   // Sums of the SUM cycle
   logic [SUM_W-1:0] metric_sum;
@@ -90,6 +95,9 @@ module cmr_result_extract
   logic [METRIC_OUT_W-1:0] metric_out_r;
   logic [3:0] ridx_r;
   rnti_t rnti_r;
+  logic incomplete;
+  logic drop_block;
+  logic incomplete_r;
 
   // Scatter
   logic [CHUNK_W-1:0] chunk_r;
@@ -172,6 +180,11 @@ module cmr_result_extract
     end
   end
 
+  // Incomplete soft bits. The job's soft bits have all been read by now, so its
+  // bank's length already covers its last beat or is frozen.
+  assign incomplete = (last_beat_r >= i_written[job_r.ctx]);
+  assign drop_block = job_r.pbch && incomplete;
+
   // pi entries of the current chunk
   always_comb begin
     for (int j = 0; j < PI_PER_CYCLE; j++) begin
@@ -226,7 +239,7 @@ module cmr_result_extract
     state_nxt = state_r;
     case (state_r)
       ST_IDLE: if (i_core_valid) state_nxt = ST_SUM;
-      ST_SUM: state_nxt = found_r ? ST_SCATTER : ST_DONE;
+      ST_SUM: state_nxt = (found_r && !drop_block) ? ST_SCATTER : ST_DONE;
       ST_SCATTER: if (chunk_last) state_nxt = job_r.pbch ? ST_KNOWN : ST_DONE;
       ST_KNOWN: state_nxt = ST_UNSCRAMBLE;
       ST_UNSCRAMBLE: state_nxt = ST_DONE;
@@ -259,6 +272,7 @@ module cmr_result_extract
       a_mask_r <= a_mask_nxt;
       k_used_r <= k_used_nxt;
       pbch_mask_r <= i_core_res.job.pbch ? accept_mask : '0;
+      last_beat_r <= last_beat_of(i_core_res.job.cce, i_core_res.job.al);
       payload_r <= '0;
       chunk_r <= '0;
     end
@@ -266,6 +280,8 @@ module cmr_result_extract
       metric_out_r <= metric_sum[SUM_W-1:METRIC_OUT_W] != '0 ? '1 : metric_sum[METRIC_OUT_W-1:0];
       ridx_r <= ridx;
       rnti_r <= i_ctx_cfg[job_r.ctx].rnti[ridx[SLOT_W-1:0]];
+      incomplete_r <= incomplete;
+      if (drop_block) found_r <= 1'b0;
     end
     if (state_r == ST_SCATTER) begin
       payload_r <= payload_r | place;
@@ -286,6 +302,7 @@ module cmr_result_extract
   assign o_job = job_r;
   assign o_aborted = aborted_r;
   assign o_found = found_r;
+  assign o_incomplete = incomplete_r;
   assign o_rnti_index = ridx_r;
   assign o_rnti = rnti_r;
   assign o_metric = metric_out_r;
@@ -349,6 +366,16 @@ module cmr_result_extract
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    accept && i_core_res.job.pbch |->
                    (i_pbch[i_core_res.job.buf_sel].known_bits & ~accept_known_pos) == '0);
+  a_last_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept |=> (8 * int'(last_beat_r) <= 108 * (int'(job_r.cce) + (1 << job_r.al)) - 1)
+                   && (108 * (int'(job_r.cce) + (1 << job_r.al)) - 1 < 8 * int'(last_beat_r) + 8));
+  a_incomplete_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_DONE |-> (incomplete_r == incomplete));
+  a_incomplete_block_not_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_DONE && job_r.pbch && incomplete_r |-> !found_r);
   a_pbch_buffer_lmax :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    accept && i_core_res.job.pbch |->

@@ -56,6 +56,7 @@ module cmr_top
   // Soft-bit buffer status and read stream
   logic [1:0] sb_frozen;
   logic [1:0] sb_short;
+  logic [1:0][BEAT_PTR_W-1:0] sb_written;
   logic disc_open;
   logic disc_drop;
   logic sb_rd_start;
@@ -191,6 +192,7 @@ module cmr_top
       .i_strobe_seq  (strobe_seq),
       .o_frozen      (sb_frozen),
       .o_short       (sb_short),
+      .o_written     (sb_written),
       .o_disc_open   (disc_open),
       .o_disc_drop   (disc_drop),
       .i_rd_start    (sb_rd_start),
@@ -290,6 +292,7 @@ module cmr_top
       .i_ctx_cfg     (ctx_cfg),
       .i_overrun     (overrun),
       .o_ctx_free    (ctx_free),
+      .i_sb_written  (sb_written),
       .o_res_tvalid  (o_res_tvalid),
       .i_res_tready  (i_res_tready),
       .o_res_tdata   (o_res_tdata),
@@ -300,5 +303,16 @@ module cmr_top
   // cc_frozen is kept on the constructor's ports for its unit tests
   logic unused_frozen;
   assign unused_frozen = ^cc_frozen;
+
+`ifndef SYNTHESIS
+  // The result unit forms INCOMPLETE from the written length when it takes the
+  // core result. By then the job's last beat has been written or its bank frozen.
+  a_incomplete_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   core_res_valid && core_res_ready && !core_res.aborted &&
+                   !ctx_aborted[core_res.job.ctx] |->
+                   (last_beat_of(core_res.job.cce, core_res.job.al) < sb_written[core_res.job.ctx])
+                   || sb_frozen[core_res.job.ctx]);
+`endif
 
 endmodule

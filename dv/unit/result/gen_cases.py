@@ -34,6 +34,22 @@ SFN_HRF_MASK = sum(1 << i for i in SFN_BITS + (HALF_FRAME,))
 # The testbench adds these discarded beats to an overrun entry after its slot's summary
 OVERRUN_LATE_BEATS = 7
 
+# Soft-bit banks: 108 soft bits per CCE, eight per beat, at most 1,296 beats
+SB_PER_CCE = 108
+SB_PER_BEAT = 8
+MAX_BEATS = 1296
+INCOMPLETE_BIT = 56
+
+
+def last_beat(cce, al_code):
+    """Beat that holds the job's last soft bit, 108 (CCE + AL) - 1."""
+    return (SB_PER_CCE * (cce + (1 << al_code)) - 1) // SB_PER_BEAT
+
+
+def incomplete(job, written):
+    """The job's soft bits were not all written: its last beat is past the written length."""
+    return last_beat(job["cce"], job["al"]) >= written
+
 # Packed layouts of the package types, most significant field first
 JOB_T = [("ctx", 1), ("job", 6), ("desc", 6), ("css", 1), ("cce", 7), ("al", 3),
          ("size_idx", 2), ("a", 8), ("k", 8), ("e", 11), ("n_log", 4), ("cinit", 31),
@@ -111,9 +127,10 @@ class Scenario:
         self.ctx = 0
         self.aborted = [False, False]
         self.cfg = [None, None]
+        self.written = [MAX_BEATS, MAX_BEATS]
 
     # Context setup, applied by the testbench once earlier tokens are consumed
-    def open_slot(self, overrun=None, pbch_cfg=None):
+    def open_slot(self, overrun=None, pbch_cfg=None, written=MAX_BEATS):
         rng = self.rng
         prng = self.prng
         ctx = self.ctx
@@ -139,6 +156,9 @@ class Scenario:
         ovr = Packer().add(entry["pending"], 1).add(entry["first_seq"], 16)
         ovr.add(entry["count"], 16).add(entry["beats"], 16)
         self.lines.append(f"O {ctx} {hexw(ovr.value, OVR_W)}")
+        # Written length of the slot's bank, frozen before any of its records
+        self.written[ctx] = written
+        self.lines.append(f"L {ctx} {written}")
         self.slot = {"ctx": ctx, "dci": 0, "deadline": 0, "aborts": 0, "pbchs": 0, "jobs": 0,
                      "pbch_jobs": 0, "overrun": entry}
 
@@ -189,9 +209,13 @@ class Scenario:
                 self.slot["aborts"] += 1
 
     # Jobs
-    def decode_job(self, index, kind="random", a=None, aborted_core=False):
+    def decode_job(self, index, kind="random", a=None, aborted_core=False, cce=None, al=None):
         rng = self.rng
         job = self.random_job(index, a)
+        if cce is not None:
+            job["cce"] = cce
+        if al is not None:
+            job["al"], job["e"] = al, SB_PER_CCE << al
         job["buf_sel"] = self.buf_sel
         self.buf_sel ^= 1
         k, a = job["k"], job["a"]
@@ -231,6 +255,9 @@ class Scenario:
         beats = records.job_record(cfg["slot"], cfg["gen"], RecordJob(job), status,
                                    out["rnti_index"], out["rnti"], out["metric"], cycles,
                                    None if out["payload"] is None else list(out["payload"]))
+        # A DCI record keeps its DCI when the soft bits were incomplete
+        if status in (records.DCI, records.NO_DCI) and incomplete(job, self.written[self.ctx]):
+            beats[0] |= 1 << INCOMPLETE_BIT
         self.add_record(beats, status)
         self.slot["jobs"] += 1
         return token
@@ -257,14 +284,16 @@ class Scenario:
         self.core_results += 1
 
     # PBCH jobs
-    def pbch_token_job(self, index, desc=None, v=None):
+    def pbch_token_job(self, index, desc=None, v=None, cce=None):
         prng = self.prng
         pcfg = self.cfg[self.ctx]["pbch"]
         v = prng.randrange(8) if v is None else v
         if pcfg["lmax"] == 0:
             v &= 3
         desc = prng.randrange(4) if desc is None else desc
-        return {"ctx": self.ctx, "job": index, "desc": desc, "css": 0, "cce": prng.randrange(89),
+        drawn_cce = prng.randrange(89)
+        return {"ctx": self.ctx, "job": index, "desc": desc, "css": 0,
+                "cce": drawn_cce if cce is None else cce,
                 "al": 3, "size_idx": 0, "a": PBCH_A, "k": PBCH_K, "e": 864, "n_log": 9,
                 "cinit": pcfg["n_id"], "rnti_mask": 1, "list_code": prng.choice((1, 2, 3)),
                 "et_en": prng.randrange(2), "pbch": 1, "v": v, "buf_sel": 0}
@@ -276,12 +305,13 @@ class Scenario:
             cfg["tables"] = pbch.tables(pcfg["n_id"], pcfg["lmax"], pcfg["mask"], pcfg["kval"])
         return cfg["tables"]
 
-    def pbch_job(self, index, kind="found", payload=None, aborted_core=False, desc=None, v=None):
+    def pbch_job(self, index, kind="found", payload=None, aborted_core=False, desc=None, v=None,
+                 cce=None):
         """A decoded PBCH job. The winning path of a found block carries the decided
         bits of payload (random when None), its other paths random bits."""
         prng = self.prng
         pcfg = self.cfg[self.ctx]["pbch"]
-        job = self.pbch_token_job(index, desc, v)
+        job = self.pbch_token_job(index, desc, v, cce)
         job["buf_sel"] = self.buf_sel
         self.buf_sel ^= 1
         tabs = self.pbch_tables()
@@ -367,9 +397,16 @@ class Scenario:
 
     def add_pbch_record(self, job, status, payload=0, mask=0, metric=0, cycles=0):
         cfg = self.cfg[self.ctx]
+        # A block with incomplete soft bits is NOT_FOUND whatever was decoded,
+        # its METRIC and PAYLOAD 0, its MASK and CYCLES kept
+        flag = status in (records.DCI, records.NO_DCI) and incomplete(job, self.written[self.ctx])
+        if flag:
+            status, payload, metric = records.NO_DCI, 0, 0
         beats = records.pbch_record(cfg["slot"], cfg["gen"], job["job"], job["desc"], job["cce"],
                                     job["v"], cfg["pbch"]["lmax"], status, payload, mask, metric,
                                     cycles)
+        if flag:
+            beats[0] |= 1 << INCOMPLETE_BIT
         self.add_record(beats, status, is_pbch=True)
         self.slot["jobs"] += 1
         self.slot["pbch_jobs"] += 1
@@ -615,6 +652,76 @@ def pbch_scenarios(rng, out):
     scn.write(out)
 
 
+def incomplete_scenarios(out):
+    """Jobs whose last soft bit lies past the slot's written length. Lengths and
+    positions are chosen here and do not draw from the other scenarios' streams."""
+    rng = random.Random(41)
+    scn = Scenario(rng, "incomplete")
+    pcfg = {"n_id": 321, "lmax": 1, "mask": 0, "kval": 0}
+    block_cce = 40
+    first = SB_PER_CCE * block_cce // SB_PER_BEAT
+    last = last_beat(block_cce, 3)
+    # PBCH block at CCE 40 (beats 540 to 647): complete, packet ended before the
+    # block, inside it, with the block's last beat, one beat before it, no packet
+    for written in (MAX_BEATS, first, 300, (first + last) // 2, last + 1, last, 0):
+        scn.open_slot(pbch_cfg=pcfg, written=written)
+        for n in range(2):
+            scn.pbch_job(n, "found", cce=block_cce, desc=n)
+        scn.pbch_job(2, "not_found", cce=block_cce, desc=2)
+        scn.pbch_job(3, "found", cce=block_cce - 40 + 8 * 11, desc=3)
+        scn.summary()
+    # The example of the specification: TLAST with beat 499
+    scn.open_slot(pbch_cfg=pcfg, written=500)
+    scn.decode_job(0, "dci", 40, cce=32, al=2)
+    scn.decode_job(1, "dci", 40, cce=36, al=0)
+    scn.decode_job(2, "dci", 40, cce=36, al=1)
+    scn.decode_job(3, "no_dci", 40, cce=36, al=1)
+    scn.decode_job(4, "dci", 140, cce=80, al=4)
+    scn.pbch_job(5, "found", cce=28, desc=0)
+    scn.pbch_job(6, "found", cce=30, desc=1)
+    scn.summary()
+    # DEADLINE, ABORTED and aborted core results in a short slot carry no INCOMPLETE
+    scn.open_slot(pbch_cfg=pcfg, written=100)
+    scn.decode_job(0, "dci", 64, cce=50, al=2)
+    scn.decode_job(1, "dci", 64, cce=50, al=2, aborted_core=True)
+    scn.pbch_job(2, "found", cce=60, desc=0, aborted_core=True)
+    scn.retire_job(3, records.DEADLINE)
+    scn.retire_job(4, records.ABORTED)
+    scn.pbch_retire(5, records.DEADLINE)
+    scn.pbch_retire(6, records.ABORTED)
+    scn.summary()
+    # Abort of the context after the first record: the rest are ABORTED, INCOMPLETE 0
+    scn.open_slot(pbch_cfg=pcfg, written=0)
+    token = scn.decode_job(0, "dci", 40, cce=10, al=3)
+    scn.schedule_abort(scn.ctx, token)
+    scn.decode_job(1, "dci", 40, cce=12, al=3)
+    scn.pbch_job(2, "found", cce=20, desc=0)
+    scn.summary()
+    scn.write(out)
+
+    # Random lengths, random positions and backpressure
+    scn = Scenario(rng, "incomplete_random")
+    for _ in range(24):
+        scn.open_slot(scn.random_overrun(), written=rng.choice(
+            (0, MAX_BEATS, rng.randrange(MAX_BEATS + 1), rng.randrange(MAX_BEATS + 1))))
+        index = 0
+        for _ in range(rng.randrange(6)):
+            al = rng.randrange(5)
+            scn.decode_job(index, rng.choice(("dci", "dci", "random", "no_dci")),
+                           cce=rng.randrange(97 - (1 << al)), al=al,
+                           aborted_core=rng.random() < 0.1)
+            index += 1
+        for n in range(rng.randrange(5)):
+            scn.pbch_job(index, rng.choice(("found", "found", "not_found")), desc=n,
+                         cce=rng.randrange(89), aborted_core=rng.random() < 0.1)
+            index += 1
+        for _ in range(rng.randrange(3)):
+            scn.retire_job(index, rng.choice((records.DEADLINE, records.ABORTED)))
+            index += 1
+        scn.summary()
+    scn.write(out)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -690,6 +797,7 @@ def main():
     scn.write(args.out)
 
     pbch_scenarios(rng, args.out)
+    incomplete_scenarios(args.out)
 
 
 if __name__ == "__main__":

@@ -9,9 +9,16 @@ module tb_result;
   localparam int unsigned PBCH_BUF_W = $bits(pbch_buf_t);
   localparam int unsigned OVERRUN_LATE_BEATS = 7;
 
+  // Context setup before a slot: configuration, overrun entry, written length
+  typedef enum int unsigned {
+    SETUP_CFG,
+    SETUP_OVERRUN,
+    SETUP_WRITTEN
+  } setup_kind_e;
+
   typedef struct {
     int unsigned before_token;
-    bit is_overrun;
+    setup_kind_e kind;
     int unsigned ctx;
     logic [CFG_W-1:0] value;
   } setup_t;
@@ -33,6 +40,7 @@ module tb_result;
   slot_cfg_t [1:0] ctx_cfg;
   overrun_t [1:0] overrun;
   logic [1:0] ctx_free;
+  logic [1:0][BEAT_PTR_W-1:0] sb_written;
   logic res_tvalid;
   logic res_tready;
   logic [RES_W-1:0] res_tdata;
@@ -102,6 +110,7 @@ module tb_result;
       .i_ctx_cfg    (ctx_cfg),
       .i_overrun    (overrun),
       .o_ctx_free   (ctx_free),
+      .i_sb_written (sb_written),
       .o_res_tvalid (res_tvalid),
       .i_res_tready (res_tready),
       .o_res_tdata  (res_tdata),
@@ -165,16 +174,23 @@ module tb_result;
               exp_pbchs
           ));
         end
-        "G", "O": begin
+        "G", "O", "L": begin
           value = '0;
-          if (line.getc(0) == "G") void'($sscanf(line, "G %d %h", ctx, value));
-          else void'($sscanf(line, "O %d %h", ctx, value));
+          if (line.getc(0) == "G") begin
+            void'($sscanf(line, "G %d %h", ctx, value));
+            setup.kind = SETUP_CFG;
+          end else if (line.getc(0) == "O") begin
+            void'($sscanf(line, "O %d %h", ctx, value));
+            setup.kind = SETUP_OVERRUN;
+          end else begin
+            void'($sscanf(line, "L %d %d", ctx, value));
+            setup.kind = SETUP_WRITTEN;
+          end
           setup.before_token = token_q.size();
-          setup.is_overrun = (line.getc(0) == "O");
           setup.ctx = ctx;
           setup.value = value;
           setup_q.push_back(setup);
-          if (!setup.is_overrun) num_slots++;
+          if (setup.kind == SETUP_CFG) num_slots++;
         end
         "T": begin
           void'($sscanf(line, "T %h", close_bits));
@@ -249,11 +265,15 @@ module tb_result;
       next = tokens_taken + int'(taken);
       if ((!close_valid || taken) && (setups_done < setup_q.size()) &&
           (setup_q[setups_done].before_token == next) && (tokens_taken == next)) begin
-        if (setup_q[setups_done].is_overrun) begin
-          overrun[setup_q[setups_done].ctx] <= overrun_t'(setup_q[setups_done].value[OVR_W-1:0]);
-        end else begin
-          ctx_cfg[setup_q[setups_done].ctx] <= slot_cfg_t'(setup_q[setups_done].value);
-        end
+        case (setup_q[setups_done].kind)
+          SETUP_OVERRUN: begin
+            overrun[setup_q[setups_done].ctx] <= overrun_t'(setup_q[setups_done].value[OVR_W-1:0]);
+          end
+          SETUP_WRITTEN: begin
+            sb_written[setup_q[setups_done].ctx] <= BEAT_PTR_W'(setup_q[setups_done].value);
+          end
+          default: ctx_cfg[setup_q[setups_done].ctx] <= slot_cfg_t'(setup_q[setups_done].value);
+        endcase
         setups_done <= setups_done + 1;
       end else if ((!close_valid || taken) && (next < token_q.size()) &&
                    !((setups_done < setup_q.size()) &&
@@ -377,6 +397,7 @@ module tb_result;
     ctx_aborted = '0;
     overrun = '0;
     ctx_cfg = '0;
+    sb_written = {2{BEAT_PTR_W'(MAX_BEATS)}};
   endtask
 
   initial begin
