@@ -159,8 +159,10 @@ module cmr_result
     else status = i_close.status;
   end
 
-  // INCOMPLETE only on a decoded job that is not aborted
-  assign incomplete = is_decode && ext_incomplete && (status != ST_ABORTED);
+  // INCOMPLETE only on a decoded job that is not aborted. The extract stage has
+  // already dropped it for an aborted core result, and the context's flag is
+  // read through the extract's own job, off the token's kind.
+  assign incomplete = is_decode && ext_incomplete && !i_ctx_aborted[ext_job.ctx];
 
   always_comb begin
     rnti_index = NO_RNTI_INDEX;

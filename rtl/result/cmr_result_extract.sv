@@ -280,7 +280,7 @@ module cmr_result_extract
       metric_out_r <= metric_sum[SUM_W-1:METRIC_OUT_W] != '0 ? '1 : metric_sum[METRIC_OUT_W-1:0];
       ridx_r <= ridx;
       rnti_r <= i_ctx_cfg[job_r.ctx].rnti[ridx[SLOT_W-1:0]];
-      incomplete_r <= incomplete;
+      incomplete_r <= incomplete && !aborted_r;
       if (drop_block) found_r <= 1'b0;
     end
     if (state_r == ST_SCATTER) begin
@@ -372,7 +372,7 @@ module cmr_result_extract
                    && (108 * (int'(job_r.cce) + (1 << job_r.al)) - 1 < 8 * int'(last_beat_r) + 8));
   a_incomplete_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == ST_DONE |-> (incomplete_r == incomplete));
+                   state_r == ST_DONE |-> (incomplete_r == (incomplete && !aborted_r)));
   a_incomplete_block_not_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == ST_DONE && job_r.pbch && incomplete_r |-> !found_r);
