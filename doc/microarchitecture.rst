@@ -75,10 +75,11 @@ pending). ``o_ctx_free`` is combinational, so ``o_close_valid`` must not depend
 on it within the cycle. ``o_close_ready`` is high in the cycle in which the
 token's record enters the FIFO. ``o_cc_release`` is a registered one-cycle
 pulse, one per core result, two cycles after a NO_DCI, NOT_FOUND or aborted
-result is taken, 2 + ceil(K/16) cycles after a DCI result and 4 + ceil(K'/16)
-cycles after a found PBCH block, where K' is 56 less the number of applied
-known bits. The result unit's events
-are registered, one cycle after the record enters the FIFO.
+result is taken (an incomplete PBCH block included, see Incomplete soft bits),
+2 + ceil(K/16) cycles after a DCI result and 4 + ceil(K'/16) cycles after a
+found PBCH block, where K' is 56 less the number of applied known bits. The
+result unit's events are registered, one cycle after the record enters the
+FIFO.
 
 Configuration and strobe
 ------------------------
@@ -104,6 +105,87 @@ bits on ``o_rd_valid``/``i_rd_ready`` with ``o_rd_last`` on the final beat.
 Lanes past E in the final beat are zero. A soft bit that has not been written
 yet holds the stream back until it is, or until the packet is frozen, after
 which unwritten soft bits read as zero. ``i_rd_cancel`` ends a request at once.
+
+Incomplete soft bits
+--------------------
+
+A job is incomplete when the beat that holds its last soft bit lies at or past
+its bank's written length. The soft-bit buffer exports that length, and the
+result unit forms the flag when it takes the job's core result.
+
+=============================== ==== ======= ==========================================
+Port                            Dir  Width   Meaning
+=============================== ==== ======= ==========================================
+``cmr_softbit_buf.o_written``   out  2 x 11  beats written into banks A and B, reset
+                                             when the context opens
+``cmr_result.i_sb_written``     in   2 x 11  the same, into the extract stage
+=============================== ==== ======= ==========================================
+
+When the extract stage takes a core result it registers the job's last beat,
+``last_beat_of(cce, al)`` in the package, which is (108 (CCE + AL) - 1) / 8. In
+the next cycle (the SUM state) it compares that beat with the written length of
+the job's context and registers the flag. The record carries it in bit 56
+(INCOMPLETE) only for a decoded job whose status is DCI or NO_DCI, so DEADLINE
+and ABORTED records, including an aborted core result, have it at 0. A DCI found
+from incomplete soft bits is still posted, because the CRC under the RNTI
+guards it. An incomplete PBCH block has its found flag cleared in the SUM
+cycle and skips the scatter and the restore, so it is posted NOT_FOUND with
+METRIC and PAYLOAD 0, its MASK and CYCLES as usual, and it is neither counted
+in PBCHS nor raised as a PBCH event. Its code tables are released two cycles
+after the core result, as for any NOT_FOUND block.
+
+For example, with a packet of 500 beats a job at CCE 36 with AL 2 ends with
+soft bit 4,103 in beat 512, so it is incomplete, while a PBCH block at CCE 28
+ends with soft bit 3,887 in beat 485 and is complete.
+
+The comparison can be made this late because the length it reads has settled
+for this job. The reader issues a word only once it is written or the bank is
+frozen, and the core starts a job only after rate recovery has read all its
+soft bits. When the core result arrives, the job's last beat is therefore
+either written, and the written length only grows until the context opens
+again, or the bank is frozen and its length no longer changes. A context
+opens again only after its summary, which follows every record of the slot,
+so the length cannot be reset under a record that waits for the FIFO. A job
+of an aborted context may have had its read cut short, but its record is
+ABORTED and the flag is not used. These assertions check the argument:
+
+================================= ======================== =============================================
+Assertion                         Module                   Checks
+================================= ======================== =============================================
+``a_written_grows``               ``cmr_softbit_input``    the written length grows by at most one beat
+                                                           per cycle until the context opens again
+``a_frozen_length_fixed``         ``cmr_softbit_input``    the written length stays fixed once frozen
+``a_incomplete_settled``          ``cmr_top``              when a core result that is not aborted is
+                                                           taken, its last beat is written or its bank
+                                                           is frozen
+``a_last_beat``                   ``cmr_result_extract``   the registered beat holds soft bit
+                                                           108 (CCE + AL) - 1
+``a_incomplete_holds``            ``cmr_result_extract``   the flag still matches the written length
+                                                           while the result waits
+``a_incomplete_block_not_found``  ``cmr_result_extract``   an incomplete PBCH block is not found
+``a_incomplete_decoded``          ``cmr_result``           the flag is set on DCI and NO_DCI records
+                                                           only
+``a_incomplete_block_empty``      ``cmr_result``           an incomplete PBCH record is NOT_FOUND with
+                                                           METRIC and PAYLOAD 0
+================================= ======================== =============================================
+
+Timing is short on both sides of the register. The last beat is an 8-bit add
+of CCE and the aggregation level (a shift of its code), a constant multiply by
+108 as three shifted adds 14 bits wide, and a shift by three, registered at
+the accept. The SUM cycle compares 11 bits against one of two flop banks and
+registers the result, already cleared for an aborted core result, and the same
+compare clears the found flag and steers the next state. The flag then reaches
+bit 56 of the record through one AND with the token's decode kind and the
+abort flag of the extract job's context. We keep it off the record's status,
+which depends on the token's kind through the job multiplexer: a first version
+that used the status measured +84.9 ps of netlist slack in the unit. Each stage
+is a fraction of the 2.5 ns cycle, against about 1.1 ns for a 32-bit add at the
+slow corner. Synthesis of the result unit alone (``make synth TOP=cmr_result
+SYNTH_F=rtl/result/result.f``, two threads) gives a netlist worst slack of
++167.0 ps (+127.8 ps before the change, in a run of the same script), still
+from the close token's kind into the FIFO words, with 3,370 um\ :sup:`2`
+against 3,359. The soft-bit buffer with its new port (``make synth
+TOP=cmr_softbit_buf SYNTH_F=rtl/top/top.f``) gives +712.3 ps.
 
 Channel LLR buffers
 -------------------
@@ -201,6 +283,16 @@ Per unit:
   ``known_bits`` over the CRC-input positions c_0 to c_31, and the chips c(0) to
   c(115) of the sequence with c_init = N_ID. For a PDCCH job ``o_flip`` of the
   buffer is all zero and ``o_pbch`` is don't-care.
+
+  The CRC table writes ``crc_init`` of the buffer when it starts, 0 for a PBCH
+  job, and ``cmr_code_pbch`` loads the value of the known bits two cycles later
+  (``o_init_load``). The load must come after that start or the table would
+  overwrite it, so ``a_init_after_table_start`` at the end of
+  ``cmr_code_constructor`` ties the two. The transmitted value of a scrambled
+  known bit takes its chip c(v' M + j) from ``scrambling_chip`` in
+  ``cmr_pbch_chip_pkg``, the function that the result unit uses to undo the
+  scrambling. With the position a constant, the function is an 8:1 multiplexer
+  on the L_max group and v'.
 * ``cmr_scl_core`` gains the input ``i_flip`` and negates channel LLR x of the
   job's buffer where ``i_flip[buf_sel][x]`` is 1, before any use. For a PBCH job
   every RNTI hypothesis value is 0, so the tracker's rows 8 to 23 are checked
@@ -227,12 +319,12 @@ Per unit:
   the PBCH record and then pulses ``o_cc_release``. It counts FOUND PBCH records
   in the summary's PBCHS field and pulses ``event_t.pbch`` for each.
 
-  The pi table of a PBCH job holds only the K' bits that are not known, so
-  the result unit reads K' entries, counting the known positions in
-  ``known_pos`` when it takes the core result. Two cycles follow the scatter of
-  a found block. The first lays ``known_bits`` over the known positions and
-  registers v', and the second picks each scrambled bit's chip out of the four
-  that v' can select for the buffer's L_max, XORs it in and applies G^-1 as
+  The pi table of a PBCH job holds only the K' bits that are not known, so the
+  result unit reads K' entries, counting the known positions in ``known_pos``
+  when it takes the core result. Two cycles follow the scatter of a found block.
+  The first lays ``known_bits`` over the known positions and registers v', and
+  the second picks each scrambled bit's chip (``scrambling_chip``) out of the
+  four that v' can select for the buffer's L_max, XORs it in and applies G^-1 as
   wiring. Every read of the buffer is done before the release. From the core
   result to the record's last beat a found block with nothing known takes 12
   cycles with the sink ready, measured by ``make test`` (``dv/unit/result``,
