@@ -29,6 +29,7 @@ module cmr_fv_result
     input logic [LMAX-1:0][K_MAX-1:0] i_core_info,
     input logic [1:0][K_MAX-1:0][7:0] i_pi,
     input pbch_buf_t [1:0] i_pbch,
+    input logic [1:0][BEAT_PTR_W-1:0] i_sb_written,
 
     // Result sink
     input logic i_res_tready
@@ -75,6 +76,7 @@ module cmr_fv_result
       .i_core_res   (core_res),
       .i_pi         (i_pi),
       .i_pbch       (i_pbch),
+      .i_sb_written (i_sb_written),
       .o_cc_release (cc_release),
       .i_ctx_aborted(ctx_aborted_r),
       .i_ctx_cfg    (i_ctx_cfg),
