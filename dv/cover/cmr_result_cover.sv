@@ -80,6 +80,18 @@ module cmr_result_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     pbch_enter && (pbch_status == ST_DCI) && (vprime == 2'd3));
 
+  // Records of jobs whose soft bits were not all written
+  logic job_enter;
+
+  assign job_enter = i_rec_fire && (i_rec_beat0[63:60] == REC_JOB);
+
+  cp_incomplete_dci :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_enter && (status_e'(i_rec_beat0[59:58]) == ST_DCI) && i_rec_beat0[56]);
+  cp_pbch_incomplete :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbch_enter && (pbch_status == ST_NO_DCI) && i_rec_beat0[56]);
+
 endmodule
 
 bind cmr_result cmr_result_cover u_cover (
