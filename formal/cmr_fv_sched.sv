@@ -502,31 +502,29 @@ module cmr_fv_sched
     !i_rst_n || !live_r[1] || (ctx_cfg[1].generation == gen_t'(gen_of_r[1])));
 
   // Core starts in preparation order, in an open slot, after its expansion
-  logic [2:0] prep_fill_r;
-  logic [2:0][JOB_CNT_W:0] prep_tag_r;
+  logic [2:0] prep_fill;
+  logic [JOB_CNT_W:0] prep_head;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prep_fill_r <= '0;
-    end else begin
-      if (core_start) begin
-        prep_tag_r[0] <= prep_tag_r[1];
-        prep_tag_r[1] <= prep_tag_r[2];
-      end
-      if (prep_start) begin
-        prep_tag_r[prep_fill_r-3'(core_start)] <= {prep_job.ctx, prep_job.job};
-      end
-      prep_fill_r <= prep_fill_r + 3'(prep_start) - 3'(core_start);
-    end
-  end
+  cmr_sched_prep_track #(
+      .TAG_W (JOB_CNT_W + 1),
+      .FILL_W(3),
+      .DEPTH (3)
+  ) u_prep (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_prep_start(prep_start),
+      .i_prep_tag  ({prep_job.ctx, prep_job.job}),
+      .i_core_start(core_start),
+      .o_fill      (prep_fill),
+      .o_head      (prep_head)
+  );
 
   f_core_order :
   assert property (@(posedge i_clk)
-    !i_rst_n || !core_start ||
-    ((prep_fill_r != '0) && (prep_tag_r[0] == {core_job.ctx, core_job.job})));
+    !i_rst_n || !core_start || ((prep_fill != '0) && (prep_head == {core_job.ctx, core_job.job})));
 
   f_prep_fill :
-  assert property (@(posedge i_clk) !i_rst_n || (prep_fill_r <= 3'd2));
+  assert property (@(posedge i_clk) !i_rst_n || (prep_fill <= 3'd2));
 
   f_core_start :
   assert property (@(posedge i_clk)

@@ -281,27 +281,26 @@ module cmr_sched_sva
   else $error("release of a code-table buffer that no token holds");
 
   // Core starts in preparation order, after expansion, never for an aborted slot
-  logic [2:0] prep_fill_r;
-  logic [2:0][JOB_CNT_W:0] prep_tag_r;
+  logic [2:0] prep_fill;
+  logic [JOB_CNT_W:0] prep_head;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prep_fill_r <= '0;
-    end else begin
-      if (i_core_start) begin
-        prep_tag_r[0] <= prep_tag_r[1];
-        prep_tag_r[1] <= prep_tag_r[2];
-      end
-      if (i_prep_start) begin
-        prep_tag_r[prep_fill_r-3'(i_core_start)] <= {i_prep_job.ctx, i_prep_job.job};
-      end
-      prep_fill_r <= prep_fill_r + 3'(i_prep_start) - 3'(i_core_start);
-    end
-  end
+  cmr_sched_prep_track #(
+      .TAG_W (JOB_CNT_W + 1),
+      .FILL_W(3),
+      .DEPTH (3)
+  ) u_prep (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_prep_start(i_prep_start),
+      .i_prep_tag  ({i_prep_job.ctx, i_prep_job.job}),
+      .i_core_start(i_core_start),
+      .o_fill      (prep_fill),
+      .o_head      (prep_head)
+  );
 
   s_core_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_core_start |-> (prep_fill_r != '0) && (prep_tag_r[0] == {i_core_job.ctx, i_core_job.job}))
+    i_core_start |-> (prep_fill != '0) && (prep_head == {i_core_job.ctx, i_core_job.job}))
   else $error("core start out of preparation order");
 
   s_core_listed :
@@ -310,7 +309,7 @@ module cmr_sched_sva
   else $error("core start before expansion ended");
 
   s_prep_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_fill_r <= 3'd2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_fill <= 3'd2)
   else $error("more than two prepared tokens");
 
   s_prep_abort :

@@ -14,6 +14,7 @@ dv/sva/cmr_scl_progress_sva.sv
 dv/sva/cmr_scl_progress_inv_sva.sv
 dv/sva/cmr_regs_sva.sv
 dv/sva/cmr_sched_deadline_track.sv
+dv/sva/cmr_sched_prep_track.sv
 dv/sva/cmr_sched_sva.sv
 dv/sva/cmr_result_sva.sv
 dv/sva/cmr_top_sva.sv
