@@ -26,6 +26,8 @@ module cmr_sched_sva
     input job_t                      i_core_job,
     input logic                      i_llr_release,
     input logic                      i_cc_release,
+    input logic                      i_close_push,
+    input close_t                    i_close_token,
     input logic                      i_close_valid,
     input logic                      i_close_ready,
     input close_t                    i_close,
@@ -321,6 +323,7 @@ module cmr_sched_sva
   // Deadline of each slot, for a job prepared in cycle t that reads its soft
   // bits from t + 1
   logic [1:0] dl_late;
+  logic [1:0] dl_expired;
 
   cmr_sched_deadline_track u_deadline (
       .i_clk        (i_clk),
@@ -332,13 +335,20 @@ module cmr_sched_sva
       .i_ctx_free   (i_ctx_free),
       .i_glob       (i_glob),
       .o_late       (dl_late),
-      .o_expired    ()
+      .o_expired    (dl_expired)
   );
 
   s_prep_deadline :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_prep_start |-> !dl_late[i_prep_job.ctx])
   else $error("job prepared in the cycle before its deadline expiry or later");
+
+  // Checked where the sequencer pushes the token, as in the proof
+  s_deadline_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_close_push && (i_close_token.kind == CLOSE_RETIRE) && (i_close_token.status == ST_DEADLINE)
+      |-> dl_expired[i_close_token.job.ctx])
+  else $error("DEADLINE retirement before its slot's deadline expiry");
 
 endmodule
 
@@ -366,6 +376,8 @@ bind cmr_sched cmr_sched_sva u_sched_sva (
     .i_core_job   (o_core_job),
     .i_llr_release(i_core_llr_release),
     .i_cc_release (i_res_cc_release),
+    .i_close_push (close_push),
+    .i_close_token(close_token),
     .i_close_valid(o_close_valid),
     .i_close_ready(i_close_ready),
     .i_close      (o_close),
