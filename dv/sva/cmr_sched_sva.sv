@@ -26,6 +26,8 @@ module cmr_sched_sva
     input job_t                      i_core_job,
     input logic                      i_llr_release,
     input logic                      i_cc_release,
+    input logic                      i_close_push,
+    input close_t                    i_close_token,
     input logic                      i_close_valid,
     input logic                      i_close_ready,
     input close_t                    i_close,
@@ -281,27 +283,26 @@ module cmr_sched_sva
   else $error("release of a code-table buffer that no token holds");
 
   // Core starts in preparation order, after expansion, never for an aborted slot
-  logic [2:0] prep_fill_r;
-  logic [2:0][JOB_CNT_W:0] prep_tag_r;
+  logic [2:0] prep_fill;
+  logic [JOB_CNT_W:0] prep_head;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prep_fill_r <= '0;
-    end else begin
-      if (i_core_start) begin
-        prep_tag_r[0] <= prep_tag_r[1];
-        prep_tag_r[1] <= prep_tag_r[2];
-      end
-      if (i_prep_start) begin
-        prep_tag_r[prep_fill_r-3'(i_core_start)] <= {i_prep_job.ctx, i_prep_job.job};
-      end
-      prep_fill_r <= prep_fill_r + 3'(i_prep_start) - 3'(i_core_start);
-    end
-  end
+  cmr_sched_prep_track #(
+      .TAG_W (JOB_CNT_W + 1),
+      .FILL_W(3),
+      .DEPTH (3)
+  ) u_prep (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_prep_start(i_prep_start),
+      .i_prep_tag  ({i_prep_job.ctx, i_prep_job.job}),
+      .i_core_start(i_core_start),
+      .o_fill      (prep_fill),
+      .o_head      (prep_head)
+  );
 
   s_core_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_core_start |-> (prep_fill_r != '0) && (prep_tag_r[0] == {i_core_job.ctx, i_core_job.job}))
+    i_core_start |-> (prep_fill != '0) && (prep_head == {i_core_job.ctx, i_core_job.job}))
   else $error("core start out of preparation order");
 
   s_core_listed :
@@ -310,7 +311,7 @@ module cmr_sched_sva
   else $error("core start before expansion ended");
 
   s_prep_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_fill_r <= 3'd2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_fill <= 3'd2)
   else $error("more than two prepared tokens");
 
   s_prep_abort :
@@ -322,6 +323,7 @@ module cmr_sched_sva
   // Deadline of each slot, for a job prepared in cycle t that reads its soft
   // bits from t + 1
   logic [1:0] dl_late;
+  logic [1:0] dl_expired;
 
   cmr_sched_deadline_track u_deadline (
       .i_clk        (i_clk),
@@ -333,13 +335,20 @@ module cmr_sched_sva
       .i_ctx_free   (i_ctx_free),
       .i_glob       (i_glob),
       .o_late       (dl_late),
-      .o_expired    ()
+      .o_expired    (dl_expired)
   );
 
   s_prep_deadline :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_prep_start |-> !dl_late[i_prep_job.ctx])
   else $error("job prepared in the cycle before its deadline expiry or later");
+
+  // Checked where the sequencer pushes the token, as in the proof
+  s_deadline_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_close_push && (i_close_token.kind == CLOSE_RETIRE) && (i_close_token.status == ST_DEADLINE)
+      |-> dl_expired[i_close_token.job.ctx])
+  else $error("DEADLINE retirement before its slot's deadline expiry");
 
 endmodule
 
@@ -367,6 +376,8 @@ bind cmr_sched cmr_sched_sva u_sched_sva (
     .i_core_job   (o_core_job),
     .i_llr_release(i_core_llr_release),
     .i_cc_release (i_res_cc_release),
+    .i_close_push (close_push),
+    .i_close_token(close_token),
     .i_close_valid(o_close_valid),
     .i_close_ready(i_close_ready),
     .i_close      (o_close),
