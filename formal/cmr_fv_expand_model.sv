@@ -16,7 +16,8 @@ module cmr_sched_expand
     input  pay_len_t   [NUM_SIZE-1:0]                 i_size,
     input  logic       [NUM_SEED-1:0][   CINIT_W-1:0] i_cinit,
     input  pbch_desc_t [NUM_PBCH-1:0]                 i_pbch_desc,
-    input  pbch_cfg_t                                 i_pbch,
+    input  logic       [   NID_W-1:0]                 i_pbch_nid,
+    input  lmax_code_e                                i_pbch_lmax,
     output logic                                      o_running,
     output job_entry_t [         1:0][  LIST_LEN-1:0] o_jobs,
     output job_cnt_t   [         1:0]                 o_count,
@@ -126,6 +127,6 @@ module cmr_sched_expand
   assign o_skip_event = 1'b0;
 
   logic unused;
-  assign unused = ^{i_desc, i_size, i_cinit, i_pbch_desc, i_pbch};
+  assign unused = ^{i_desc, i_size, i_cinit, i_pbch_desc, i_pbch_nid, i_pbch_lmax};
 
 endmodule

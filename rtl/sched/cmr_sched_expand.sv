@@ -21,7 +21,8 @@ module cmr_sched_expand
     input  pay_len_t   [NUM_SIZE-1:0]                 i_size,
     input  logic       [NUM_SEED-1:0][   CINIT_W-1:0] i_cinit,
     input  pbch_desc_t [NUM_PBCH-1:0]                 i_pbch_desc,
-    input  pbch_cfg_t                                 i_pbch,
+    input  logic       [   NID_W-1:0]                 i_pbch_nid,
+    input  lmax_code_e                                i_pbch_lmax,
     output logic                                      o_running,
     output job_entry_t [         1:0][  LIST_LEN-1:0] o_jobs,
     output job_cnt_t   [         1:0]                 o_count,
@@ -205,7 +206,7 @@ module cmr_sched_expand
         pbch_rank[pbch_cnt[RANK_W-1:0]].cce = i_pbch_desc[i].cce;
         pbch_rank[pbch_cnt[RANK_W-1:0]].v = i_pbch_desc[i].v;
         // Bit 2 of v is not sent at L_max 4
-        if (i_pbch.lmax == LMAX_4) begin
+        if (i_pbch_lmax == LMAX_4) begin
           pbch_rank[pbch_cnt[RANK_W-1:0]].v[2] = 1'b0;
         end
         pbch_cnt = pbch_cnt + pbch_cnt_t'(1);
@@ -235,7 +236,7 @@ module cmr_sched_expand
   always_ff @(posedge i_clk) begin
     if (running_r) begin
       pbch_rank_r <= pbch_rank;
-      pbch_nid_r  <= i_pbch.n_id;
+      pbch_nid_r  <= i_pbch_nid;
     end
   end
 
@@ -570,10 +571,6 @@ module cmr_sched_expand
       skip_pend_r <= skip_pend_sum[SKIP_PEND_W-1:0];
     end
   end
-
-  // Known bits are the result path's
-  logic unused_known;
-  assign unused_known = ^{i_pbch.known_mask, i_pbch.known_val};
 
   assign o_running = running_r;
   assign o_jobs = jobs_r;
