@@ -108,17 +108,31 @@ Stage     Work
 ========= ==================================================================
 0         read descriptor, size table and the seed's c_init, apply the skip
           rules, find repeated size values within the descriptor
-1         compare the four pairs with the 40 list entries (the CCE, AL and
-          c_init part once per entry, A per pair), compare them with the
-          previous descriptor's pairs, compute N for each pair
-2         merge or append in size order, count skips, write the list
+1         compare the pairs with the 40 list entries (the CCE, AL and c_init
+          part once per entry, A per pair) and with the new pairs of the
+          previous descriptor, mark the new pairs and rank them in size
+          order, compute N for each pair
+2         append the new pairs by rank, merge the others, count skips, write
+          the list
 ========= ==================================================================
 
+A pair is new when it passes the skip rules, is the first of its A value in
+the descriptor, and matches neither a list entry nor a new pair of the
+previous descriptor. Stage 1 registers this flag together with the rank of
+each new pair (0 to 3), so stage 2 takes the append decision from registers
+only: rank k is written to entry count + k unless that entry is at or past
+the reservation (see PBCH jobs). Nothing in the write enables of the job list
+depends on the skip rules or on the previous descriptor's outcome, which keeps
+that path short.
+
 Stage 1 compares against the list as it stands, which does not yet hold the
-appends of the descriptor one cycle ahead. Those appends are still in the
-stage-2 registers, so stage 1 also compares against them, and stage 2 keeps
-such a hit only if that pair was really appended. The merge target is then the
-job index that the pair got one cycle earlier.
+appends of the descriptor one cycle ahead. That descriptor is in stage 2 in
+the same cycle, so stage 1 compares against its new pairs in the stage-2
+registers instead. Whether such a pair was appended is known one cycle later,
+from the stage-2 append flags that are kept for it. If it was, the matching
+pair merges into the job index that the pair got. If it was not, the pair had
+found the list full at 40 - P jobs, and the matching pair is skipped, as it
+would be as a new pair, because no later pair of the slot finds room either.
 
 Within a descriptor every pair has the same candidate and c_init. A second
 pair with the same A value therefore has the same outcome as the first:
@@ -161,9 +175,10 @@ The next walk can start at s+98, while stage 2 of this one still needs them,
 and only then does it overwrite the copy. The reservation is applied in stage
 1: instead of comparing the list length with 40 - k for the k-th new pair of a
 descriptor, stage 1 compares it with 40 - P - k and passes four flags to stage
-2, so the room check of stage 2 is as deep as before. The PBCH write enables
-take the list length after the last descriptor's appends from the one-hot
-length and the number of appends (0 to 4).
+2, where rank k is appended if it exists and none of the flags 0 to k is set.
+The appended ranks are therefore always 0 to m - 1 for some m. The PBCH write
+enables take the list length after the last descriptor's appends from the
+one-hot length and m (0 to 4).
 
 A PBCH job's entry and token hold:
 

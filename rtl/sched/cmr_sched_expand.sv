@@ -2,8 +2,8 @@
 // One descriptor enters per cycle, CSS descriptors in the first pass and the
 // others in the second, so a slot takes exactly 96 cycles. Stage 0 reads the
 // descriptor and applies the skip rules, stage 1 compares its four pairs with
-// the list, and stage 2 merges or appends them. Stage 2 also checks the
-// previous descriptor's appends, which were not yet in the list for stage 1.
+// the list and with the previous descriptor's new pairs and decides which pairs
+// are new, and stage 2 appends the new pairs and merges the others.
 // The valid PBCH descriptors keep the last entries free from the start and are
 // written behind the last descriptor's appends in its own stage-2 cycle.
 module cmr_sched_expand
@@ -95,12 +95,17 @@ module cmr_sched_expand
   pair_vec_t [NUM_SIZE-1:0] s1_dup_of_r;
 
   // Stage 1 compare
+  pair_vec_t s1_live;
+  pair_vec_t s1_first;
   job_entry_t [LIST_LEN-1:0] s1_list;
   logic [LIST_LEN-1:0] s1_key_hit;
   logic [NUM_SIZE-1:0][LIST_LEN-1:0] s1_hit;
   logic [NUM_SIZE-1:0] s1_hit_any;
   logic s1_prev_key;
   pair_vec_t [NUM_SIZE-1:0] s1_prev_hit;
+  pair_vec_t s1_new;
+  pair_vec_t s1_rank_valid;
+  logic [NUM_SIZE-1:0][1:0] s1_rank_pair;
   n_log_t [NUM_SIZE-1:0] s1_n_log;
   e_len_t s1_e;
   job_cnt_t s1_count;
@@ -117,12 +122,14 @@ module cmr_sched_expand
   al_code_t s2_al_r;
   cinit_t s2_cinit_r;
   rnti_mask_t s2_mask_r;
-  pair_vec_t s2_pair_r;
-  pair_vec_t s2_skip_r;
+  pair_vec_t s2_rule_skip_r;
+  pair_vec_t s2_live_r;
+  pair_vec_t s2_new_r;
+  pair_vec_t s2_rank_valid_r;
+  logic [NUM_SIZE-1:0][1:0] s2_rank_pair_r;
   pay_len_t [NUM_SIZE-1:0] s2_a_r;
   pair_vec_t [NUM_SIZE-1:0] s2_dup_of_r;
   logic [NUM_SIZE-1:0][LIST_LEN-1:0] s2_hit_r;
-  pair_vec_t s2_hit_any_r;
   pair_vec_t [NUM_SIZE-1:0] s2_prev_hit_r;
   n_log_t [NUM_SIZE-1:0] s2_n_log_r;
   job_cnt_t s2_count_r;
@@ -131,16 +138,15 @@ module cmr_sched_expand
 
   // Stage 2 merge and append
   job_cnt_t s2_count;
-  pair_vec_t s2_live;
-  pair_vec_t s2_dup;
-  pair_vec_t s2_prev_merge;
-  pair_vec_t s2_new;
   pair_vec_t s2_append;
   pair_vec_t s2_limit;
+  pair_vec_t s2_lost;
+  pair_vec_t s2_drop;
   pair_vec_t s2_skip;
   logic [NUM_SIZE-1:0][IDX_W-1:0] s2_idx;
   logic [NUM_SIZE-1:0][2:0] s2_pre;
   pair_vec_t s2_room;
+  pair_vec_t s2_rank_app;
   pair_vec_t s2_prev_target;
   logic [LIST_LEN-1:0] s2_or_en;
   logic [LIST_LEN-1:0] s2_app_en;
@@ -308,6 +314,12 @@ module cmr_sched_expand
 
   // Stage 1: compare against the list and the previous descriptor
   always_comb begin
+    // Only the first pair of each A value is compared, its repeats follow it
+    for (int s = 0; s < NUM_SIZE; s++) begin
+      s1_live[s]  = s1_pair_r[s] && !s1_skip_r[s];
+      s1_first[s] = s1_live[s] && !(|s1_dup_of_r[s]);
+    end
+
     s1_list = jobs_r[s1_ctx_r];
     for (int j = 0; j < LIST_LEN; j++) begin
       s1_key_hit[j] = (JOB_CNT_W'(j) < count_r[s1_ctx_r]) &&
@@ -317,23 +329,42 @@ module cmr_sched_expand
     end
     for (int s = 0; s < NUM_SIZE; s++) begin
       for (int j = 0; j < LIST_LEN; j++) begin
-        s1_hit[s][j] = s1_key_hit[j] && (s1_list[j].a == s1_a_r[s]);
+        s1_hit[s][j] = s1_first[s] && s1_key_hit[j] && (s1_list[j].a == s1_a_r[s]);
       end
       s1_hit_any[s] = |s1_hit[s];
     end
 
+    // A new pair of the descriptor in stage 2 is either appended or, with the
+    // list full, skipped. Stage 2 tells which from last_append_r.
     s1_prev_key = s2_valid_r && !s1_first_r && (s2_ctx_r == s1_ctx_r) &&
                   (s2_cce_r == s1_cce_r) && (s2_al_r == s1_al_r) &&
                   (s2_cinit_r == s1_cinit_r);
     for (int s = 0; s < NUM_SIZE; s++) begin
       for (int t = 0; t < NUM_SIZE; t++) begin
-        s1_prev_hit[s][t] = s1_prev_key && s2_pair_r[t] && (s2_a_r[t] == s1_a_r[s]);
+        s1_prev_hit[s][t] = s1_first[s] && s1_prev_key && s2_new_r[t] && (s2_a_r[t] == s1_a_r[s]);
       end
+      s1_new[s] = s1_first[s] && !s1_hit_any[s] && !(|s1_prev_hit[s]);
     end
 
     s1_e = e_len_t'(SB_PER_CCE) << s1_al_r;
     for (int s = 0; s < NUM_SIZE; s++) begin
       s1_n_log[s] = n_log_of(s1_a_r[s] + k_len_t'(CRC_W), s1_e);
+    end
+  end
+
+  // Stage 1: new pairs by rank, in size order
+  always_comb begin
+    logic [2:0] rank;
+    rank = '0;
+    s1_rank_pair = '0;
+    for (int s = 0; s < NUM_SIZE; s++) begin
+      if (s1_new[s]) begin
+        s1_rank_pair[rank[1:0]] = 2'(s);
+        rank = rank + 3'd1;
+      end
+    end
+    for (int k = 0; k < NUM_SIZE; k++) begin
+      s1_rank_valid[k] = (rank > 3'(k));
     end
   end
 
@@ -365,12 +396,14 @@ module cmr_sched_expand
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
-      s2_last_r  <= 1'b0;
-      s2_pair_r  <= '0;
+      s2_last_r <= 1'b0;
+      s2_new_r <= '0;
+      s2_rank_valid_r <= '0;
     end else begin
       s2_valid_r <= s1_valid_r;
-      s2_last_r  <= s1_last_r;
-      s2_pair_r  <= s1_pair_r;
+      s2_last_r <= s1_last_r;
+      s2_new_r <= s1_new;
+      s2_rank_valid_r <= s1_rank_valid;
     end
   end
 
@@ -382,12 +415,13 @@ module cmr_sched_expand
     s2_al_r <= s1_al_r;
     s2_cinit_r <= s1_cinit_r;
     s2_mask_r <= s1_mask_r;
-    s2_skip_r <= s1_skip_r;
+    s2_rule_skip_r <= s1_pair_r & s1_skip_r;
+    s2_live_r <= s1_live;
     s2_a_r <= s1_a_r;
     s2_dup_of_r <= s1_dup_of_r;
     s2_hit_r <= s1_hit;
-    s2_hit_any_r <= s1_hit_any;
     s2_prev_hit_r <= s1_prev_hit;
+    s2_rank_pair_r <= s1_rank_pair;
     s2_n_log_r <= s1_n_log;
     s2_count_r <= s1_count;
     s2_count_oh_r <= s1_count_oh;
@@ -399,14 +433,9 @@ module cmr_sched_expand
     logic [2:0] pre;
     s2_count = s2_count_r;
     pre = '0;
-    s2_app_count = '0;
     for (int s = 0; s < NUM_SIZE; s++) begin
-      s2_live[s] = s2_pair_r[s] && !s2_skip_r[s];
-      s2_dup[s] = |s2_dup_of_r[s];
-      s2_prev_merge[s] = |(s2_prev_hit_r[s] & last_append_r);
-      s2_new[s] = s2_live[s] && !s2_dup[s] && !s2_hit_any_r[s] && !s2_prev_merge[s];
-      s2_pre[s] = pre;
-      s2_idx[s] = {1'b0, s2_count} + IDX_W'(pre);
+      s2_pre[s]  = pre;
+      s2_idx[s]  = {1'b0, s2_count} + IDX_W'(pre);
       // Room for job count + pre below the PBCH reservation
       s2_room[s] = 1'b1;
       for (int k = 0; k < NUM_SIZE; k++) begin
@@ -414,21 +443,37 @@ module cmr_sched_expand
           s2_room[s] = 1'b0;
         end
       end
-      s2_append[s] = s2_new[s] && s2_room[s];
-      s2_limit[s]  = s2_new[s] && !s2_append[s];
-      if (s2_new[s]) begin
+      s2_append[s] = s2_new_r[s] && s2_room[s];
+      s2_limit[s]  = s2_new_r[s] && !s2_append[s];
+      if (s2_new_r[s]) begin
         pre = pre + 3'd1;
       end
-      if (s2_append[s]) begin
+    end
+
+    // Rank k goes to entry count + k while that entry is below the reservation
+    s2_app_count = '0;
+    for (int k = 0; k < NUM_SIZE; k++) begin
+      s2_rank_app[k] = s2_rank_valid_r[k];
+      for (int q = 0; q <= k; q++) begin
+        if (s2_full_r[q]) begin
+          s2_rank_app[k] = 1'b0;
+        end
+      end
+      if (s2_rank_app[k]) begin
         s2_app_count = s2_app_count + 3'd1;
       end
     end
 
-    // A repeated size value takes the outcome of its first occurrence
+    // A pair that matched a new pair of the previous descriptor which found the
+    // list full is skipped as well. A repeated size value takes the outcome of
+    // its first occurrence.
     s2_skip_count = '0;
     for (int s = 0; s < NUM_SIZE; s++) begin
-      s2_skip[s] = (s2_pair_r[s] && s2_skip_r[s]) || s2_limit[s] ||
-                   (s2_live[s] && |(s2_dup_of_r[s] & s2_limit));
+      s2_lost[s] = |(s2_prev_hit_r[s] & ~last_append_r);
+      s2_drop[s] = s2_limit[s] || s2_lost[s];
+    end
+    for (int s = 0; s < NUM_SIZE; s++) begin
+      s2_skip[s] = s2_rule_skip_r[s] || s2_drop[s] || (s2_live_r[s] && |(s2_dup_of_r[s] & s2_drop));
       if (s2_skip[s]) begin
         s2_skip_count = s2_skip_count + 3'd1;
       end
@@ -437,7 +482,7 @@ module cmr_sched_expand
     for (int t = 0; t < NUM_SIZE; t++) begin
       s2_prev_target[t] = 1'b0;
       for (int s = 0; s < NUM_SIZE; s++) begin
-        if (s2_live[s] && !s2_dup[s] && s2_prev_hit_r[s][t] && last_append_r[t]) begin
+        if (s2_prev_hit_r[s][t] && last_append_r[t]) begin
           s2_prev_target[t] = 1'b1;
         end
       end
@@ -448,18 +493,17 @@ module cmr_sched_expand
       s2_app_en[j] = 1'b0;
       s2_app_pair[j] = '0;
       for (int s = 0; s < NUM_SIZE; s++) begin
-        if (s2_live[s] && !s2_dup[s] && s2_hit_r[s][j]) begin
+        if (s2_hit_r[s][j]) begin
           s2_or_en[j] = 1'b1;
         end
         if (s2_prev_target[s] && (last_idx_r[s] == job_idx_t'(j))) begin
           s2_or_en[j] = 1'b1;
         end
-        for (int k = 0; k < NUM_SIZE; k++) begin
-          if (s2_append[s] && (s2_pre[s] == 3'(k)) && (j >= k) &&
-              s2_count_oh_r[(j>=k)?(j-k) : 0]) begin
-            s2_app_en[j]   = 1'b1;
-            s2_app_pair[j] = 2'(s);
-          end
+      end
+      for (int k = 0; k < NUM_SIZE; k++) begin
+        if (s2_rank_app[k] && (j >= k) && s2_count_oh_r[(j>=k)?(j-k) : 0]) begin
+          s2_app_en[j]   = 1'b1;
+          s2_app_pair[j] = s2_rank_pair_r[k];
         end
       end
     end
@@ -467,9 +511,12 @@ module cmr_sched_expand
 
   // PBCH jobs right behind the last descriptor's appends
   always_comb begin
-    for (int m = 0; m <= NUM_SIZE; m++) begin
-      s2_app_oh[m] = (s2_app_count == 3'(m));
+    // Ranks are appended from rank 0 up, so their flags are a thermometer code
+    s2_app_oh[0] = !s2_rank_app[0];
+    for (int m = 1; m < NUM_SIZE; m++) begin
+      s2_app_oh[m] = s2_rank_app[m-1] && !s2_rank_app[m];
     end
+    s2_app_oh[NUM_SIZE] = s2_rank_app[NUM_SIZE-1];
     for (int i = 0; i <= LIST_LEN; i++) begin
       s2_end_oh[i] = 1'b0;
       for (int m = 0; m <= NUM_SIZE; m++) begin
@@ -663,6 +710,13 @@ module cmr_sched_expand
       s2_pbch_en
   ) == int'(pbch_cnt_r)))
   else $error("PBCH job lost");
+
+  a_rank_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> (int'(s2_app_count) == $countones(
+      s2_append
+  )))
+  else $error("appends by rank and by pair differ");
 
   a_pdcch_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
