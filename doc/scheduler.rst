@@ -324,7 +324,10 @@ register file (commit at an accepting strobe), the soft-bit buffer (frozen,
 short and discarded-beat pulses), rate recovery, the code constructor, the core
 and the result unit, all with random delays. Expected job lists and skip counts
 come from the reference model's ``expand``, written by ``gen_cases.py`` for
-directed and random banks. The testbench checks every token field, the job and
+directed and random banks. Among the directed banks, one descriptor reaches the
+limit of 40 with two of its pairs, and the next one repeats them on the same
+candidate, so the pairs that stage 1 matched with pairs that found no room must
+be skipped in stage 2. The testbench checks every token field, the job and
 close order, the final RNTI mask and time of every core start, acceptance and
 generation of every strobe, deadline and abort statuses, overrun entries, event
 counts and that every discarded beat is counted once. A directed case

@@ -118,6 +118,14 @@ def directed():
     descs[20] = desc_word(cce=40, al_code=1, size_mask=0b1111, rnti_mask=0x04)
     descs[21] = desc_word(cce=40, al_code=1, size_mask=0b1000, rnti_mask=0x08)
     banks.append(make_bank(descs, [30, 20, 20, 30]))
+    # Limit reached inside a descriptor, and the next descriptor on the same
+    # candidate repeats the pairs that found no room and one that was appended
+    descs = {i: desc_word(cce=2 * i, al_code=1, size_mask=0b0011, rnti_mask=0x01) for i in range(19)}
+    descs[19] = desc_word(cce=40, al_code=1, size_mask=0b1111, rnti_mask=0x02)
+    descs[20] = desc_word(cce=40, al_code=1, size_mask=0b1101, rnti_mask=0x04)
+    descs[21] = desc_word(cce=40, al_code=1, size_mask=0b0100, rnti_mask=0x08)
+    banks.append(make_bank(descs, [20, 30, 50, 70]))
+    banks.append(make_bank(descs, [20, 30, 50, 50]))
     # Equal A in one descriptor, and merges into the previous descriptor's appends
     banks.append(make_bank({
         0: desc_word(css=1, cce=0, al_code=2, size_mask=0b1111, rnti_mask=0x01),
