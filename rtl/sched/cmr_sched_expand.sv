@@ -144,7 +144,6 @@ module cmr_sched_expand
   pair_vec_t s2_drop;
   pair_vec_t s2_skip;
   logic [NUM_SIZE-1:0][IDX_W-1:0] s2_idx;
-  logic [NUM_SIZE-1:0][2:0] s2_pre;
   pair_vec_t s2_room;
   pair_vec_t s2_rank_app;
   pair_vec_t s2_prev_target;
@@ -434,7 +433,6 @@ module cmr_sched_expand
     s2_count = s2_count_r;
     pre = '0;
     for (int s = 0; s < NUM_SIZE; s++) begin
-      s2_pre[s]  = pre;
       s2_idx[s]  = {1'b0, s2_count} + IDX_W'(pre);
       // Room for job count + pre below the PBCH reservation
       s2_room[s] = 1'b1;
