@@ -137,21 +137,21 @@ package cmr_pkg;
 
   // Register banks
   typedef struct packed {
-    logic        valid;
-    logic        css;
-    logic        seed_sel;
-    cce_t        cce;
-    al_code_t    al;
+    logic                valid;
+    logic                css;
+    logic                seed_sel;
+    cce_t                cce;
+    al_code_t            al;
     logic [NUM_SIZE-1:0] size_mask;
-    rnti_mask_t  rnti_mask;
+    rnti_mask_t          rnti_mask;
   } desc_t;
 
   typedef struct packed {
-    list_code_e          list_code;
-    logic [1:0]          mu;
-    logic                et_en;
-    logic [GUARD_W-1:0]  deadline_guard;
-    logic [CPMS_W-1:0]   cycles_per_ms;
+    list_code_e         list_code;
+    logic [1:0]         mu;
+    logic               et_en;
+    logic [GUARD_W-1:0] deadline_guard;
+    logic [CPMS_W-1:0]  cycles_per_ms;
   } glob_cfg_t;
 
   // PBCH descriptor: valid, first of eight CCE units, SSB index LSBs v
@@ -170,52 +170,52 @@ package cmr_pkg;
   } pbch_cfg_t;
 
   typedef struct packed {
-    pbch_desc_t [NUM_PBCH-1:0]         pbch_desc;
-    pbch_cfg_t                         pbch;
-    desc_t     [NUM_DESC-1:0]          desc;
-    rnti_t     [NUM_RNTI-1:0]          rnti;
-    pay_len_t  [NUM_SIZE-1:0]          size;
-    logic      [NUM_SEED-1:0][CINIT_W-1:0] cinit;
-    glob_cfg_t                         glob;
+    pbch_desc_t [NUM_PBCH-1:0]        pbch_desc;
+    pbch_cfg_t                        pbch;
+    desc_t [NUM_DESC-1:0]             desc;
+    rnti_t [NUM_RNTI-1:0]             rnti;
+    pay_len_t [NUM_SIZE-1:0]          size;
+    logic [NUM_SEED-1:0][CINIT_W-1:0] cinit;
+    glob_cfg_t                        glob;
   } bank_t;
 
   // Per-context snapshot taken when a slot opens
   typedef struct packed {
-    gen_t      generation;
-    slot_seq_t slot_seq;
-    glob_cfg_t glob;
-    rnti_t     [NUM_RNTI-1:0] rnti;
-    pbch_cfg_t pbch;
+    gen_t                 generation;
+    slot_seq_t            slot_seq;
+    glob_cfg_t            glob;
+    rnti_t [NUM_RNTI-1:0] rnti;
+    pbch_cfg_t            pbch;
   } slot_cfg_t;
 
   // Job token, carried by every unit of the job pipeline
   typedef struct packed {
-    logic       ctx;
-    job_idx_t   job;
-    desc_idx_t  desc;
-    logic       css;
-    cce_t       cce;
-    al_code_t   al;
-    size_idx_t  size_idx;
-    pay_len_t   a;
-    k_len_t     k;
-    e_len_t     e;
-    n_log_t     n_log;
+    logic               ctx;
+    job_idx_t           job;
+    desc_idx_t          desc;
+    logic               css;
+    cce_t               cce;
+    al_code_t           al;
+    size_idx_t          size_idx;
+    pay_len_t           a;
+    k_len_t             k;
+    e_len_t             e;
+    n_log_t             n_log;
     logic [CINIT_W-1:0] cinit;
-    rnti_mask_t rnti_mask;
-    list_code_e list_code;
-    logic       et_en;
-    logic       pbch;
-    logic [2:0] v;
-    logic       buf_sel;
+    rnti_mask_t         rnti_mask;
+    list_code_e         list_code;
+    logic               et_en;
+    logic               pbch;
+    logic [2:0]         v;
+    logic               buf_sel;
   } job_t;
 
   // Node list entry written by the code constructor
   typedef struct packed {
-    node_type_e kind;
-    logic [3:0] size_log;
+    node_type_e          kind;
+    logic [3:0]          size_log;
     logic [NLOG_MAX-1:0] start;
-    k_len_t     k0;
+    k_len_t              k0;
   } node_t;
 
   // PBCH part of a code constructor buffer, written per job and read by the
@@ -251,23 +251,23 @@ package cmr_pkg;
   } close_kind_e;
 
   typedef struct packed {
-    close_kind_e kind;
-    status_e     status;
-    job_t        job;
-    logic        ctx;
-    slot_seq_t   slot_seq;
-    gen_t        generation;
-    job_idx_t    jobs;
+    close_kind_e           kind;
+    status_e               status;
+    job_t                  job;
+    logic                  ctx;
+    slot_seq_t             slot_seq;
+    gen_t                  generation;
+    job_idx_t              jobs;
     logic [SKIP_CNT_W-1:0] skipped;
     logic [BEAT_CNT_W-1:0] beats;
-    logic        short_slot;
+    logic                  short_slot;
   } close_t;
 
   // Dropped-slot entry kept per context
   typedef struct packed {
-    logic      pending;
-    slot_seq_t first_seq;
-    logic [SEQ_W-1:0] count;
+    logic                  pending;
+    slot_seq_t             first_seq;
+    logic [SEQ_W-1:0]      count;
     logic [BEAT_CNT_W-1:0] beats;
   } overrun_t;
 
@@ -307,10 +307,10 @@ package cmr_pkg;
 
   // Mother code length by the NR rule for downlink control, n_max = 9
   function automatic n_log_t n_log_of(k_len_t k, e_len_t e);
-    logic [3:0] ceil_log_e;
-    logic [3:0] n1;
-    logic [3:0] n2;
-    logic [3:0] n;
+    logic [ 3:0] ceil_log_e;
+    logic [ 3:0] n1;
+    logic [ 3:0] n2;
+    logic [ 3:0] n;
     logic [14:0] e_x8;
     logic [14:0] nine_half;
     logic [12:0] k_x8;
@@ -323,7 +323,7 @@ package cmr_pkg;
     if ((e_x8 <= nine_half) && ((16 * 32'(k)) < (9 * 32'(e)))) n1 = ceil_log_e - 4'd1;
     else n1 = ceil_log_e;
     k_x8 = 13'(k) << 3;
-    n2 = 4'd0;
+    n2   = 4'd0;
     for (int m = 13; m >= 0; m--) begin
       if ({1'b0, k_x8} <= (14'd1 << m)) n2 = 4'(m);
     end
