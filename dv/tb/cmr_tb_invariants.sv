@@ -888,6 +888,9 @@ module cmr_tb_invariants (
       mark(slot, STROBE_OPENED, kind == TYPE_SUMMARY ? "summary" : "job record");
       check_generation(slot, gen, kind == TYPE_SUMMARY ? "summary" : "job record");
       check_order(slot, kind);
+      if (kind != TYPE_SUMMARY && beats[0][59:58] >= STATUS_DEADLINE && beats[0][56])
+        fail($sformatf("retired record of slot %0d job %0d carries INCOMPLETE", slot,
+                       beats[0][23:18]));
       if (kind == TYPE_JOB && beats[0][59:58] == STATUS_DCI) check_dci(slot, gen, tapped, entry);
       if (kind == TYPE_PBCH) check_pbch(slot, gen, tapped, entry);
       if (kind != TYPE_SUMMARY && beats[0][59:58] == STATUS_DEADLINE) check_deadline(slot);
@@ -1214,6 +1217,11 @@ module cmr_tb_invariants (
       fail($sformatf("retired PBCH record of slot %0d carries a mask, metric or cycles", slot));
     if (status == STATUS_NOT_FOUND && beats[1][35:16] != '0)
       fail($sformatf("NOT_FOUND PBCH record of slot %0d carries a metric", slot));
+
+    // A block decoded from incomplete soft bits is never FOUND, even when the
+    // core result passes its CRC (the all-zero CRC input of a missing block does)
+    if (status == STATUS_FOUND && beats[0][56])
+      fail($sformatf("PBCH record of slot %0d is FOUND with INCOMPLETE set", slot));
 
     fits = 0;
     for (int i = 0; i < found_count && !fits; i++) begin

@@ -462,7 +462,8 @@ module tb_top;
     if (kind == 1 && beat == 0) begin
       if (bit_index >= 60) return "TYPE";
       if (bit_index >= 58) return "STATUS";
-      if (bit_index >= 56) return "reserved";
+      if (bit_index == 57) return "reserved";
+      if (bit_index == 56) return "INCOMPLETE";
       if (bit_index >= 40) return "SLOT";
       if (bit_index >= 24) return "GEN";
       if (bit_index >= 18) return "JOB";
@@ -482,7 +483,8 @@ module tb_top;
     if (kind == 3 && beat == 0) begin
       if (bit_index >= 60) return "TYPE";
       if (bit_index >= 58) return "STATUS";
-      if (bit_index >= 56) return "reserved";
+      if (bit_index == 57) return "reserved";
+      if (bit_index == 56) return "INCOMPLETE";
       if (bit_index >= 40) return "SLOT";
       if (bit_index >= 24) return "GEN";
       if (bit_index >= 18) return "JOB";

@@ -24,8 +24,9 @@ BEATS_MAX = (1 << 16) - 1
 
 # (name, high bit, low bit) per beat
 JOB_BEAT0 = [
-    ("TYPE", 63, 60), ("STATUS", 59, 58), ("SLOT", 55, 40), ("GEN", 39, 24),
-    ("JOB", 23, 18), ("DESC", 17, 12), ("CCE", 11, 5), ("AL", 4, 2), ("SIZE", 1, 0),
+    ("TYPE", 63, 60), ("STATUS", 59, 58), ("INCOMPLETE", 56, 56), ("SLOT", 55, 40),
+    ("GEN", 39, 24), ("JOB", 23, 18), ("DESC", 17, 12), ("CCE", 11, 5), ("AL", 4, 2),
+    ("SIZE", 1, 0),
 ]
 JOB_BEAT1 = [
     ("A", 63, 56), ("RIDX", 55, 52), ("RNTI", 51, 36), ("METRIC", 35, 16), ("CYCLES", 15, 0),
@@ -39,8 +40,8 @@ SUMMARY_BEAT1 = [
     ("BEATS", 63, 48), ("SKIPPED", 47, 38), ("PBCHS", 34, 32), ("DROPPED", 31, 16),
 ]
 PBCH_BEAT0 = [
-    ("TYPE", 63, 60), ("STATUS", 59, 58), ("SLOT", 55, 40), ("GEN", 39, 24),
-    ("JOB", 23, 18), ("PDESC", 13, 12), ("CCE", 11, 5), ("V", 2, 0),
+    ("TYPE", 63, 60), ("STATUS", 59, 58), ("INCOMPLETE", 56, 56), ("SLOT", 55, 40),
+    ("GEN", 39, 24), ("JOB", 23, 18), ("PDESC", 13, 12), ("CCE", 11, 5), ("V", 2, 0),
 ]
 PBCH_BEAT1 = [("A", 63, 56), ("LMAX", 53, 52), ("METRIC", 35, 16), ("CYCLES", 15, 0)]
 
@@ -81,10 +82,13 @@ def payload_bits(beats, a):
 
 
 def job_record(slot, gen, job, status, rnti_index=NO_RNTI, rnti=0, metric=0, cycles=0,
-               payload=None):
+               payload=None, incomplete=False):
     """Beats of a job record. job is a slots.Job, status a status code."""
+    if status in (DEADLINE, ABORTED):
+        incomplete = False
     beat0 = pack_fields(JOB_BEAT0, {
-        "TYPE": TYPE_JOB, "STATUS": status, "SLOT": slot & 0xFFFF, "GEN": gen & 0xFFFF,
+        "TYPE": TYPE_JOB, "STATUS": status, "INCOMPLETE": int(incomplete),
+        "SLOT": slot & 0xFFFF, "GEN": gen & 0xFFFF,
         "JOB": job.index, "DESC": job.desc, "CCE": job.cce, "AL": job.al_code,
         "SIZE": job.size_index,
     })
@@ -108,16 +112,20 @@ def reverse32(value):
 
 
 def pbch_record(slot, gen, job, pdesc, cce, v, lmax, status, payload=0, mask=0, metric=0,
-                cycles=0):
+                cycles=0, incomplete=False):
     """Beats of a PBCH record. payload and mask have bit i = a_i; job is an index
-    or a slots.Job."""
+    or a slots.Job. A block decoded from incomplete soft bits is NOT_FOUND
+    whatever the decoder found."""
     index = getattr(job, "index", job)
+    if status in (DEADLINE, ABORTED):
+        mask, cycles, incomplete = 0, 0, False
+    elif incomplete:
+        status = NOT_FOUND
     if status != FOUND:
         payload, metric = 0, 0
-    if status in (DEADLINE, ABORTED):
-        mask, cycles = 0, 0
     beat0 = pack_fields(PBCH_BEAT0, {
-        "TYPE": TYPE_PBCH, "STATUS": status, "SLOT": slot & 0xFFFF, "GEN": gen & 0xFFFF,
+        "TYPE": TYPE_PBCH, "STATUS": status, "INCOMPLETE": int(incomplete),
+        "SLOT": slot & 0xFFFF, "GEN": gen & 0xFFFF,
         "JOB": index, "PDESC": pdesc, "CCE": cce, "V": v,
     })
     beat1 = pack_fields(PBCH_BEAT1, {
@@ -174,7 +182,8 @@ def describe(beats):
         text = (f"job slot {fields['SLOT']} gen {fields['GEN']} job {fields['JOB']} "
                 f"{STATUS_NAMES[fields['STATUS']]} desc {fields['DESC']} cce {fields['CCE']} "
                 f"al {fields['AL']} size {fields['SIZE']} A {fields['A']} ridx {fields['RIDX']} "
-                f"rnti {fields['RNTI']:#06x} metric {fields['METRIC']}")
+                f"rnti {fields['RNTI']:#06x} metric {fields['METRIC']}"
+                + (" incomplete" if fields["INCOMPLETE"] else ""))
     elif fields.get("TYPE") == TYPE_SUMMARY:
         flags = [n.lower() for n in ("ABORTED", "OVERRUN", "SHORT") if fields[n]]
         text = (f"summary slot {fields['SLOT']} gen {fields['GEN']} jobs {fields['JOBS']} "
@@ -187,7 +196,8 @@ def describe(beats):
                 f"{PBCH_STATUS_NAMES[fields['STATUS']]} pdesc {fields['PDESC']} "
                 f"cce {fields['CCE']} v {fields['V']} lmax {fields['LMAX']} "
                 f"metric {fields['METRIC']} payload {fields['PAYLOAD']:#010x} "
-                f"mask {fields['MASK']:#010x}")
+                f"mask {fields['MASK']:#010x}"
+                + (" incomplete" if fields["INCOMPLETE"] else ""))
     else:
         text = f"unknown record type {fields.get('TYPE')}"
     return text

@@ -693,6 +693,16 @@ class Instance:
         soft[: len(written)] = written
         return soft
 
+    @staticmethod
+    def written_beats(slot):
+        """Written length of a slot's packet in beats, final once the slot is frozen."""
+        return len(slot.soft) // SB_PER_BEAT
+
+    def job_complete(self, slot, job):
+        """True when the beat holding the job's last soft bit was written."""
+        last = SB_PER_CCE * job.cce + job.e - 1
+        return last // SB_PER_BEAT < self.written_beats(slot)
+
     def job_outcome(self, slot, job):
         bank = slot.bank
         result = self.decode(self.job_soft_bits(slot, job), {
@@ -721,10 +731,10 @@ class Instance:
         """Primary record and retired alternatives of a PBCH job, and its status."""
         lmax = slot.pbch["lmax"]
 
-        def record(status, payload=0, mask=0, metric=0, cycles=0):
+        def record(status, payload=0, mask=0, metric=0, cycles=0, incomplete=False):
             return records.pbch_record(slot.seq, slot.gen, job.index, job.desc, job.cce, job.v,
                                        lmax, status, payload=payload, mask=mask,
-                                       metric=metric, cycles=cycles)
+                                       metric=metric, cycles=cycles, incomplete=incomplete)
 
         alt = alt2 = None
         if slot.abort_all or 0 <= slot.posted_before_abort <= job.index:
@@ -735,9 +745,11 @@ class Instance:
             primary = record(status)
         else:
             result = self.pbch_outcome(slot, job)
-            status = records.FOUND if result.found else records.NOT_FOUND
+            incomplete = not self.job_complete(slot, job)
+            status = records.FOUND if result.found and not incomplete else records.NOT_FOUND
             primary = record(status, result.payload if result.found else 0,
-                             result.applied_mask, result.metric if result.found else 0, 1)
+                             result.applied_mask, result.metric if result.found else 0, 1,
+                             incomplete)
             if slot.flexible == "abort":
                 alt = record(records.ABORTED)
             elif slot.flexible in ("deadline", "deadline_abort"):
@@ -780,7 +792,8 @@ class Instance:
                 status = records.STATUS_CODES[result["status"]]
                 primary = records.job_record(
                     slot.seq, slot.gen, job, status, result["rnti_index"], result["rnti"],
-                    result["metric"], 1, result["payload"])
+                    result["metric"], 1, result["payload"],
+                    incomplete=not self.job_complete(slot, job))
                 alt = None
                 if slot.flexible == "abort":
                     alt = records.job_record(slot.seq, slot.gen, job, records.ABORTED)

@@ -22,6 +22,7 @@ MODULES = [
     "test_slots",
     "test_pbch",
     "test_pbch_pkg",
+    "test_incomplete",
 ]
 
 
