@@ -180,9 +180,11 @@ class PerfWriter(topvec.Writer):
     #                                      slot's packet to the end of the job record
     #   S name epoch slot limit            cycles from the packet's TLAST to the end
     #                                      of the slot summary
-    #   E name epoch_off epoch_on al limit job records of two runs compared field by
-    #                                      field but CYCLES, and the ratio of their
-    #                                      decode cycles (al -1 for every level)
+    #   E name epoch_off epoch_on al limit job and PBCH records of two runs compared
+    #                                      field by field but CYCLES, and the ratio of
+    #                                      their decode cycles (al an AL code for job
+    #                                      records of that level, -1 for every record,
+    #                                      -2 for PBCH records only)
     #   D                                  every record received goes to received.txt
     # A limit of -1 means the figure has no target.
     def write_all(self, folder, processes):
@@ -588,6 +590,77 @@ def et_dci(processes, slot_count=2, descriptors=12):
     jobs = sum(len(slot.jobs) for slot in writer.model.queues)
     log(f"et_dci: {jobs // 2} jobs per run, lists {[c['cfg']['list'] for c in configs]}")
     writer.perf.append(f"E et_ratio_dci 0 1 -1 {NO_TARGET}")
+    return writer
+
+
+# Known masks of et_pbch, one a slot: none, SFN and half-frame, the same without
+# a_25 (unscrambled bits applied only), and at L_max 64 with a_29 to a_31 too
+ET_PBCH_KNOWN = ((0, PBCH_LMAX), (SFN_MASK, PBCH_LMAX), (SFN_MASK & ~(1 << 25), 0),
+                 (SFN_MASK | 0x7 << 29, 2))
+
+
+def et_pbch(processes, descriptors=12):
+    """Random slots with four PBCH jobs each and real DCIs, early termination off
+    and then, after a reset, on. The blocks sit on separate units. A block is sent
+    wherever no DCI was placed, one in five with a payload that contradicts the
+    known values, and those of the third slot through more noise. The rest of each
+    packet is random."""
+    generator = np.random.default_rng(3141)
+    writer = PerfWriter("et_pbch", {"seed": 37, "backpressure": 20, "watchdog": 800000})
+    configs = []
+    for index, (mask, lmax) in enumerate(ET_PBCH_KNOWN):
+        config = random_config(generator, index == 0)
+        config["cfg"] = {"list": int(generator.choice((2, 4, 8))), "mu": 0, "et": 0}
+        for desc in config["desc"]:
+            if desc["index"] >= descriptors:
+                desc["valid"] = 0
+        units = generator.choice(slots.PBCH_CCE_MAX // PBCH_UNITS + 1, slots.NUM_PBCH,
+                                 replace=False)
+        descs = [(pdesc, 1, int(unit) * PBCH_UNITS, int(generator.integers(0, 8)))
+                 for pdesc, unit in enumerate(units)]
+        config["pbch"] = pbch_config(int(generator.integers(0, slots.NID_MAX + 1)), lmax, mask,
+                                     int(generator.integers(0, 1 << 32)), descs)
+        configs.append(config)
+    packets = []
+    for run, et in enumerate((0, 1)):
+        if run:
+            writer.reset({"gap": 100, "wait": "all", "length": 8})
+        for index, config in enumerate(configs):
+            config = dict(config, cfg=dict(config["cfg"], et=et))
+            writer.config(config)
+            writer.strobe({"gap": 300, "wait": "all", "delay": 4})
+            if run == 0:
+                start = len(writer.blocks)
+                dcis = packet_dcis(writer, generator)
+                placed = []
+                beats = topvec.packet_soft_bits(writer.model.active, {
+                    "cces": 96, "content": "random", "dcis": dcis}, f"et_pbch/slot{index}",
+                    placed)
+                soft = np.array([value for beat in beats for value in slots.unpack_beat(beat)],
+                                dtype=np.int64)
+                used = np.zeros(slots.MAX_CCE, dtype=bool)
+                for dci in dcis:
+                    used[dci["cce"]:dci["cce"] + dci["al"]] = True
+                place_pbch(writer, soft, generator, snr_db=-3.0 if index == 2 else 1.0,
+                           used=used, agree=0.8)
+                blocks = [block[2:] for block in writer.blocks[start:]]
+                packets.append((soft, placed, blocks))
+            soft, placed, blocks = packets[index]
+            writer.sent += [(writer.model.epoch, writer.model.seq, payload, rnti)
+                            for payload, rnti in placed]
+            if run:
+                writer.blocks += [(writer.model.epoch, writer.model.seq) + block
+                                  for block in blocks]
+            writer.raw_packet(soft)
+    slots_run = writer.model.queues[:len(configs)]
+    jobs = sum(len(slot.jobs) for slot in slots_run)
+    found = sum(1 for slot in slots_run for record in writer.model.slot_records(slot)
+                if record.job and records.unpack(record.beats)["TYPE"] == PBCH_TYPE
+                and records.unpack(record.beats)["STATUS"] == PBCH_FOUND)
+    log(f"et_pbch: {jobs} jobs per run, {len(configs) * slots.NUM_PBCH} of them PBCH, "
+        f"{found} blocks found, lists {[c['cfg']['list'] for c in configs]}")
+    writer.perf += [f"E et_ratio_pbch_slots 0 1 -1 {NO_TARGET}",
+                    f"E et_ratio_pbch_jobs 0 1 -2 {NO_TARGET}"]
     return writer
 
 
@@ -1046,13 +1119,14 @@ SCENARIOS = {
     "et_noise": et_noise,
     "et_first_crc": et_first_crc,
     "et_dci": et_dci,
+    "et_pbch": et_pbch,
     "reconfig": reconfig,
     "reconfig_full_a": reconfig_full_a,
     "reconfig_full_b": reconfig_full_b,
     "bler_subset": bler_subset,
 }
 DEFAULT = ["latency", "slot", "pbch_latency", "pbch_slot", "et_noise", "et_first_crc", "et_dci",
-           "reconfig", "bler_subset"]
+           "et_pbch", "reconfig", "bler_subset"]
 
 
 def main(argv=None):

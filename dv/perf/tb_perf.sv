@@ -8,6 +8,9 @@ module tb_perf;
   localparam int unsigned MAX_RUN_RECORDS = 4096;
   localparam longint unsigned SUMMARY_JOB = 64'hFFFF;
 
+  // AL field of an early-termination request that selects PBCH records
+  localparam int ET_PBCH_ONLY = -2;
+
   // Measurement requests from perf.txt
   typedef enum int {
     ITEM_LATENCY,
@@ -44,7 +47,8 @@ module tb_perf;
   int packet_slot = 0;
   int packet_beats = 0;
 
-  // Job records per epoch, in arrival order, for the early-termination comparison
+  // Job and PBCH records per epoch, in arrival order, for the early-termination
+  // comparison
   logic [63:0] run_beat0[2][MAX_RUN_RECORDS];
   logic [63:0] run_beat1[2][MAX_RUN_RECORDS];
   logic [63:0] run_payload[2][MAX_RUN_RECORDS][3];
@@ -174,12 +178,11 @@ module tb_perf;
     int kind;
     slot = int'(received[0][55:40]);
     kind = int'(received[0][63:60]);
-    if (kind == 3) begin
-      record_time[key(epoch, slot, received[0][23:18])] = player.cycle;
-    end else if (kind == 1) begin
+    if (kind == 1 || kind == 3) begin
       record_time[key(epoch, slot, received[0][23:18])] = player.cycle;
       if (keep_runs && epoch < 2 && run_count[epoch] == MAX_RUN_RECORDS)
-        $display("TEST FAILED: more than %0d job records in run %0d", MAX_RUN_RECORDS, epoch);
+        $display("TEST FAILED: more than %0d job and PBCH records in run %0d", MAX_RUN_RECORDS,
+                 epoch);
       else if (keep_runs && epoch < 2) begin
         run_beat0[epoch][run_count[epoch]] = received[0];
         run_beat1[epoch][run_count[epoch]] = received[1];
@@ -250,7 +253,7 @@ module tb_perf;
     off = item_epoch[i];
     on = item_other[i];
     if (off > 1 || on > 1 || run_count[off] == 0 || run_count[off] != run_count[on]) begin
-      $display("TEST FAILED: early-termination runs %0d and %0d hold %0d and %0d job records",
+      $display("TEST FAILED: early-termination runs %0d and %0d hold %0d and %0d records",
                off, on, off < 2 ? run_count[off] : -1, on < 2 ? run_count[on] : -1);
       return;
     end
@@ -269,14 +272,17 @@ module tb_perf;
           $display("  record %0d differs beyond CYCLES: %016h %016h against %016h %016h", r,
                    run_beat0[off][r], run_beat1[off][r], run_beat0[on][r], run_beat1[on][r]);
       end
-      if (item_al[i] >= 0 && run_beat0[off][r][4:2] != item_al[i]) continue;
+      if (item_al[i] >= 0 && (run_beat0[off][r][63:60] != 4'd1 ||
+                              run_beat0[off][r][4:2] != item_al[i]))
+        continue;
+      if (item_al[i] == ET_PBCH_ONLY && run_beat0[off][r][63:60] != 4'd3) continue;
       if (run_beat0[off][r][59:58] > 1) continue;
       cycles_off += run_beat1[off][r][15:0];
       cycles_on += run_beat1[on][r][15:0];
       jobs++;
     end
     if (wrong > 0) begin
-      $display("TEST FAILED: %0d job records differ between early termination off and on",
+      $display("TEST FAILED: %0d records differ between early termination off and on",
                wrong);
       return;
     end
