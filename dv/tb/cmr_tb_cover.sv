@@ -126,6 +126,9 @@ module cmr_tb_cover (
   int unsigned hits_pbch_full_mask = 0;
   int unsigned hits_full_list_pbch = 0;
   int unsigned hits_dci_and_pbch = 0;
+  int unsigned hits_incomplete_pbch = 0;
+  int unsigned hits_incomplete_job = 0;
+  int unsigned hits_incomplete_dci = 0;
 
   initial
     for (int t = 0; t < SLOTS_KEPT; t++) begin
@@ -206,6 +209,11 @@ module cmr_tb_cover (
     if (pbch_record && done_mask[6] && done_mask[5]) hits_pbch_full_mask++;
     if (full_list_pbch) hits_full_list_pbch++;
     if (dci_and_pbch) hits_dci_and_pbch++;
+    if (pbch_record && done_beat0[56]) hits_incomplete_pbch++;
+    if (record_done && done_beat0[63:60] == 4'd1 && done_beat0[56]) begin
+      hits_incomplete_job++;
+      if (done_beat0[59:58] == 2'd0) hits_incomplete_dci++;
+    end
     if (pbch_record) begin
       pbch_per_slot[done_slot]++;
       if (done_beat0[59:58] == 2'd0) found_per_slot[done_slot]++;
@@ -232,6 +240,14 @@ module cmr_tb_cover (
         hits_pbch_full_mask,
         hits_full_list_pbch,
         hits_dci_and_pbch
+    );
+
+  final
+    $display(
+        "INCOMPLETE cover: %0d PBCH records, %0d job records, %0d of them DCI",
+        hits_incomplete_pbch,
+        hits_incomplete_job,
+        hits_incomplete_dci
     );
 
   final

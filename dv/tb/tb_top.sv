@@ -1083,6 +1083,10 @@ module tb_top;
       fail("no slot with both a DCI and a PBCH block found");
     if ((covers_required & 4096) && cover_points.hits_pbch_not_found == 0)
       fail("no PBCH record NOT_FOUND");
+    if ((covers_required & 8192) && cover_points.hits_incomplete_pbch == 0)
+      fail("no PBCH record with INCOMPLETE set");
+    if ((covers_required & 16384) && cover_points.hits_incomplete_dci == 0)
+      fail("no DCI record with INCOMPLETE set");
     $display("TEST PASSED");
     $finish;
   end
