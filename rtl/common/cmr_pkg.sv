@@ -18,6 +18,7 @@ package cmr_pkg;
   localparam int unsigned SB_PER_BEAT = 8;
   localparam int unsigned MAX_BEATS = 1296;
   localparam int unsigned MAX_SB = 10368;
+  localparam int unsigned BEAT_PTR_W = $clog2(MAX_BEATS + 1);
   localparam int unsigned SB_IDX_W = 14;
   localparam int unsigned TUSER_W = 5;
   localparam int unsigned TAG_W = 4;
@@ -77,6 +78,10 @@ package cmr_pkg;
   localparam int unsigned PBCH_CCE_MAX = 88;
   localparam int unsigned PBCH_CHIPS = 116;
   localparam int unsigned PBCH_REC_BEATS = 3;
+
+  // SFN bits a_25 (third LSB) and a_26 (second LSB), which give v' = 2 a_25 + a_26
+  localparam int unsigned PBCH_SFN_THIRD_LSB = 25;
+  localparam int unsigned PBCH_SFN_SECOND_LSB = 26;
 
   typedef logic [5:0] job_idx_t;
   typedef logic [5:0] desc_idx_t;
@@ -284,6 +289,16 @@ package cmr_pkg;
   // Aggregation level from its code
   function automatic logic [4:0] al_from_code(al_code_t code);
     return 5'd1 << code;
+  endfunction
+
+  // Beat that holds a job's last soft bit, 108 (CCE + AL) - 1
+  function automatic logic [BEAT_PTR_W-1:0] last_beat_of(cce_t cce, al_code_t al);
+    logic [7:0] cce_end;
+    logic [SB_IDX_W-1:0] last_sb;
+    cce_end = 8'(cce) + 8'(al_from_code(al));
+    last_sb = (SB_IDX_W'(cce_end) << 6) + (SB_IDX_W'(cce_end) << 5) + (SB_IDX_W'(cce_end) << 3) +
+        (SB_IDX_W'(cce_end) << 2) - SB_IDX_W'(1);
+    return BEAT_PTR_W'(last_sb >> 3);
   endfunction
 
   function automatic int unsigned list_size(list_code_e code);
