@@ -463,7 +463,8 @@ module tb_top;
     if (kind == 1 && beat == 0) begin
       if (bit_index >= 60) return "TYPE";
       if (bit_index >= 58) return "STATUS";
-      if (bit_index >= 56) return "reserved";
+      if (bit_index == 57) return "reserved";
+      if (bit_index == 56) return "INCOMPLETE";
       if (bit_index >= 40) return "SLOT";
       if (bit_index >= 24) return "GEN";
       if (bit_index >= 18) return "JOB";
@@ -483,7 +484,8 @@ module tb_top;
     if (kind == 3 && beat == 0) begin
       if (bit_index >= 60) return "TYPE";
       if (bit_index >= 58) return "STATUS";
-      if (bit_index >= 56) return "reserved";
+      if (bit_index == 57) return "reserved";
+      if (bit_index == 56) return "INCOMPLETE";
       if (bit_index >= 40) return "SLOT";
       if (bit_index >= 24) return "GEN";
       if (bit_index >= 18) return "JOB";
@@ -1086,6 +1088,10 @@ module tb_top;
       fail("no slot with both a DCI and a PBCH block found");
     if ((covers_required & 4096) && cover_points.hits_pbch_not_found == 0)
       fail("no PBCH record NOT_FOUND");
+    if ((covers_required & 8192) && cover_points.hits_incomplete_pbch == 0)
+      fail("no PBCH record with INCOMPLETE set");
+    if ((covers_required & 16384) && cover_points.hits_incomplete_dci == 0)
+      fail("no DCI record with INCOMPLETE set");
     $display("TEST PASSED");
     $finish;
   end
