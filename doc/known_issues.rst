@@ -141,14 +141,14 @@ Weaknesses
   block for any decided bits. The float baseline and the fixed-point model
   share the function that forms the transmitted known values, which is checked
   against the encoder, not against a second implementation.
-* A PBCH job with no known bits whose soft bits are all zero is reported
-  FOUND. With every LLR at zero the decoder settles on the all-zero CRC input,
-  which passes CRC24C because the PBCH CRC has no leading ones and no RNTI,
-  and the record carries the payload that descrambling gives it (it depends
-  only on N_ID and L_max). A host cannot tell such a record from a block that was sent, for
-  example for an SS/PBCH block that was not transmitted or a packet that ended
-  early. ``pbch_full_list`` expects it from the model, as the specification
-  gives it.
+* A PBCH job with no known bits whose soft bits were all written as zero is
+  reported FOUND. With every LLR at zero the decoder settles on the all-zero
+  CRC input, which passes CRC24C because the PBCH CRC has no leading ones and no
+  RNTI, and the record carries the payload that descrambling gives it (it
+  depends only on N_ID and L_max). Soft bits that were never written no longer
+  lead there, because such a block is reported NOT_FOUND with INCOMPLETE set,
+  but a host that sends zeros for an SS/PBCH block that was not transmitted
+  cannot tell the record from a block that was sent.
 * The instance testbench's CRC check of FOUND PBCH records computes the
   Gold sequence and CRC24C itself and compares them with py3gpp's once per
   run, but takes the payload interleaving G from the model through
@@ -175,16 +175,19 @@ Weaknesses
   tied off in 80 s (``formal/run_formal.py --only tracker_spacing``). The
   channel words are free inputs, so a flip adds no value that they do not
   already take, but the flip registers themselves are not in that proof.
-* The PBCH error-rate figures come from the PBCH half of ``make bler``
-  (``dv/bler/run_bler.py --only pbch``). The DCI points of ``make bler`` were
-  not run again on this release's RTL. Both PBCH points are at L_max 8 with known values that agree
-  with the payload, and each SNR point comes from one scan of the baseline,
-  about 50 block errors deep, with no estimate of its spread. The generators of
-  both error-rate suites start one process per CPU.
-* No early-termination test has PBCH jobs: ``et_noise`` and ``et_dci`` run
-  PDCCH jobs only, so the rule that a PBCH record is the same with early
-  termination on or off is checked only by the SCL unit test ``pbch_et`` and
-  the model.
+* The error-rate figures of ``make bler`` (both halves) were measured on the
+  RTL of release 1.1 as it landed, before the read wait state, the expansion
+  restructure and the INCOMPLETE bit of this sign-off. None of these changes
+  the decoding of a complete packet, and the chip pick that moved into a shared
+  function was compared with both old forms for every input by a SAT proof that
+  is not committed, but the figures were not measured again on the final RTL.
+  Both PBCH points are at L_max 8 with known values that agree with the
+  payload, and each SNR point comes from one scan of the baseline, about 50
+  block errors deep, with no estimate of its spread. The generators of both
+  error-rate suites start one process per CPU.
+* The early-termination comparison with PBCH jobs (``et_pbch``) runs four
+  slots per mode, 54 records of which 16 are PBCH records, so its cycle ratio
+  is a small sample.
 * Mutant row 15 follows its line in ``cmr_code_crc_table`` to the stage that
   the PBCH path inserted, where the same sum is now guarded by
   ``cut_valid_r``. The operator and the fault are the same. Row 41 is waived:
@@ -204,3 +207,26 @@ Weaknesses
   cycle. This costs one cycle of preparation per strobe, and with V = 1 a job
   that the rule would let start in that cycle waits and is retired instead.
   The unit tests do not check V = 1 with rate recovery freed in that cycle.
+* A read takes three cycles (setup, one wait state and the completing cycle),
+  because the address is decoded at the end of the setup phase and the read
+  data is loaded from that decode. Writes keep no wait state.
+* The INCOMPLETE bit is checked at the ports only against the model's records.
+  The invariant checker does not see the soft-bit stream's written length, so
+  it only refuses the bit on a FOUND PBCH record and on DEADLINE and ABORTED
+  records. Incomplete slots come from directed cases only, because the
+  reconfiguration stress always sends whole packets. In
+  ``incomplete_retired`` the deadline part accepts DEADLINE from any job on,
+  because the specification leaves the start cycles to the design.
+* The result unit compares a job's last beat with its bank's written length
+  when it takes the core's result, which is exact only because a job starts
+  after its soft bits are written or the length is frozen, and a context is
+  not released before its summary. ``a_incomplete_settled`` checks this in
+  simulation only. No proof covers it.
+* The expansion's skip decision moved to stage 1. The new expansion was
+  compared with the release 1.1 one cycle by cycle under random traffic in a
+  harness that is not committed (four seeds of 20,000 walks, no difference),
+  and a formal comparison at a small size had no answer after 3,000 s. The
+  expansion proofs of ``make formal`` and the scheduler tests pass on it.
+* ``make lint`` reads the RTL only. The checkers of ``dv/sva`` and the proof
+  harnesses of ``formal/`` are compiled by the simulators and by the proofs,
+  but no lint runs over them.
