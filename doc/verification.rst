@@ -34,7 +34,8 @@ testbench has a cycle watchdog that fails the test.
 Suite               What it covers
 =================== =========================================================
 dv/unit/regs        register map, reset values, PSLVERR rules, commit timing,
-                    PBCH fields, PBCHS counter and PBCH interrupt cause
+                    read wait state and read timing, PBCH fields, PBCHS
+                    counter and PBCH interrupt cause
 dv/unit/sched       expansion, merging, issue order, deadline, abort, overrun
 dv/unit/softbit     stream framing, discards, read stream behind the writer
 dv/unit/rate        descrambling, combining, puncturing, shortening, PBCH
@@ -297,6 +298,16 @@ Test                 What it does                                               
                      and one that retires a suffix of a slot's jobs
 ==================== ============================================================== ==========
 
+The INCOMPLETE rule is checked against the model by the top-level cases
+``pbch_end_before``, ``pbch_end_inside``, ``pbch_end_at_block``,
+``pbch_short_slot``, ``pbch_no_packet``, ``incomplete_example``,
+``incomplete_wait`` and ``incomplete_retired``, by the model tests of
+``test_incomplete.py``, and in the units by ``incomplete`` and
+``incomplete_backpressure`` of ``dv/unit/result`` and ``incomplete`` of
+``dv/unit/softbit``. ``et_pbch`` in ``dv/perf`` runs random slots with four
+PBCH jobs each and real DCIs with early termination on and off and compares
+every record field but CYCLES.
+
 Each of them sets a ``covers`` mask, so that it fails when a cover point that
 it exists for is not hit: a block found at every L_max, a full list with four
 PBCH jobs, a PBCH record retired by the deadline or by ABORT, a partly applied
@@ -420,7 +431,13 @@ expansion cycles) in the scheduler proof, four jobs and one descriptor in its
 bounded task, and an eight-beat FIFO in the result proof. The scheduler proof
 draws DCI sizes from (0, 20, 72, 140), CCE offsets from 0 to 3 and counts
 generations modulo four, which still tells apart the at most two slots in
-flight. Descriptors, timing and backpressure are otherwise free.
+flight. Descriptors, timing and backpressure are otherwise free. The deadline
+and the queue of prepared jobs waiting for their core start come from shared
+modules in ``dv/sva`` (``cmr_sched_deadline_track``, with a five-bit count in
+the proof and the full width in ``cmr_sched_sva``, and
+``cmr_sched_prep_track``), which the scheduler checker and the scheduler proof
+both instantiate. Both check DEADLINE retirements where the sequencer pushes
+them into the close queue (``s_deadline_retire`` and ``f_deadline_retire``).
 
 The same properties run in simulation as concurrent SVA in the checker modules
 of ``dv/sva``, which are bound into ``cmr_regs``, ``cmr_sched``,
@@ -526,10 +543,10 @@ instantiates those units.
      - 4 jobs, 2 descriptors
      - unbounded
      - pass
-   * - The active bank and generation change only after an accepting strobe, the generation by one
+   * - The active bank and generation change only after an accepting strobe, the generation by one. PREADY is low exactly in each read's wait state, and PSLVERR and read data appear only where a transfer completes
      - register file
      - full size
-     - unbounded (2-step induction)
+     - unbounded (3-step induction)
      - pass
    * - Records enter the FIFO whole, with room for every beat and TLAST on the last beat only
      - result unit
@@ -671,8 +688,9 @@ depth 6:
   most one event is queued at a time.
 
 The same invariants run in simulation in ``dv/sva/cmr_scl_progress_inv_sva.sv``,
-which is bound into ``cmr_scl_core`` and keeps its own copy of the phase and
-decision counters. The proof also maps the tracker's event queue to flops before
+which is bound into ``cmr_scl_core``. The phase and decision counters are one
+module, ``dv/sva/cmr_scl_progress_track.sv``, which this checker,
+``cmr_scl_progress_sva`` and the proof harness all instantiate. The proof also maps the tracker's event queue to flops before
 the unused logic is swept, so that only the bit counts of its entries stay in
 the proof. Both read registers of the controller, node unit, sorter and tracker
 by name, so a renamed register or a stage added to the schedule (for example a
