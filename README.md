@@ -48,7 +48,7 @@ has not been obtained, are listed in `doc/known_issues.rst`.
   eight RNTIs, four DCI sizes, two scrambling seeds, list size, numerology,
   early-termination enable, deadline guard), commit at the slot strobe with a
   generation counter, cancel, abort, counters and interrupts. Read data and
-  PSLVERR come from registers, with no wait states.
+  PSLVERR come from registers. Writes have no wait state and reads exactly one.
 - Soft-bit input with slot tags: late, early, duplicate and broken packets are
   discarded or held without shifting later slots. An early first beat waits in
   a one-beat hold, so ready depends on registers only.
@@ -63,7 +63,9 @@ has not been obtained, are listed in `doc/known_issues.rst`.
   normalization) and CRC tracker (per-path syndrome, RNTI hypotheses, early
   termination with bit-identical records).
 - Job records and slot summaries, including separate overrun summaries for runs
-  of dropped slots, and abort with a status on every job.
+  of dropped slots, and abort with a status on every job. A record says when
+  the job's soft bits were not all written because its packet ended early, and
+  such a PBCH block is never reported found.
 - PBCH decoding (TS 38.212 section 7.1): four PBCH descriptors per bank, N_ID
   and L_max, PBCH jobs appended after the UE-specific pass with their list
   entries reserved, the second descrambling from chip 864 v, known bits frozen
@@ -123,7 +125,8 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Slot of 40 jobs, N = 512, L = 8, early termination off, last soft bit to summary | 29,919 cycles | at most 45,000 | `make test` (dv/perf, slot) |
 | Early termination, mean decode cycles on / off, noise-only jobs, A = 40, AL 8 and 16 | 0.940 | at most 0.60, **missed** | `make test` (dv/perf, et_noise) |
 | Early termination on and off, every record field but CYCLES, random slots with real DCIs | identical (cycle ratio 0.936) | identical | `make test` (dv/perf, et_dci) |
-| Block error rate against the floating-point CA-SCL L = 8, A = 40, 5,000 realizations, AL 8 at -7.3 dB / AL 16 at -10.4 dB (baseline 1.10e-2 / 1.16e-2) | 1.07 / 1.05 times (1.18e-2 / 1.22e-2) | at most 1.3 times | `make bler`, on the RTL of release 1.0 and not run again since |
+| The same with four PBCH jobs in each slot (no known bits, SFN and half-frame known, partial mask, L_max 64 with a_29 to a_31) and real DCIs | identical (cycle ratio 0.947 over 54 records, 0.962 over the 16 PBCH records) | identical | `make test` (dv/perf, et_pbch) |
+| Block error rate against the floating-point CA-SCL L = 8, A = 40, 5,000 realizations, AL 8 at -7.3 dB / AL 16 at -10.4 dB (baseline 1.10e-2 / 1.16e-2) | 1.07 / 1.05 times (59 / 61 block errors, 1.18e-2 / 1.22e-2) | at most 1.3 times | `make bler JOBS=3`, on the RTL of release 1.1 as it landed, before the sign-off changes (see the known issues), 60 minutes for both halves on a machine at load 22 to 40 on 8 cores |
 | Reconfiguration: 200 commits and 20 aborts under traffic, no record lost, duplicated or under the wrong generation | passed | as stated | `make perf-full` |
 | SCL core cycles, (N, K) = (512, 64) / (512, 164), L = 8, early termination off | 498 / 790 | at most 650 / 800 | `make test` (dv/unit/scl, budget) |
 | SCL core cycles on a PBCH job, L = 8, early termination off, no known bits / SFN and half-frame known / all 32 known | 469 / 464 / 303 | within the (512, 64) budget of 650 | `make test` (dv/unit/scl, pbch_budget) |
@@ -131,7 +134,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | The same with the SFN and half-frame bits known | 579 / 481 cycles | at most 1,000 | `make test` (dv/perf, pbch_latency) |
 | DCI latency, CSS AL 8 at CCE 0, in a slot that also holds four PBCH jobs | 517 cycles | at most 1,000 | `make test` (dv/perf, pbch_latency) |
 | Slot of 4 PBCH and 36 PDCCH jobs, N = 512, L = 8, early termination off, TLAST to summary: 36 pairs / 40 pairs with 4 skipped | 26,498 / 28,749 cycles | at most 45,000 | `make test` (dv/perf, pbch_slot) |
-| PBCH error rate against the floating-point CA-SCL L = 8 with known bits frozen at their values, 5,000 realizations, L_max 8: no known bits at -7.9 dB / SFN and half-frame bits known at -8.8 dB (baseline 1.04e-2 / 1.02e-2) | 1.04 / 1.08 times (54 / 55 block errors) | at most 1.3 times | the PBCH half of `make bler` (`dv/bler/run_bler.py --sim event --only pbch`, 2,405 s on three jobs of a shared machine) |
+| PBCH error rate against the floating-point CA-SCL L = 8 with known bits frozen at their values, 5,000 realizations, L_max 8: no known bits at -7.9 dB / SFN and half-frame bits known at -8.8 dB (baseline 1.04e-2 / 1.02e-2) | 1.04 / 1.08 times (54 / 55 block errors) | at most 1.3 times | the PBCH half of the same `make bler JOBS=3` run |
 | Rate recovery, last soft bit written to its LLR buffer done, N = 512 | 6 to 7 cycles | at most 16 | `make test` (dv/unit/rate, cycles) |
 | Rate recovery cycles of a PBCH job against an AL 8 PDCCH job at the same CCE | equal in 21 of 21 pairs | no extra cycles | `make test` (dv/unit/rate, pbch_cycles) |
 | Code constructor cycles per job, N = 512 | 108 to 109 | at most 120 | `make test` (dv/unit/code, cycles) |
