@@ -20,16 +20,6 @@ Missed targets
   path at the parity node that holds CRC rows 2 to 7, near the end of the
   decode. No exact rule can stop a list before its CRC checks, so the target
   cannot be met while outputs stay bit-identical.
-* Synthesis netlist timing of the instance. The routed instance meets 2.5 ns
-  at both corners (``make pnr``, worst setup +235.3 ps at WC), but the netlist
-  that synthesis writes for it misses by 80.3 ps at 83 endpoints (``make
-  pnr``, synthesis step, the same script as ``make synth``): one from
-  ``i_paddr`` into the APB read data register, whose read multiplexer grew
-  with the PBCH words, and 82 in the scheduler's expansion from the stage-2
-  skip flag into the job list (-38.6 ps). Layout's repair closes both. On
-  release 1.0 the same script missed by 84.4 ps on the scheduler's summary
-  take instead, so the netlist slack of these paths moves by tens of ps
-  between runs, and they should be shortened in the RTL.
 * Equivalence of the routed instance (``make pnr``). The whole instance is
   laid out with every net routed, no router DRC violation and no negative
   setup or hold slack at WC and BC, and the synthesized instance passes both
@@ -230,3 +220,8 @@ Weaknesses
 * ``make lint`` reads the RTL only. The checkers of ``dv/sva`` and the proof
   harnesses of ``formal/`` are compiled by the simulators and by the proofs,
   but no lint runs over them.
+* The worst netlist path of the instance is the scheduler's summary take, from
+  the head of the close queue into the summary beat and spill counters, 35
+  cells deep, at +67.7 ps (``make synth``). The same path missed by 84.4 ps on
+  release 1.0 under the same script, so its netlist slack moves by tens of ps
+  between runs and small changes of the surrounding logic.
