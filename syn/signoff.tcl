@@ -39,7 +39,11 @@ foreach corner $::env(CORNERS) {
 # A port that lacks a minimum or a maximum delay would go untimed. Ports
 # that nothing inside reads or drives have no path and are only listed.
 set block [ord::get_db_block]
-set clock_ports [get_ports [get_property [all_clocks] sources]]
+set clock_sources {}
+foreach clock [all_clocks] {
+  lappend clock_sources {*}[get_property $clock sources]
+}
+set clock_ports [get_ports $clock_sources]
 # An output that only a tie cell drives is a constant with no path, so it is
 # listed apart as well.
 proc driven_by_tie { net } {
