@@ -98,15 +98,71 @@ fill cells in place.
 Constraints
 -----------
 
-The constraints are those of synthesis (see the synthesis page). One addition
-concerns the reset. ``o_pready``, ``o_pslverr``, ``o_irq``, ``o_res_tvalid``
-and ``o_sb_tready`` must be low in the first cycle of a reset, so ``i_rst_n``
-reaches them through one gate. The reset comes from a synchronizer on our own
-clock and the outputs are sampled by neighbours on it, so this is a true
-single-cycle path. It keeps the port budgets (1,000 ps for the gate and its
-wires) and gets no exception. It has a path group of its own
-(``reset_gating``) so that the reports show it apart. There is no false path,
-multicycle path or clock uncertainty.
+The constraints are those of synthesis (see the synthesis page). Two points
+concern layout.
+
+The port delays count from a virtual clock (``i_clk_ports``) with the period of
+``i_clk`` and a source latency of 445 ps, the insertion delay of our own clock
+tree. The blocks around the instance hang on the same tree, so a neighbour's
+register launches and captures about as late as ours. The flow propagates every
+clock after the clock tree stage, and a propagated clock drops its network
+latency, so the figure is set as a source latency, which stays. Before the
+tree, ``i_clk`` carries the same 445 ps as ideal latency, so floorplan and
+placement see the same relation at the ports as the later stages do.
+
+The first constraints timed the ports against ``i_clk`` itself. Once the tree
+was built, our registers took the clock about 400 ps after its root while the
+port delays still counted from the root. A minimum input delay of 0 then stood
+for a neighbour that launches 400 ps ahead of our registers, which no neighbour
+on the tree does, and hold repair buffered every input path. We measured both
+constraints on one netlist of the instance (RTL of release 1.1), synthesized
+under the first constraints by the script of ``make synth`` with four threads.
+Each run took that netlist through the flow's ``cts`` target, started as the
+layout step of ``make pnr`` starts the flow (our netlist and
+``syn/cmr_top.sdc`` in place of the flow's synthesis) but stopped after the
+clock tree stage, with four threads. The counts are read from the log of that
+stage:
+
+===================================== ==================== ====================
+Figure after the clock tree stage     Ports on ``i_clk``   Ports on
+                                                           ``i_clk_ports``
+===================================== ==================== ====================
+Endpoints with hold violations        4,223                78
+before repair
+Worst hold slack before repair (ps)   -376.8, at a soft-   -87.7, at
+                                      bit input register   ``o_pready``
+                                      (``hold_data_r[8]``)
+Hold buffers inserted                 11,308               514
+===================================== ==================== ====================
+
+The clock tree stage of the first run reported a latency of 425.8 to
+464.7 ps to the register and macro clock pins at the slow corner (WC), and
+445 ps is the middle of that range. After repair that tree gives 398.8 to
+464.7 ps at WC and 230.3 to 292.8 ps at the fast corner (BC), read with the
+flow's timing of the placed design (rising edge). The second run placed the
+cells a little differently, and its tree gives 447.1 to 502.8 ps at WC and
+262.6 to 310.8 ps at BC, so the figure is about 30 ps short of it at WC. We
+take the slow corner's figure because setup binds there and repair works
+there. One figure cannot follow both corners, so at BC an input's minimum
+delay counts from a launch about 170 ps later than that of a neighbour on the
+tree, and an output's from a capture about as much later. The hold check of
+the inputs at BC is thus loose by about 170 ps against such a neighbour, and
+that of the outputs strict by as much, which is where the remaining hold
+buffers go (the worst endpoint before repair was ``o_pready``). After repair
+the second run has no negative setup or hold slack at either corner in the
+timing of the placed design.
+
+A unit laid out alone gets the same 445 ps, which is what its neighbours in the
+instance see, although its own tree is shallower.
+
+The reset gating is a true single-cycle path. ``o_pready``, ``o_pslverr``,
+``o_irq``, ``o_res_tvalid`` and ``o_sb_tready`` must be low in the first cycle
+of a reset, so ``i_rst_n`` reaches them through one gate. The reset comes from
+a synchronizer on our own clock and the outputs are sampled by neighbours on
+it. The path keeps the port budgets (1,000 ps for the gate and its wires) and
+gets no exception. It has a path group of its own (``reset_gating``) so that
+the reports show it apart. There is no false path, multicycle path or clock
+uncertainty.
 
 Sign-off rules
 --------------

@@ -69,10 +69,15 @@ loads in fF, the units of the ASAP7 libraries.
 Constraint                   Value             Reason
 ============================ ================= ===============================
 clock ``i_clk``              2,500 ps          the stated 400 MHz clock
+ideal latency of ``i_clk``   445 ps            the depth of our clock tree at
+                                               the slow corner, until layout
+                                               builds it
+virtual clock                2,500 ps, source  the clock of the neighbours'
+``i_clk_ports``              latency 445 ps    registers, on the same tree
 input delay, maximum         750 ps            30% of the period for the
                                                driving block, 70% for ours
-input delay, minimum         0 ps              a neighbour flop on the same
-                                               clock tree with no logic
+input delay, minimum         0 ps              a neighbour register on the
+                                               same clock tree with no logic
 output delay, maximum        750 ps            30% for the receiving block
 output delay, minimum        0 ps              as for inputs
 input drive                  ``BUFx2``         a plain buffer in the
@@ -81,12 +86,21 @@ output load                  4 fF              a short wire and a few gate
                                                inputs
 ============================ ================= ===============================
 
-The delays apply to every port but the clock, ``i_rst_n`` included. The reset
-is synchronous, so it reaches the registers through their data pins and is a
-timed input like any other. There is no clock uncertainty, false path,
-multicycle path or delay limit. The instance has one clock, every path is a
-single-cycle path, and layout adds the margin for the clock tree from its own
-propagated clock.
+The port delays count from ``i_clk_ports`` and apply to every port but the
+clock, ``i_rst_n`` included. The reset is synchronous, so it reaches the
+registers through their data pins and is a timed input like any other. The
+blocks around the instance hang on our clock tree, so their registers see the
+clock edge as late as ours, and a port budget counts from that edge. We give
+the virtual clock the insertion delay of the tree as source latency, which the
+layout flow keeps after it propagates the clocks, and ``i_clk`` the same figure
+as ideal latency. Synthesis and placement, before the tree, then see the same
+relation at the ports as the stages after it. Note that synthesis then takes
+the given latency in place of its own estimate of the tree, so its estimate
+charges no skew between registers. The figure was measured at the slow corner
+in layout (see the layout page), and the fast corner's tree is about 170 ps
+faster. There is no clock uncertainty, false path, multicycle path or delay
+limit. The instance has one real clock, every path is a single-cycle path, and
+layout takes the skew of the tree from its own propagated clock.
 
 A unit that is synthesized alone sees the same budgets on its own ports. That
 is stricter than in the instance, because a path from an input port to an

@@ -3,22 +3,41 @@
 
 set clock_period 2500
 
+# Clock tree latency
+# The blocks around us hang on the same clock tree, so their registers launch
+# and capture about as late as ours. The port budgets are therefore timed
+# against a virtual clock of our period whose source latency is the insertion
+# delay of our own tree at the slow corner, where setup binds (the tree step
+# gives 426 to 465 ps; at the fast corner the tree is about 170 ps faster,
+# which one figure cannot follow). It is a source latency because the layout
+# flow propagates every clock after the tree, which drops a network latency.
+# Before the tree, i_clk carries the same figure as ideal latency, so
+# synthesis and placement see the ports as layout does. Timed from the root of
+# the tree instead, a minimum input delay of 0 stood for a launch some 400 ps
+# ahead of our registers, which no neighbour makes, and hold repair buffered
+# every input path.
+set clock_insertion 445
+
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
+set_clock_latency $clock_insertion [get_clocks i_clk]
+
+create_clock -name i_clk_ports -period $clock_period
+set_clock_latency -source $clock_insertion [get_clocks i_clk_ports]
 
 # Port budgets
 # Every port other than the clock gets 30% of the period before or after the
 # edge as its maximum delay, which leaves 70% for our own logic. Minimum delays
-# are 0, as for a neighbour block that launches and captures on the same clock
-# tree, so hold is checked against a flop-to-flop path at the boundary.
+# are 0, as for a neighbour register with no logic before our port, so hold is
+# checked against a register-to-register path at the boundary.
 set port_delay_max [expr {0.30 * $clock_period}]
 set port_delay_min 0
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock i_clk -max $port_delay_max $data_inputs
-set_input_delay -clock i_clk -min $port_delay_min $data_inputs
-set_output_delay -clock i_clk -max $port_delay_max [all_outputs]
-set_output_delay -clock i_clk -min $port_delay_min [all_outputs]
+set_input_delay -clock i_clk_ports -max $port_delay_max $data_inputs
+set_input_delay -clock i_clk_ports -min $port_delay_min $data_inputs
+set_output_delay -clock i_clk_ports -max $port_delay_max [all_outputs]
+set_output_delay -clock i_clk_ports -min $port_delay_min [all_outputs]
 
 # Port electrical environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
