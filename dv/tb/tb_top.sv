@@ -102,6 +102,7 @@ module tb_top;
       .i_rst_n     (rst_n),
       .i_psel      (psel),
       .i_penable   (penable),
+      .i_pwrite    (pwrite),
       .i_pready    (pready),
       .i_pslverr   (pslverr),
       .i_sb_tready (sb_tready),
@@ -462,7 +463,8 @@ module tb_top;
     if (kind == 1 && beat == 0) begin
       if (bit_index >= 60) return "TYPE";
       if (bit_index >= 58) return "STATUS";
-      if (bit_index >= 56) return "reserved";
+      if (bit_index == 57) return "reserved";
+      if (bit_index == 56) return "INCOMPLETE";
       if (bit_index >= 40) return "SLOT";
       if (bit_index >= 24) return "GEN";
       if (bit_index >= 18) return "JOB";
@@ -482,7 +484,8 @@ module tb_top;
     if (kind == 3 && beat == 0) begin
       if (bit_index >= 60) return "TYPE";
       if (bit_index >= 58) return "STATUS";
-      if (bit_index >= 56) return "reserved";
+      if (bit_index == 57) return "reserved";
+      if (bit_index == 56) return "INCOMPLETE";
       if (bit_index >= 40) return "SLOT";
       if (bit_index >= 24) return "GEN";
       if (bit_index >= 18) return "JOB";
@@ -1051,7 +1054,11 @@ module tb_top;
     $display("%0d records checked, %0d of them retired where a decode could have finished",
              records_seen, records_retired);
     $display("%0d source beats, %0d APB wait states", source.beats_sent, apb.wait_states);
-    if (apb.wait_states != 0) fail("the APB slave inserted wait states");
+    if (apb.wrong_waits != 0)
+      fail($sformatf(
+           "%0d APB transfers without exactly one wait state on a read and none on a write",
+           apb.wrong_waits
+           ));
     if (start_next != start_count)
       fail($sformatf("%0d of %0d listed soft-bit read starts seen", start_next, start_count));
     if ((covers_required & 8) && cover_points.hits_expiry_before_start == 0)
@@ -1081,6 +1088,10 @@ module tb_top;
       fail("no slot with both a DCI and a PBCH block found");
     if ((covers_required & 4096) && cover_points.hits_pbch_not_found == 0)
       fail("no PBCH record NOT_FOUND");
+    if ((covers_required & 8192) && cover_points.hits_incomplete_pbch == 0)
+      fail("no PBCH record with INCOMPLETE set");
+    if ((covers_required & 16384) && cover_points.hits_incomplete_dci == 0)
+      fail("no DCI record with INCOMPLETE set");
     $display("TEST PASSED");
     $finish;
   end
