@@ -8,7 +8,20 @@ PNR_SYNTH_THREADS ?= 4
 PNR_EQ_BUDGET_S ?= 3600
 
 # Blocks that are laid out, and the file list of each
-PNR_TOPS ?= cmr_top
+# The whole instance is the timing layout of the paths between units. Its
+# routed netlist is too large for eqcheck, so it is not proved: the proofs are
+# made unit by unit, on every unit and every SCL sub-unit laid out alone. The
+# SCL core's own glue is proved on its synthesis netlist with the sub-units
+# as black boxes, and runs whenever an SCL sub-unit does.
+PNR_TIMING_TOPS ?= cmr_top
+PNR_SCL_UNITS ?= cmr_scl_ctrl cmr_scl_llr_mem cmr_scl_psum cmr_scl_pe_array cmr_scl_node \
+	cmr_path_sorter cmr_scl_info cmr_crc_tracker
+PNR_UNITS ?= cmr_sched cmr_result cmr_rate_recovery cmr_code_constructor cmr_regs cmr_softbit_buf \
+	$(PNR_SCL_UNITS)
+PNR_TOPS ?= $(PNR_TIMING_TOPS) $(PNR_UNITS)
+PNR_GLUE ?= $(if $(filter $(PNR_SCL_UNITS),$(PNR_TOPS)),cmr_scl_core)
+PNR_BOXES_cmr_scl_core := $(PNR_SCL_UNITS)
+
 PNR_F_cmr_top := rtl/top/top.f
 PNR_F_cmr_scl_core := rtl/scl/scl.f
 PNR_F_cmr_code_constructor := rtl/code/code.f
@@ -17,12 +30,21 @@ PNR_F_cmr_sched := rtl/sched/sched.f
 PNR_F_cmr_result := rtl/result/result.f
 PNR_F_cmr_regs := rtl/regs/regs.f
 PNR_F_cmr_softbit_buf := rtl/top/top.f
+$(foreach unit,$(PNR_SCL_UNITS),$(eval PNR_F_$(unit) := rtl/scl/scl.f))
+
+# Steps of each block: the timing layouts have no proof
+PNR_STEPS = $(if $(filter $1,$(PNR_TIMING_TOPS)),synth layout,synth layout equivalence)
+
+# Proof settings of a block, where its default does not decide. PNR_EQ_RESET_<top>
+# names the reset for the checker (NAME=LEVEL), and PNR_EQ_BUDGET_S_<top>
+# overrides the budget.
 
 # Gate-level simulation: four states from unknown, cells without timing
 PNR_GATE_SIM_RUN = $(POPPY) sim -f {filelist} --top {top} --seed {seed} -nospecify {plusargs}
 PNR_GATE_TEST ?= regs
 
-.PHONY: pnr pnr-blocks pnr-gate pnr-check $(addprefix pnr-block-,$(PNR_TOPS))
+.PHONY: pnr pnr-blocks pnr-gate pnr-check $(addprefix pnr-block-,$(PNR_TOPS)) \
+	$(addprefix pnr-glue-,$(PNR_GLUE))
 
 # Every block runs to the end even if an earlier one failed, so that the
 # check sees them all. The check fails on any miss.
@@ -31,13 +53,20 @@ pnr:
 	-$(MAKE) pnr-gate
 	$(MAKE) pnr-check
 
-pnr-blocks: $(addprefix pnr-block-,$(PNR_TOPS))
+pnr-blocks: $(addprefix pnr-block-,$(PNR_TOPS)) $(addprefix pnr-glue-,$(PNR_GLUE))
+
+PNR_ENV = NUM_CORES=$(PNR_CORES) SYNTH_THREADS=$(PNR_SYNTH_THREADS) \
+	EQ_BUDGET_S=$(or $(PNR_EQ_BUDGET_S_$1),$(PNR_EQ_BUDGET_S)) EQ_RESET='$(PNR_EQ_RESET_$1)' \
+	LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) GATESYN=$(GATESYN) PNR_BUILD=$(PNR_BUILD)
 
 $(addprefix pnr-block-,$(PNR_TOPS)): pnr-block-%:
 	@test -n "$(PNR_F_$*)" || { echo "pnr: no file list for $*"; exit 1; }
-	NUM_CORES=$(PNR_CORES) SYNTH_THREADS=$(PNR_SYNTH_THREADS) EQ_BUDGET_S=$(PNR_EQ_BUDGET_S) \
-	  LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) GATESYN=$(GATESYN) PNR_BUILD=$(PNR_BUILD) \
-	  bash tools/pnr.sh $* $(PNR_F_$*) synth layout equivalence
+	$(call PNR_ENV,$*) bash tools/pnr.sh $* $(PNR_F_$*) $(call PNR_STEPS,$*)
+
+$(addprefix pnr-glue-,$(PNR_GLUE)): pnr-glue-%:
+	@test -n "$(PNR_BOXES_$*)" || { echo "pnr: no units to box in $*"; exit 1; }
+	$(call PNR_ENV,$*) SYNTH_BLACKBOX='$(PNR_BOXES_$*)' \
+	  bash tools/pnr.sh $* $(PNR_F_$*) synth synth-equivalence
 
 # The synthesized instance in the simulator: one top-level test, and reset from
 # unknown state. The instance is synthesized here if no block run did it.
@@ -53,5 +82,8 @@ pnr-gate:
 	  --build-root $(PNR_BUILD)/tests --suite dv/gate/netlist_reset
 
 pnr-check:
-	$(PYTHON) scripts/check_pnr.py --build $(PNR_BUILD) $(addprefix --top ,$(PNR_TOPS)) --gate \
+	$(PYTHON) scripts/check_pnr.py --build $(PNR_BUILD) \
+	  $(addprefix --timing-top ,$(filter $(PNR_TIMING_TOPS),$(PNR_TOPS))) \
+	  $(addprefix --top ,$(filter-out $(PNR_TIMING_TOPS),$(PNR_TOPS))) \
+	  $(addprefix --glue ,$(PNR_GLUE)) --gate \
 	  --json $(PNR_BUILD)/signoff.json

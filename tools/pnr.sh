@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Release flow of one block: pnr.sh TOP FILE_LIST STEP...
-# STEP is synth, layout, equivalence or gate. Each step's wall time and exit
-# status go to TOP.times under the build folder.
+# STEP is synth, layout, equivalence (of the routed netlist), synth-equivalence
+# (of the synthesis netlist) or gate. Each step's wall time and exit status go
+# to TOP.times under the build folder.
 
 set -euo pipefail
 
@@ -22,6 +23,11 @@ cores=${NUM_CORES:-4}
 laypnr=${LAYPNR:-laypnr}
 eqcheck=${EQCHECK:-eqcheck}
 eq_budget=${EQ_BUDGET_S:-3600}
+# Proof settings. EQ_RESET holds NAME=LEVEL words, for example i_rst_n=0, and
+# is left out of the job when empty.
+eq_mode=${EQ_MODE:-replace}
+eq_reset=${EQ_RESET:-}
+eq_reset_cycles=${EQ_RESET_CYCLES:-}
 
 synth_dir=$build/synth/$top
 work=$build/layout
@@ -62,7 +68,74 @@ timed() {
 
 # Synthesis, keeping the stages and the RTL reference for the proof
 run_synth() {
+  if [[ -n "${SYNTH_BLACKBOX:-}" ]]; then
+    run_boxed_synth
+    return
+  fi
   SYNTH_PROOF=1 SYNTH_BUILD=$build/synth bash "$root/tools/synth.sh" "$top" "$file_list" "$sdc"
+}
+
+# Synthesis of a block's own glue, with the units of SYNTH_BLACKBOX left as
+# black boxes in the netlist and in the reference alike. Its netlist is only
+# proved, never laid out, so no timing report is read here.
+run_boxed_synth() {
+  local gatesyn=${GATESYN:-gatesyn}
+  local threads=${SYNTH_THREADS:-4}
+  local lib_dir=$platform/lib/NLDM
+  local dont_use='*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*'
+  local libs="$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+  local lefs="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
+  command -v "$gatesyn" >/dev/null || fail "$gatesyn not found"
+
+  # Sources, one a line. Our macro models are left out, as in the full
+  # synthesis, and their Liberty views read instead.
+  local sources=() macro_libs=() line path name
+  while IFS= read -r line || [[ -n "$line" ]]; do
+    line=${line%%//*}
+    line=${line%%#*}
+    read -r path _ <<<"$line" || true
+    [[ -n "${path:-}" ]] || continue
+    [[ $path != -* ]] || fail "$file_list: option not handled: $line"
+    [[ -f "$path" ]] || fail "$file_list: missing source $path"
+    name=$(basename "$path" .sv)
+    if [[ -f "$lib_dir/$name.lib" ]]; then
+      macro_libs+=("$lib_dir/$name.lib")
+    else
+      sources+=("$root/$path")
+    fi
+  done <"$file_list"
+
+  rm -rf "$synth_dir"
+  mkdir -p "$synth_dir"
+  local script=$synth_dir/synth.tcl box
+  {
+    echo "set_thread_count $threads"
+    echo "read_liberty -dont_use {$dont_use} {$libs}"
+    [[ ${#macro_libs[@]} -eq 0 ]] || echo "read_liberty {${macro_libs[*]}}"
+    echo "read_lef {$lefs}"
+    printf 'read_rtl -top %s' "$top"
+    for box in $SYNTH_BLACKBOX; do
+      printf ' -blackbox %s' "$box"
+    done
+    printf ' %s' "${sources[@]}"
+    echo
+    echo "set_reset_inputs ${SYNTH_RESET:-i_rst_n}"
+    echo "set_design_rules -same_polarity"
+    echo "read_sdc $sdc"
+    echo "write_reference -findings $synth_dir/ref.findings $synth_dir/ref.v"
+    echo "synthesize -stages $synth_dir/stages"
+    echo "report_results > $synth_dir/results.rpt"
+    echo "report_cell_usage > $synth_dir/cells.rpt"
+    echo "write_netlist $synth_dir/$top.v"
+  } >"$script"
+  "$gatesyn" "$script" >"$synth_dir/synth.log" 2>&1 || fail "synthesis of $top exited with $?, see $synth_dir/synth.log"
+  for file in ref.v ref.v.boxes stages/ladder.txt "$top.v" results.rpt; do
+    [[ -s "$synth_dir/$file" ]] || fail "synthesis of $top left no $synth_dir/$file"
+  done
+  for box in $SYNTH_BLACKBOX; do
+    grep -q "^[[:space:]]*$box[[:space:]]" "$synth_dir/$top.v" || fail "$box is no box of the netlist of $top"
+  done
+  cat "$synth_dir/results.rpt"
 }
 
 # Layout. The flow's own synthesis is skipped: its netlist and SDC stand in
@@ -93,13 +166,13 @@ run_layout() {
   [[ -s "$results/6_final.v" ]] || fail "no routed netlist $results/6_final.v"
 }
 
-# Equivalence of the routed netlist and the RTL. The checker refuses inputs in
-# its working folder and paths through links, so the inputs are copied one
-# folder below a real one.
-run_equivalence() {
-  local eq=$build/eq/$top
-  local netlist=$results/6_final.v
-  [[ -s "$netlist" ]] || fail "no routed netlist $netlist: run the layout step first"
+# Equivalence of a netlist and the RTL: prove NETLIST FOLDER. The checker
+# refuses inputs in its working folder and paths through links, so the inputs
+# are copied one folder below a real one. The result file keeps the exit
+# status, the netlist's hash and the figures of the report, for the check.
+prove() {
+  local netlist=$1
+  local eq=$2
   [[ -s "$synth_dir/ref.v" ]] || fail "no reference $synth_dir/ref.v: run the synth step first"
   command -v "$eqcheck" >/dev/null || fail "$eqcheck not found"
   rm -rf "$eq"
@@ -132,35 +205,106 @@ run_equivalence() {
   done
   local lib_list
   lib_list=$(printf "'%s', " "${libs[@]}")
-  cat >"$eq/job.yaml" <<EOF
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$top'
-verilog_design2_top: '$top'
-liberty_files: [${lib_list%, }]
-mode: replace
-golden_x: free
-coarse_cells: true
-clock: ['i_clk']
-hints: ['in/stages']
-budget_wall_s: $eq_budget
-threads: $cores
-report_json: eq.json
-log_file: eq.log
-EOF
-  local status=0
+
+  # A block without a clock input (the PE array) is compared as logic alone
+  local clock_line=
+  if grep -q "^[[:space:]]*input[[:space:]]\+\(wire[[:space:]]\+\)\?i_clk[[:space:]]*;" "$eq/in/ref.v"; then
+    clock_line="clock: ['i_clk']"
+  fi
+  local reset_line= word
+  if [[ -n "$eq_reset" ]]; then
+    reset_line="reset: {"
+    for word in $eq_reset; do
+      reset_line+="${word%%=*}: ${word#*=}, "
+    done
+    reset_line="${reset_line%, }}"
+  fi
+
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo "liberty_files: [${lib_list%, }]"
+    echo "mode: $eq_mode"
+    echo "golden_x: free"
+    echo "coarse_cells: true"
+    [[ -z "$clock_line" ]] || echo "$clock_line"
+    [[ -z "$reset_line" ]] || echo "$reset_line"
+    [[ -z "$eq_reset_cycles" ]] || echo "reset_cycles: $eq_reset_cycles"
+    echo "hints: ['in/stages']"
+    echo "budget_wall_s: $eq_budget"
+    echo "threads: $cores"
+    echo "report_json: eq.json"
+    echo "log_file: eq.log"
+  } >"$eq/job.yaml"
+
+  local status=0 start=$SECONDS
   (cd "$eq" && "$eqcheck" --config job.yaml) >"$eq/eqcheck.out" 2>&1 || status=$?
+  local wall=$((SECONDS - start))
   tail -5 "$eq/eqcheck.out"
+
   # Only exit 0 is a proof. 1 is a difference, 2 no answer within the
   # budget, and anything else a refused input or a crash.
+  local verdict
   case $status in
-    0) echo "equivalent" >"$eq/result" ;;
-    1) echo "different (exit 1)" >"$eq/result" ;;
-    2) echo "no answer within ${eq_budget} s (exit 2)" >"$eq/result" ;;
-    *) echo "not checked (exit $status)" >"$eq/result" ;;
+    0) verdict="equivalent" ;;
+    1) verdict="different" ;;
+    2) verdict="no answer" ;;
+    *) verdict="not checked" ;;
   esac
-  [[ $status -eq 0 ]] || fail "equivalence of $top: $(cat "$eq/result"), see $eq/eqcheck.out"
+  {
+    echo "verdict $verdict"
+    echo "exit $status"
+    echo "netlist $(sha256sum "$netlist" | cut -d' ' -f1) $netlist"
+    echo "wall_s $wall"
+    echo "budget_s $eq_budget"
+    echo "threads $cores"
+    echo "mode $eq_mode"
+    echo "reset ${eq_reset:-none}"
+    summarize_report "$eq/eq.json"
+  } >"$eq/result"
+  [[ $status -eq 0 ]] || fail "equivalence of $top: $verdict (exit $status), see $eq/eqcheck.out"
+}
+
+# Figures of the checker's JSON report: the verdict line, the keys that weaken
+# the claim, and the compare points decided
+summarize_report() {
+  local report=$1
+  [[ -s "$report" ]] || { echo "report missing"; return 0; }
+  python3 - "$report" <<'PYTHON'
+import json, sys
+try:
+    with open(sys.argv[1]) as handle:
+        report = json.load(handle)
+except (OSError, ValueError) as error:
+    print(f"report unreadable {error}")
+    sys.exit(0)
+comparison = report.get("comparison") or {}
+counted = report.get("counted") or {}
+print("report_verdict", report.get("verdict") or "none")
+print("report_end", report.get("end") or "none")
+print("points_compared", comparison.get("compare_points_compared", "none"))
+print("points_comparable", comparison.get("compare_points_comparable", "none"))
+print("outputs_compared", counted.get("outputs_compared", "none"))
+print("box_pins_compared", counted.get("box_pins_compared", "none"))
+print("claim", " ".join(str(report.get("claim") or "").split()) or "none")
+PYTHON
+}
+
+run_equivalence() {
+  local netlist=$results/6_final.v
+  [[ -s "$netlist" ]] || fail "no routed netlist $netlist: run the layout step first"
+  prove "$netlist" "$build/eq/$top"
+}
+
+# Proof of the synthesis netlist alone, for a block that is not laid out by
+# itself and to learn the proof's size before a layout
+run_synth_equivalence() {
+  local netlist=$synth_dir/$top.v
+  [[ -s "$netlist" ]] || fail "no netlist $netlist: run the synth step first"
+  prove "$netlist" "$build/eq-synth/$top"
 }
 
 # File list of the synthesized netlist with the platform's cell models and our
@@ -184,6 +328,7 @@ for step in "$@"; do
     synth) timed synth run_synth ;;
     layout) timed layout run_layout ;;
     equivalence) timed equivalence run_equivalence ;;
+    synth-equivalence) timed synth-equivalence run_synth_equivalence ;;
     gate) timed gate run_gate ;;
     *) fail "unknown step $step" ;;
   esac
