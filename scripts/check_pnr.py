@@ -2,17 +2,25 @@
 """Read the reports of make pnr, print the sign-off table and fail on any miss.
 
 A report, section or figure that is missing fails the check, as does a step
-that did not run.
+that did not run. Blocks come in three kinds: units laid out alone, whose
+routed netlists must be proved, timing layouts (the whole instance), whose
+netlists are never counted as proved, and glue proved on its synthesis
+netlist only.
 """
 import argparse
+import hashlib
 import json
 import os
-import re
 import sys
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
-STEPS = ("synth", "layout", "equivalence")
+STEPS = {
+    "unit": ("synth", "layout", "equivalence"),
+    "timing": ("synth", "layout"),
+    "glue": ("synth", "synth-equivalence"),
+}
+TIME_COLUMNS = ("synth", "layout", "equivalence")
 
 
 class Check:
@@ -100,14 +108,45 @@ def read_times(path, check, top, steps):
     return times
 
 
-def read_equivalence(folder, check, top):
+def sha256(path):
+    digest = hashlib.sha256()
+    with open(path, "rb") as handle:
+        for block in iter(lambda: handle.read(1 << 20), b""):
+            digest.update(block)
+    return digest.hexdigest()
+
+
+def read_equivalence(folder, netlist, check, top):
+    """The proof of one netlist: only exit 0 on this very netlist counts."""
+    proof = {"verdict": "not run", "proved": False}
     text = read_text(os.path.join(folder, "result"), check, top)
     if text is None:
-        return "not run"
-    result = text.strip()
-    if result != "equivalent":
-        check.miss(top, f"equivalence not proved: {result}")
-    return result
+        return proof
+    for line in text.splitlines():
+        words = line.split(maxsplit=1)
+        if words:
+            proof[words[0]] = words[1] if len(words) > 1 else ""
+    figures = (f"exit {proof.get('exit', '?')}, {proof.get('wall_s', '?')} s of "
+               f"{proof.get('budget_s', '?')} s, {proof.get('points_compared', '?')} of "
+               f"{proof.get('points_comparable', '?')} compare points compared")
+    proof["figures"] = figures
+    if proof.get("verdict") != "equivalent" or proof.get("exit") != "0":
+        check.miss(top, f"equivalence not proved: {proof.get('verdict', 'no verdict')} ({figures})")
+        return proof
+    hashed = proof.get("netlist", "").split()
+    if not os.path.isfile(netlist):
+        check.miss(top, f"netlist {netlist} is gone, so its proof cannot be matched")
+    elif not hashed or hashed[0] != sha256(netlist):
+        check.miss(top, f"the proof is of another netlist than {netlist}")
+    else:
+        proof["proved"] = True
+    return proof
+
+
+def unproved(proof):
+    if "figures" in proof:
+        return f"{proof['verdict']} ({proof['figures']})"
+    return proof["verdict"]
 
 
 def read_gate_tests(build, check):
@@ -134,23 +173,37 @@ def read_gate_tests(build, check):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/pnr")
-    parser.add_argument("--top", action="append", required=True)
+    parser.add_argument("--top", action="append", default=[],
+                        help="a block laid out alone, whose routed netlist must be proved")
+    parser.add_argument("--timing-top", action="append", default=[],
+                        help="a timing layout, whose routed netlist is not counted as proved")
+    parser.add_argument("--glue", action="append", default=[],
+                        help="glue proved on its synthesis netlist, not laid out alone")
     parser.add_argument("--gate", action="store_true", help="also read the gate-level tests")
     parser.add_argument("--json", default=None, help="write the figures here")
     args = parser.parse_args()
 
     check = Check()
+    if not args.top:
+        check.miss("check", "no block is signed off for equivalence")
+    blocks = [(top, "timing") for top in args.timing_top] + [(top, "unit") for top in args.top]
     rows = []
-    for top in args.top:
+    for top, kind in blocks:
         reports = os.path.join(args.build, "layout", "reports", "asap7", top, "base")
-        times = read_times(os.path.join(args.build, f"{top}.times"), check, top, STEPS)
+        results = os.path.join(args.build, "layout", "results", "asap7", top, "base")
+        times = read_times(os.path.join(args.build, f"{top}.times"), check, top, STEPS[kind])
+        if kind == "unit":
+            proof = read_equivalence(os.path.join(args.build, "eq", top),
+                                     os.path.join(results, "6_final.v"), check, top)
+            eq = "proved" if proof["proved"] else unproved(proof)
+        else:
+            proof = {}
+            eq = "not proved (timing layout)"
         text = read_text(os.path.join(reports, "signoff.rpt"), check, top)
         figures = read_signoff(text, check, top) if text is not None else {}
         route_drc = read_drc(os.path.join(reports, "5_route_drc.rpt"), check, top)
         final_drc = read_drc(os.path.join(reports, "signoff_drc.rpt"), check, top)
         drc = None if route_drc is None or final_drc is None else max(route_drc, final_drc)
-        eq = read_equivalence(os.path.join(args.build, "eq", top), check, top)
-        results = os.path.join(args.build, "layout", "results", "asap7", top, "base")
         gds = os.path.join(results, "6_final.gds")
         if not os.path.isfile(gds) or os.path.getsize(gds) == 0:
             check.miss(top, f"no GDS {gds}")
@@ -188,6 +241,7 @@ def main():
 
         rows.append({
             "top": top,
+            "kind": kind,
             "slack": {f"{c} {k}": figures.get("slack", {}).get((c, k))
                       for c in CORNERS for k in CHECKS},
             "failing": {f"{c} {k}": figures.get("failing", {}).get((c, k))
@@ -202,7 +256,24 @@ def main():
             "drc": drc,
             "unrouted": figures.get("unrouted_nets"),
             "equivalence": eq,
+            "claim": proof.get("claim"),
             "times": {step: value[0] for step, value in times.items()},
+        })
+
+    # Glue between the units of a block, proved on its synthesis netlist with
+    # the units as boxes. It is laid out only within the instance.
+    for top in args.glue:
+        times = read_times(os.path.join(args.build, f"{top}.times"), check, top, STEPS["glue"])
+        proof = read_equivalence(os.path.join(args.build, "eq-synth", top),
+                                 os.path.join(args.build, "synth", top, f"{top}.v"), check, top)
+        eq = "proved (synthesis netlist)" if proof["proved"] else unproved(proof)
+        if "synth-equivalence" in times:
+            times["equivalence"] = times.pop("synth-equivalence")
+        rows.append({
+            "top": top, "kind": "glue", "slack": {f"{c} {k}": None for c in CORNERS for k in CHECKS},
+            "failing": {}, "area": None, "macros": None, "unused_ports": [], "constant_ports": [],
+            "utilization": None, "cells": None, "drc": None, "unrouted": None, "equivalence": eq,
+            "claim": proof.get("claim"), "times": {step: value[0] for step, value in times.items()},
         })
 
     gate = read_gate_tests(args.build, check) if args.gate else []
@@ -221,7 +292,7 @@ def main():
             fmt(slack["BC hold"]), fmt(row["area"], "{:,.0f}"), fmt(row["utilization"]),
             fmt(row["cells"], "{:,}"), fmt(row["macros"], "{}"), fmt(row["drc"], "{}"), fmt(row["unrouted"], "{}"),
             row["equivalence"],
-            "/".join(str(row["times"].get(step, "-")) for step in STEPS),
+            "/".join(str(row["times"].get(step, "-")) for step in TIME_COLUMNS),
         ))
     widths = [max(len(str(line[i])) for line in lines) for i in range(len(header))]
     for line in lines:
@@ -235,6 +306,16 @@ def main():
         if row["constant_ports"]:
             print(f"{row['top']}: outputs tied to a constant, so untimed: "
                   + ", ".join(row["constant_ports"]))
+    for row in rows:
+        if row["kind"] == "timing":
+            print(f"{row['top']}: timing layout of the paths between units. Its routed netlist is "
+                  "NOT proved equal to the RTL, and the equivalence sign-off is unit by unit.")
+        elif row["kind"] == "glue":
+            print(f"{row['top']}: glue with its units as boxes, proved on the synthesis netlist "
+                  "and laid out only within the instance.")
+    claims = sorted({row["claim"] for row in rows if row.get("claim")})
+    for claim in claims:
+        print(f"proof claim: {claim}")
     for name, result in gate:
         print(f"gate-level test {name}: {result}")
 
