@@ -26,6 +26,8 @@ module cmr_sched_sva
     input job_t                      i_core_job,
     input logic                      i_llr_release,
     input logic                      i_cc_release,
+    input logic                      i_close_push,
+    input close_t                    i_close_token,
     input logic                      i_close_valid,
     input logic                      i_close_ready,
     input close_t                    i_close,
@@ -281,27 +283,26 @@ module cmr_sched_sva
   else $error("release of a code-table buffer that no token holds");
 
   // Core starts in preparation order, after expansion, never for an aborted slot
-  logic [2:0] prep_fill_r;
-  logic [2:0][JOB_CNT_W:0] prep_tag_r;
+  logic [2:0] prep_fill;
+  logic [JOB_CNT_W:0] prep_head;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prep_fill_r <= '0;
-    end else begin
-      if (i_core_start) begin
-        prep_tag_r[0] <= prep_tag_r[1];
-        prep_tag_r[1] <= prep_tag_r[2];
-      end
-      if (i_prep_start) begin
-        prep_tag_r[prep_fill_r-3'(i_core_start)] <= {i_prep_job.ctx, i_prep_job.job};
-      end
-      prep_fill_r <= prep_fill_r + 3'(i_prep_start) - 3'(i_core_start);
-    end
-  end
+  cmr_sched_prep_track #(
+      .TAG_W (JOB_CNT_W + 1),
+      .FILL_W(3),
+      .DEPTH (3)
+  ) u_prep (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_prep_start(i_prep_start),
+      .i_prep_tag  ({i_prep_job.ctx, i_prep_job.job}),
+      .i_core_start(i_core_start),
+      .o_fill      (prep_fill),
+      .o_head      (prep_head)
+  );
 
   s_core_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_core_start |-> (prep_fill_r != '0) && (prep_tag_r[0] == {i_core_job.ctx, i_core_job.job}))
+    i_core_start |-> (prep_fill != '0) && (prep_head == {i_core_job.ctx, i_core_job.job}))
   else $error("core start out of preparation order");
 
   s_core_listed :
@@ -310,7 +311,7 @@ module cmr_sched_sva
   else $error("core start before expansion ended");
 
   s_prep_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_fill_r <= 3'd2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_fill <= 3'd2)
   else $error("more than two prepared tokens");
 
   s_prep_abort :
@@ -319,58 +320,35 @@ module cmr_sched_sva
                      !(i_abort_req && i_ctx_busy[i_prep_job.ctx]))
   else $error("job of an aborted slot prepared");
 
-  // Deadline of each slot from the interface rule: loaded at the next strobe
-  // from the bank after its commit, expired from s + 2 + max(V, 0), cleared at
-  // the release. A job prepared in cycle t reads its soft bits from t + 1.
-  logic dl_prev_open_r;
-  logic dl_prev_ctx_r;
-  logic dl_load_r;
-  logic dl_load_ctx_r;
-  logic [1:0] dl_armed_r;
-  logic [1:0][CPMS_W-1:0] dl_left_r;
-  logic signed [CPMS_W+1:0] dl_value;
+  // Deadline of each slot, for a job prepared in cycle t that reads its soft
+  // bits from t + 1
+  logic [1:0] dl_late;
+  logic [1:0] dl_expired;
 
-  assign dl_value = $signed(
-      {2'b00, i_glob.cycles_per_ms >> i_glob.mu}
-  ) - $signed(
-      {{(CPMS_W + 2 - GUARD_W) {1'b0}}, i_glob.deadline_guard}
+  cmr_sched_deadline_track u_deadline (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_slot_strobe(i_slot_strobe),
+      .i_slot_accept(i_slot_accept),
+      .i_open_ctx   (i_open_ctx),
+      .i_open       (open_valid_r),
+      .i_ctx_free   (i_ctx_free),
+      .i_glob       (i_glob),
+      .o_late       (dl_late),
+      .o_expired    (dl_expired)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dl_prev_open_r <= 1'b0;
-      dl_prev_ctx_r <= 1'b0;
-      dl_load_r <= 1'b0;
-      dl_load_ctx_r <= 1'b0;
-      dl_armed_r <= '0;
-      dl_left_r <= '0;
-    end else begin
-      dl_load_r <= 1'b0;
-      if (i_slot_strobe) begin
-        dl_load_r <= dl_prev_open_r;
-        dl_load_ctx_r <= dl_prev_ctx_r;
-        dl_prev_open_r <= i_slot_accept;
-        if (i_slot_accept) dl_prev_ctx_r <= i_open_ctx;
-      end
-      for (int c = 0; c < 2; c++) begin
-        if (i_ctx_free[c]) begin
-          dl_armed_r[c] <= 1'b0;
-        end else if (dl_load_r && (dl_load_ctx_r == 1'(c))) begin
-          dl_armed_r[c] <= open_valid_r[c];
-          dl_left_r[c]  <= (dl_value < 1) ? '0 : dl_value[CPMS_W-1:0];
-        end else if (dl_armed_r[c] && (dl_left_r[c] != '0)) begin
-          dl_left_r[c] <= dl_left_r[c] - CPMS_W'(1);
-        end
-      end
-    end
-  end
 
   s_prep_deadline :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_prep_start |->
-      !(dl_armed_r[i_prep_job.ctx] && (dl_left_r[i_prep_job.ctx] <= CPMS_W'(1))) &&
-      !(dl_load_r && (dl_load_ctx_r == i_prep_job.ctx) && (dl_value < 1)))
+    i_prep_start |-> !dl_late[i_prep_job.ctx])
   else $error("job prepared in the cycle before its deadline expiry or later");
+
+  // Checked where the sequencer pushes the token, as in the proof
+  s_deadline_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_close_push && (i_close_token.kind == CLOSE_RETIRE) && (i_close_token.status == ST_DEADLINE)
+      |-> dl_expired[i_close_token.job.ctx])
+  else $error("DEADLINE retirement before its slot's deadline expiry");
 
 endmodule
 
@@ -398,6 +376,8 @@ bind cmr_sched cmr_sched_sva u_sched_sva (
     .i_core_job   (o_core_job),
     .i_llr_release(i_core_llr_release),
     .i_cc_release (i_res_cc_release),
+    .i_close_push (close_push),
+    .i_close_token(close_token),
     .i_close_valid(o_close_valid),
     .i_close_ready(i_close_ready),
     .i_close      (o_close),
