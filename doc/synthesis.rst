@@ -139,16 +139,50 @@ The release RTL gives:
 Top                      Estimate Speed Netlist Failing Area   Cells   Registers
                          slack    spare WNS     ends
 ======================== ======== ===== ======= ======= ====== ======= =========
-``cmr_top``              0        809   -80.3   83      70,277 430,147 67,611
+``cmr_top``              62       794   67.7    0       70,242 429,042 67,622
 ``cmr_scl_core``         96       924   54.5    0       32,234 226,690 25,617
 ``cmr_sched``            17       794   152.5   0       5,211  36,606  7,721
 ``cmr_regs``             248      802   474.1   0       1,732  11,829  3,234
 ``cmr_softbit_buf``      793      856   738.4   0       10,049 3,022   452
 ======================== ======== ===== ======= ======= ====== ======= =========
 
-The instance row is from the synthesis step of ``make pnr`` on the RTL of
-release 1.1, with the broadcast channel path (four threads), which runs the
-same script as ``make synth``. The unit rows are from release 1.0 and were not
+The instance row is from ``make synth`` on the final RTL of release 1.1, with
+the one-cycle read wait state of the register file and the restructured
+expansion stage 2, under the constraints with the clock tree latency (four
+threads, 229 s wall and 312 s CPU). Its total negative slack is 0 and the
+macro area 11,610 um\ :sup:`2` of 66 macros. These are its ten worst netlist
+endpoints:
+
+=== ================================================ ============================================ =======
+#   Start                                            End                                          Slack
+=== ================================================ ============================================ =======
+1   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[5]``               67.7
+2   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.spill_r[7]``               85.1
+3   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.spill_r[1]``               85.1
+4   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.spill_r[3]``               85.1
+5   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[8]``               86.0
+6   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[11]``              88.9
+7   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[0]``               105.1
+8   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[1]``               105.1
+9   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[2]``               105.1
+10  ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[3]``               105.1
+=== ================================================ ============================================ =======
+
+All ten are the summary take of the scheduler, from the head of the close
+queue into the summary beat and spill counters, 35 cells deep. The first
+paths of other kinds follow at +123.3 ps (the SCL core's step register into
+the LLR memory stages), +154.0 ps (the close queue head into the result FIFO)
+and +188.9 ps (the close queue head into itself). The two paths that missed on
+the RTL as it landed are now far from the worst. The APB read data register
+no longer has a path from ``i_paddr`` and is not among the 5,000 worst
+endpoints (+353 ps and more), and the job list of expansion takes its write
+enables from stage-2 registers, with +245.7 ps from ``s2_full_r``.
+
+On the RTL of release 1.1 as it landed, the synthesis step of ``make pnr``
+(the script of ``make synth``, four threads, the constraints before the clock
+tree latency) gave an estimate slack of 0, 809 ps of speed spare, a netlist
+slack of -80.3 ps at 83 endpoints, 70,277 um\ :sup:`2` and 430,147 cells with
+67,611 registers. The unit rows are from release 1.0 and were not
 run again on the whole unit set. The PBCH changes were synthesized alone in
 their units with ``make synth``: the code constructor went from 9,362 to
 10,372 um\ :sup:`2` at +476 ps of netlist slack, the result unit from
@@ -168,13 +202,15 @@ the drop. The soft-bit row was measured after its banks moved from 22
 ``fakeregfile_128x64`` to 42 ``fakeregfile_64x64`` macros (see the layout
 page), which added 3,654 um\ :sup:`2`.
 
-On release 1.1 the netlist of the instance misses 2.5 ns by 80.3 ps at 83
-endpoints: one from ``i_paddr`` into the APB read data register
+On release 1.1 as it landed, the netlist of the instance missed 2.5 ns by
+80.3 ps at 83 endpoints: one from ``i_paddr`` into the APB read data register
 (``u_regs.prdata_r``, -80.3 ps), whose read multiplexer grew with the PBCH
 words, and 82 in the scheduler's expansion, from the stage-2 skip flag into the
-job list (``s2_skip_r`` to ``jobs_r``, -38.6 ps). Layout repairs both: the
-routed instance meets setup at the slow corner with +235.3 ps. The summary
-take of release 1.0 (below) is no longer among the failing paths.
+job list (``s2_skip_r`` to ``jobs_r``, -38.6 ps). Layout repaired both, and
+that routed instance met setup at the slow corner with +235.3 ps. The read
+wait state and the restructured expansion remove both paths in the RTL, and
+the summary take of release 1.0 (below) is again the worst netlist path, now
+met with +67.7 ps.
 
 On release 1.0 the netlist of the instance missed 2.5 ns by 84.4 ps at 63
 endpoints, all in the scheduler: from the head of the close queue into the summary beat counters
