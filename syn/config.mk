@@ -40,6 +40,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
+# The whole instance takes a larger die and wider macro channels, because at
+# 45 % with 2 um halos global routing failed between the soft-bit bank macros.
+ifeq ($(DESIGN_NAME),cmr_top)
+export CORE_UTILIZATION ?= 40
+export MACRO_PLACE_HALO ?= 4 4
+endif
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
