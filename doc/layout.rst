@@ -211,33 +211,75 @@ Results
 Whole instance
 ~~~~~~~~~~~~~~
 
-``cmr_top`` is laid out whole by ``make pnr`` with ``PNR_CORES=6``,
-``PNR_SYNTH_THREADS=6`` and ``PNR_EQ_BUDGET_S=3000``, which is the release
-check of the instance. The SCL core, about 227,000 of the instance's cells, is laid out
-as part of it and was not run alone. Slacks are in ps at the worst endpoint,
-areas in um\ :sup:`2` without fill and tap cells.
+``cmr_top`` is laid out whole as the timing layout of the paths between the
+units. Its routed netlist is not proved, and the equivalence sign-off is made
+unit by unit. The SCL core, about 227,000 of the instance's cells, is laid out
+as part of it. Slacks are in ps at the worst endpoint, areas in
+um\ :sup:`2` without fill and tap cells.
 
-==================================== ================= ================= =================
-Figure                               First run         Release 1.0       Release 1.1
-==================================== ================= ================= =================
-WC setup / hold                      179.5 / 49.3      113.7 / 52.8      235.3 / 44.6
-BC setup / hold                      637.4 / 8.0       609.6 / 12.1      671.1 / 12.8
-Failing endpoints, every corner      0                 0                 0
-Slew, capacitance, fan-out faults    0                 0                 0
-Router DRC violations                0                 0                 0
-Unrouted nets                        0                 0                 0
-Cells after layout (without fill)    461,265           462,594           483,054
-Macros                               66                66                66
-Cell / macro area                    60,653 / 12,283   60,851 / 12,283   63,433 / 12,283
-Core area / utilization              152,133 / 47.9 %  152,301 / 48.0 %  157,573 / 48.1 %
-Synthesis / layout wall time (s)     455 / 1,534       323 / 1,464       432 / 2,401
-Equivalence                          no answer in      no answer after   no answer in
-                                     3,000 s           2,778 s           3,000 s
-==================================== ================= ================= =================
+==================================== ================= ================= ================= =================
+Figure                               First run         Release 1.0       1.1 as landed     1.1 final
+==================================== ================= ================= ================= =================
+WC setup / hold                      179.5 / 49.3      113.7 / 52.8      235.3 / 44.6      572.4 / 53.6
+BC setup / hold                      637.4 / 8.0       609.6 / 12.1      671.1 / 12.8      812.0 / **-52.0**
+Failing endpoints, every corner      0                 0                 0                 102 (BC hold,
+                                                                                           TNS -1,310.8)
+Slew, capacitance, fan-out faults    0                 0                 0                 0
+Router DRC violations                0                 0                 0                 0
+Unrouted nets                        0                 0                 0                 0
+Cells after layout (without fill)    461,265           462,594           483,054           469,043
+Macros                               66                66                66                66
+Cell / macro area                    60,653 / 12,283   60,851 / 12,283   63,433 / 12,283   62,207 / 12,283
+Core area / utilization              152,133 / 47.9 %  152,301 / 48.0 %  157,573 / 48.1 %  177,091 / 42.1 %
+Target utilization, macro halo       45 %, 2 um        45 %, 2 um        45 %, 2 um        40 %, 4 um
+Port budgets counted from            ``i_clk``         ``i_clk``         ``i_clk``         ``i_clk_ports``
+Hold buffers, clock tree stage /     not read          not read          11,012 / not read 842 / 2,025
+after global route
+Synthesis / layout wall time (s)     455 / 1,534       323 / 1,464       432 / 2,401       248 / 1,855
+Equivalence                          no answer in      no answer after   no answer in      not run (timing
+                                     3,000 s           2,778 s           3,000 s           layout)
+==================================== ================= ================= ================= =================
+
+The final column is the final RTL of release 1.1 (the read wait state of the
+register file and the restructured expansion stage 2) under the constraints
+with the clock tree latency, laid out with ``PNR_CORES=4`` and
+``PNR_SYNTH_THREADS=4``. Its synthesis step ran in
+``make pnr-block-cmr_top``, and its netlist figures equal those of
+``make synth`` on the synthesis page. The first layout of that netlist, with
+the settings of the units (45 %, 2 um halos), stopped in global routing:
+2,004 nets had to cross a channel of 14 um between soft-bit bank macros
+(``u_softbit_buf.g_bank[0]`` and ``g_bank[1]`` tiles, near (350, 320) um),
+where the router counted 1,538 tracks, and 4,653 tracks of overflow were left.
+Its clock tree stage had found 89 endpoints with hold violations and inserted
+728 hold buffers. ``syn/config.mk`` now gives the instance 40 % and 4 um
+halos, and the column is from the layout step of ``tools/pnr.sh`` run again on
+the same netlist with those settings (``CORE_UTILIZATION=40``,
+``MACRO_PLACE_HALO="4 4"``, four threads). ``scripts/check_pnr.py`` with
+``--timing-top cmr_top`` read the column from its reports and failed on the
+hold slack at BC alone, beside the missing unit proofs of that partial run. It
+routed with no violation, its clock
+tree stage reported a latency of 482.5 to 517.2 ps at WC (the constraints
+assume 445 ps), and hold repair inserted 842 buffers after the clock tree
+(136 endpoints) and 2,025 after global routing (79 endpoints), against 11,012
+after the clock tree in the release 1.1 run with the ports on ``i_clk``.
+
+This layout misses the sign-off on hold at the fast corner. All 102 failing
+endpoints are output ports in the group of ``i_clk_ports`` (``o_pready``
+-52.0 ps, ``o_pslverr`` -41.4 ps, ``o_res_tvalid`` -36.9 ps, ``o_irq``
+-33.2 ps, ``o_sb_tready`` -31.1 ps and the rest down to the total of
+-1,310.8 ps). Every register-to-register path and every input meets hold at
+BC (worst +7.9 ps, at an SCL macro's write data), and the reset gating meets
+it with +89.9 ps. The cause is in the constraints, not in the RTL. The virtual
+clock captures the outputs 445 ps after the edge at both corners, while the
+tree gives the launching registers about 250 ps at BC, so an output must be
+held some 170 ps longer there than a neighbour on the tree would need. Repair
+after global routing closed these ports with +8.9 ps on estimated wires, and
+the routed wires took that back. A clock for the outputs with the fast
+corner's latency would remove the excess, and it has not been laid out yet.
 
 The first run took the RTL before the scheduler's stop ahead of the deadline,
 the release 1.0 run the RTL of that release, and the release 1.1 run the RTL
-with the broadcast channel path (``PNR_CORES=4``, ``PNR_SYNTH_THREADS=4``,
+with the broadcast channel path as it landed, in ``make pnr`` with its proof step (``PNR_CORES=4``, ``PNR_SYNTH_THREADS=4``,
 ``PNR_EQ_BUDGET_S=3000``, on a machine shared with CI and simulation runs,
 which is why its layout took longer). In the release 1.1 run the equivalence
 checker again ended at its budget, this time before it had compared any point
@@ -266,8 +308,9 @@ netlists, and it asked for the reset to be named so that a candidate state
 that the RTL cannot reach is left out. The job of ``make pnr`` names no reset,
 like the unit runs whose proofs passed. A further run with the reset named
 (``i_rst_n`` low for one cycle) was started on the same netlist, and the
-known-issues page gives its outcome. The check of ``make pnr`` therefore fails on the
-equivalence step alone, and every other rule of the check passes.
+known-issues page gives its outcome. The check of ``make pnr`` then failed on the
+equivalence step alone. Since then the instance is a timing layout without a
+proof step, and the proofs are made on the units laid out alone.
 
 Netlist tests
 ~~~~~~~~~~~~~
