@@ -150,7 +150,9 @@ the inputs at BC is thus loose by about 170 ps against such a neighbour, and
 that of the outputs strict by as much, which is where the remaining hold
 buffers go (the worst endpoint before repair was ``o_pready``). After repair
 the second run has no negative setup or hold slack at either corner in the
-timing of the placed design.
+timing of the placed design. On routed wires the strict output check is not
+met: the whole-instance layout of the final RTL misses hold at BC on 102
+output ports (below).
 
 A unit laid out alone gets the same 445 ps, which is what its neighbours in the
 instance see, although its own tree is shallower.
