@@ -62,13 +62,5 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
-# Every output of the code constructor comes straight from a register and
-# needs hold buffers at the fast corner (see the hook), so its core is sized
-# for them.
-ifeq ($(DESIGN_NAME),cmr_code_constructor)
-export CORE_UTILIZATION = 30
-export POST_CTS_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
-endif
-
 # Sign-off report, written after the flow's own final report
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/signoff.tcl
