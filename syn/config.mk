@@ -62,5 +62,14 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
+# Registered outputs need hold delay at BC, where our own clock tree is
+# quicker than the insertion delay that the port budgets count from. In the
+# node unit and the partial sums a few of them met hold after global route by
+# a hair and missed it after detailed route by up to 6 ps, so their repair
+# aims 20 ps further.
+ifneq ($(filter cmr_scl_node cmr_scl_psum,$(DESIGN_NAME)),)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # Sign-off report, written after the flow's own final report
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/signoff.tcl
