@@ -1,12 +1,12 @@
-# Hold repair after the clock tree for a small unit laid out alone
+# Hold repair after the clock tree for a unit laid out alone
 
 # The port budgets count from the instance's clock insertion delay at the slow
 # corner. At the fast corner a unit's own tree is about 170 ps quicker, so
 # each output that comes straight from a register needs about that much delay
-# before its port. In the SCL controller (168 such outputs on about a thousand
+# before its port. The SCL controller (168 such outputs on about a thousand
 # cells), the SCL information bits and the register block (about 1,200 failing
-# endpoints each) that takes more buffers than the flow's repair may add, a
-# fifth of the instances, so this pass lifts the limit and places what it adds.
+# endpoints each) need more buffers than the flow's repair may add, a fifth of
+# the instances. This pass lifts that limit and places what it adds.
 repair_timing -hold -max_buffer_percent 100 -verbose
 detailed_placement
 check_placement -verbose
