@@ -4,8 +4,8 @@
 # corner. At the fast corner a unit's own tree is about 170 ps quicker, so
 # each output that comes straight from a register needs about that much delay
 # before its port. The SCL controller (168 such outputs on about a thousand
-# cells), the SCL information bits and the register block (about 1,200 failing
-# endpoints each) need more buffers than the flow's repair may add, a fifth of
+# cells), the SCL information bits, the LLR memory and the register block
+# (about 800 to 1,200 failing endpoints each) need more buffers than the flow's repair may add, a fifth of
 # the instances. This pass lifts that limit and places what it adds.
 repair_timing -hold -max_buffer_percent 100 -verbose
 detailed_placement
