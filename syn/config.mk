@@ -66,20 +66,20 @@ endif
 # quicker than the insertion delay that the port budgets count from. In the
 # node unit, the partial sums and the scheduler a few of them met hold after
 # global route by a hair and missed it after detailed route by up to 10 ps, so
-# their repair aims 20 ps further. The SCL controller, information bits and LLR
-# memory and the register block need more hold buffers than the flow's repair may add
+# their repair aims 20 ps further. The SCL controller, the SCL information bits
+# and the register block need more hold buffers than the flow's repair may add
 # (a fifth of the instances), so they get a pass of their own after the clock
 # tree and a core with room for them.
 ifneq ($(filter cmr_scl_node cmr_scl_psum cmr_sched,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 20
 endif
-ifneq ($(filter cmr_scl_ctrl cmr_scl_info cmr_scl_llr_mem cmr_regs,$(DESIGN_NAME)),)
+ifneq ($(filter cmr_scl_ctrl cmr_scl_info cmr_regs,$(DESIGN_NAME)),)
 export POST_CTS_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
 endif
 ifeq ($(DESIGN_NAME),cmr_scl_ctrl)
 export CORE_UTILIZATION = 25
 endif
-ifneq ($(filter cmr_scl_info cmr_scl_llr_mem cmr_regs,$(DESIGN_NAME)),)
+ifneq ($(filter cmr_scl_info cmr_regs,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 35
 endif
 

@@ -4,11 +4,11 @@
 # corner. At the fast corner a unit's own tree is about 170 ps quicker, so
 # each output that comes straight from a register needs about that much delay
 # before its port, some eight buffers at BC. The SCL controller (168 such
-# outputs on about a thousand cells), the SCL information bits, the LLR memory
-# and the register block (800 to 1,200 failing endpoints each) need more
-# buffers than the flow's repair may add, a fifth of the instances. This pass
-# allows three times the instances and, like the flow's own repair, warns
-# rather than stops at that limit, so that the check reports what is left.
+# outputs on about a thousand cells), the SCL information bits and the
+# register block (about 1,200 failing endpoints each) need more buffers than
+# the flow's repair may add, a fifth of the instances. This pass allows three
+# times the instances and, like the flow's own repair, warns rather than stops
+# at that limit, so that the check reports what is left.
 repair_timing -hold -max_buffer_percent 300 -warn_on_max_buffer_count -verbose
 detailed_placement
 check_placement -verbose
