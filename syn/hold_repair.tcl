@@ -6,9 +6,10 @@
 # before its port, some eight buffers at BC. The SCL controller (168 such
 # outputs on about a thousand cells), the SCL information bits and the
 # register block (about 1,200 failing endpoints each) need more buffers than
-# the flow's repair may add, a fifth of the instances. This pass allows three
-# times the instances and, like the flow's own repair, warns rather than stops
-# at that limit, so that the check reports what is left.
-repair_timing -hold -max_buffer_percent 300 -warn_on_max_buffer_count -verbose
+# the flow's repair may add, a fifth of the instances. This pass allows as
+# many buffers as there are instances, the most the router takes, and like
+# the flow's own repair it warns rather than stops at that limit, so that the
+# check reports what is left.
+repair_timing -hold -max_buffer_percent 100 -warn_on_max_buffer_count -verbose
 detailed_placement
 check_placement -verbose
