@@ -23,16 +23,63 @@ its vectors with the reference model. Then::
 
     make pnr
 
-lays out ``cmr_top`` whole. The same flow takes units one by one, each from
-its own file list, for example::
+lays out the whole instance and every unit alone, all from the same
+``syn/config.mk`` and ``syn/cmr_top.sdc``. The two kinds of run sign off
+different things:
 
-    make pnr PNR_TOPS="cmr_scl_core cmr_code_constructor cmr_rate_recovery cmr_sched cmr_result cmr_regs cmr_softbit_buf"
+======================================== ================== ======================================
+Block                                    Laid out           Equivalence
+======================================== ================== ======================================
+``cmr_top``                              whole              none, a timing layout
+``cmr_sched``, ``cmr_result``,           alone              routed netlist proved against the
+``cmr_rate_recovery``,                                      unit's RTL
+``cmr_code_constructor``, ``cmr_regs``,
+``cmr_softbit_buf``
+``cmr_scl_ctrl``, ``cmr_scl_llr_mem``,   alone              routed netlist proved against the
+``cmr_scl_psum``, ``cmr_scl_pe_array``,                     sub-unit's RTL
+``cmr_scl_node``, ``cmr_path_sorter``,
+``cmr_scl_info``, ``cmr_crc_tracker``
+``cmr_scl_core`` glue                    within the         synthesis netlist proved, with the
+                                         instance only      eight sub-units as black boxes
+======================================== ================== ======================================
 
-A unit run gives every port of the unit the instance's port budgets, which is
-stricter than the instance for paths that are internal there. The steps can be
-run alone with ``make pnr-blocks``, ``make pnr-gate`` and ``make pnr-check``.
-``PNR_CORES`` (4) sets the threads of layout and of the proof, and
-``PNR_SYNTH_THREADS`` (4) those of synthesis.
+The whole instance is the timing sign-off of the paths between units: its
+routed netlist meets timing, routes clean and is checked like any other, but
+it is never counted as proved. Its netlist (about 480,000 cells) is too large
+for the equivalence checker, which gave no answer within 3,000 s in three
+runs. The requirements allow a block past 40,000 cells to be signed off unit
+by unit, so the equivalence sign-off of the release is made on the units laid
+out alone. The SCL core (about 227,000 cells) is taken one level further down,
+by its sub-units, because the checker gave no answer on its synthesis netlist
+either (see the results below). What the core adds between its sub-units
+(job capture, the PE operand and result registers, path state and the result
+record, about 15,000 cells) is proved on its synthesis netlist, with the
+sub-units left as black boxes in both the netlist and the reference and
+compared at their pins.
+
+The blocks can be chosen with make variables:
+
+======================== ========================================================
+Variable                 Meaning
+======================== ========================================================
+``PNR_TOPS``             blocks to lay out, by default ``PNR_TIMING_TOPS`` and
+                         ``PNR_UNITS``
+``PNR_TIMING_TOPS``      timing layouts without a proof (``cmr_top``)
+``PNR_UNITS``            units laid out alone and proved, the SCL sub-units
+                         (``PNR_SCL_UNITS``) among them
+``PNR_GLUE``             glue proved on its synthesis netlist, ``cmr_scl_core``
+                         whenever an SCL sub-unit is in ``PNR_TOPS``
+``PNR_CORES``            threads of layout and of the proof (4)
+``PNR_SYNTH_THREADS``    threads of synthesis (4)
+``PNR_EQ_BUDGET_S``      wall-time budget of each proof in seconds (3,600)
+``PNR_EQ_RESET_<top>``   the reset named to the checker for one block, as
+                         ``NAME=LEVEL``
+======================== ========================================================
+
+One unit alone is ``make pnr-block-<top>``, the glue ``make pnr-glue-cmr_scl_core``,
+and ``make pnr-gate`` and ``make pnr-check`` run the netlist tests and the
+check. A unit run gives every port of the unit the instance's port budgets,
+which is stricter than the instance for paths that are internal there.
 
 Everything goes to ``build/pnr/``, which is never committed:
 
@@ -46,7 +93,10 @@ Folder or file                             Contents
 ``layout/reports/.../signoff.rpt``         the sign-off figures that the check reads
 ``layout/reports/.../signoff_paths.rpt``   the worst endpoints and the worst path of each
                                            corner and check
-``eq/<top>/``                              the proof job, its log and ``result``
+``eq/<top>/``                              the proof of the routed netlist: job, log and
+                                           ``result`` (exit status, hash of the netlist
+                                           proved, compare points and the claim)
+``eq-synth/<top>/``                        the same for a synthesis netlist (the glue)
 ``tests/``                                 the logs of the netlist testbenches
 ``<top>.times``                            wall time and exit status of each step
 ``signoff.json``                           the figures of the last check
@@ -71,7 +121,7 @@ Variable                  Value                  Reason
 ``POST_FINAL_REPORT_TCL`` ``syn/signoff.tcl``    the figures that the check reads
 ========================= ====================== =============================================
 
-Two units laid out alone get settings of their own, set in the same file by
+Some units laid out alone get settings of their own, set in the same file by
 ``DESIGN_NAME``:
 
 ======================== ====================================== ==========================================
@@ -79,10 +129,27 @@ Unit                     Settings                               Reason
 ======================== ====================================== ==========================================
 ``cmr_result``           ``PLACE_PINS_ARGS`` with pins on       5,012 ports, more than every second
                          every track                            track of its die can take
+``cmr_scl_pe_array``     the same                               1,601 ports on a die of about 44 um
 ``cmr_code_constructor`` pins on every track of M4 and M6       14,633 ports
                          (``IO_PLACER_H``) and of M5 and M7
                          (``IO_PLACER_V``)
+``cmr_crc_tracker``      the same                               5,797 ports on a die of about 69 um,
+                                                                more than every track of one layer pair
+``cmr_sched``,           ``HOLD_SLACK_MARGIN`` 20 ps            a few registered outputs met hold at BC
+``cmr_scl_node``,                                               after global route and missed it after
+``cmr_scl_psum``                                                detailed route, by up to 10 ps
+``cmr_scl_ctrl``,        a hold repair after the clock tree     their registered outputs need more hold
+``cmr_scl_info``,        without the buffer limit               buffers at BC than the flow's repair may
+``cmr_regs``             (``syn/hold_repair.tcl``), and         add (a fifth of the instances)
+                         ``CORE_UTILIZATION`` 25 % (controller)
+                         or 35 % for room
 ======================== ====================================== ==========================================
+
+The hold settings follow from the port budgets (see Constraints). They count
+from the instance's insertion delay at the slow corner, while a unit's own
+tree reaches its registers about 170 ps sooner at the fast corner, so every
+output that comes straight from a register needs about that much delay before
+its port at BC. Inside the instance most of these outputs never reach a pin.
 
 The port counts are those of the units alone. Their buses to the neighbours
 are wide, and inside the instance they never reach pins.
@@ -183,12 +250,32 @@ routing                           every signal net with two or more pins has
 design rules                      no violation after routing and none in the
                                   final layout
 GDS                               the merged GDS exists
-equivalence                       the routed netlist is proved equal to the
-                                  RTL (a difference, no answer within the
-                                  budget or a refused input all fail)
+equivalence                       the routed netlist of every unit and
+                                  sub-unit laid out alone, and the synthesis
+                                  netlist of the SCL glue, is proved equal to
+                                  its RTL: the checker exited with 0 on that
+                                  very netlist (its SHA-256 is matched). A
+                                  difference, no answer within the budget, a
+                                  refused input or a stale proof all fail
 netlist tests                     both pass
 every step                        ran and exited with 0
 ================================= ============================================
+
+The whole instance is checked by every rule but equivalence. The check prints
+that its routed netlist is not proved and that the equivalence sign-off is
+unit by unit, and never counts it as proved.
+
+A pass of the checker holds under the settings of our job, which it names in
+its verdict and the check prints: mode ``replace`` (each power-up of the
+netlist acts as some power-up of the RTL, rather than the two starting alike),
+registers matched freely rather than one to one, the reference's clock and
+reset logic not checked for its form, and the glitch and crossing guard as a
+best effort. The design has one clock and a synchronous reset, so the last
+two leave out little. The black boxes of the glue and the SRAM macros are
+compared at their pins only, and their contents are covered by the unit
+proofs and by simulation. A block whose proof needs the reset named gets
+``PNR_EQ_RESET_<top>``, which the check also prints, and the results below say
+where that was used.
 
 Netlist tests
 -------------
@@ -290,33 +377,112 @@ and the log says so.
 Units laid out alone
 ~~~~~~~~~~~~~~~~~~~~
 
-Before the whole instance routed, the units were laid out alone with
-``make pnr`` and
-``PNR_TOPS="cmr_sched cmr_result cmr_rate_recovery cmr_code_constructor cmr_regs cmr_softbit_buf"``.
-The table keeps those results. The first five rows are from the RTL of
-release 1.0, each block started as ``make pnr-block-<top>`` with
-``PNR_CORES=1`` and ``PNR_SYNTH_THREADS=1``, four at a time, on a machine
-under heavy load (load average 18 to 41 on 8 cores). The soft-bit row is from
-a later run with ``PNR_TOPS=cmr_softbit_buf``, ``PNR_CORES=2`` and
-``PNR_SYNTH_THREADS=2``, after its banks moved to other macros (below). Since
-then the scheduler has changed (the stop ahead of the deadline), so its row
-describes the earlier RTL, and the instance run above covers the current one.
-Wall times are in seconds.
+The equivalence sign-off of the release rests on the runs below, one for each
+unit and SCL sub-unit laid out alone and one for the SCL glue. Each was started
+as ``make pnr-block-<top>`` (``make pnr-glue-cmr_scl_core`` for the glue) with
+``PNR_CORES=1``, ``PNR_SYNTH_THREADS=1`` and ``PNR_EQ_BUDGET_S=2400``, on
+the final RTL of the release merged with the constraints above (commit
+6b44a0a). Some units ran again after their settings changed, and the Commit
+column names the commit at the start of each run. The commits after 6b44a0a
+change only ``syn/config.mk`` and ``syn/hold_repair.tcl``. The runs went three
+at a time, and four for a few minutes, on a machine shared with the
+whole-instance layout, simulation runs and an error-rate run.
+The Load column gives the range of the one-minute load average on 8 cores,
+sampled every minute of the run. Slacks are in ps at the worst endpoint, areas
+in um\ :sup:`2` without fill and tap cells, and wall times in seconds.
 
-======================== ======== ======= ======== ======= ====== ====== ====== ===== ======== =========== ================
-Top                      WC setup WC hold BC setup BC hold Area   Util % Cells  DRC   Unrouted Equivalence Wall synth /
-                                                                                                           layout / proof
-======================== ======== ======= ======== ======= ====== ====== ====== ===== ======== =========== ================
-``cmr_sched``            109.1    59.0    617.0    26.5    5,868  51.0   43,794 0     0        proved      91 / 1,302 / 330
-``cmr_result``           319.5    75.0    668.5    19.0    4,024  54.8   32,397 0     0        proved      84 / 1,422 / 30
-``cmr_rate_recovery``    311.7    70.7    650.4    32.4    6,810  47.7   47,950 0     0        proved      110 / 1,751 / 63
-``cmr_code_constructor`` 910.6    50.7    1,387.0  22.7    10,852 52.3   88,176 0     0        proved      164 / 1,834 / 65
-``cmr_regs``             650.2    81.3    837.3    27.4    1,963  51.5   14,597 0     0        proved      23 / 257 / 22
-``cmr_softbit_buf``      417.7    85.8    731.1    16.9    10,654 46.9   9,139  0     0        proved      10 / 403 / 19
-======================== ======== ======= ======== ======= ====== ====== ====== ===== ======== =========== ================
+======================== ======== ======= ======== ======= ====== ====== ======= === ======== ================== =========================== ======= ========
+Top                      WC setup WC hold BC setup BC hold Area   Util % Cells   DRC Unrouted Equivalence        Wall synth / layout / proof Commit  Load
+======================== ======== ======= ======== ======= ====== ====== ======= === ======== ================== =========================== ======= ========
+``cmr_sched``            305.2    42.9    700.3    0.9     7,491  57.8   59,273  0   0        proved             26 / 546 / 126              d1c55b2 11 to 13
+``cmr_result``           99.2     56.7    577.2    4.9     4,002  53.5   31,549  0   0        proved             17 / 906 / 42               6b44a0a 4 to 31
+``cmr_rate_recovery``    106.1    77.4    540.1    10.4    7,006  48.3   50,942  0   0        proved             45 / 461 / 53               6b44a0a 7 to 17
+``cmr_code_constructor`` 993.4    53.0    1,216.4  -172.2  16,301 70.7   141,713 0   0        proved             49 / 554 / 80               8258e08 3 to 13
+``cmr_regs``             511.6    67.7    772.5    -5.4    3,858  71.9   33,915  0   0        proved             7 / 290 / 18                d38e1d1 9 to 11
+``cmr_softbit_buf``      544.6    66.5    781.2    -13.7   10,614 46.7   8,472   0   0        proved             3 / 174 / 7                 5843197 11 to 12
+``cmr_scl_ctrl``         37.0     25.9    540.2    -2.0    302    79.3   2,889   0   0        proved             1 / 78 / 3                  d38e1d1 8 to 8
+``cmr_scl_llr_mem``      2.7      59.2    509.8    -135.2  6,087  57.2   32,543  0   0        proved             6 / 637 / 49                4a6fb23 3 to 18
+``cmr_scl_psum``         92.7     90.6    561.3    8.3     5,392  49.7   41,172  0   0        proved             20 / 638 / 231              d1c55b2 11 to 18
+``cmr_scl_pe_array``     182.7    109.8   602.3    54.0    984    51.7   10,064  0   0        proved             4 / 98 / 21                 57b70ce 4 to 4
+``cmr_scl_node``         143.5    77.5    576.0    -9.8    16,296 49.6   128,023 0   0        proved             42 / 1,290 / 319            4a6fb23 3 to 18
+``cmr_path_sorter``      442.5    41.2    911.6    8.4     1,263  57.6   10,527  0   0        proved             6 / 122 / 9                 57b70ce 3 to 5
+``cmr_scl_info``         1,128.6  37.9    1,308.2  9.5     3,982  67.0   35,525  0   0        proved             8 / 297 / 19                d38e1d1 8 to 11
+``cmr_crc_tracker``      580.1    40.7    805.5    6.6     2,764  58.5   23,573  0   0        proved             7 / 181 / 20                8258e08 3 to 4
+``cmr_scl_core`` glue    -        -       -        -       -      -      -       -   -        proved (synthesis) 7 / - / 30                  57b70ce 4 to 5
+======================== ======== ======= ======== ======= ====== ====== ======= === ======== ================== =========================== ======= ========
 
-The DRC column is the router's count after its last iteration. The check of
-the final layout with fill cells found no violation in any of the six units.
+The DRC column is the router's count after its last iteration, and the check
+of the final layout with fill cells found no violation in any unit. Every
+proof ended with exit 0 on the routed netlist in place, and no reset was named
+to the checker. The node unit's proof compared 683 points in 316 s, and the
+glue's 11,153 points (1,650 outputs and 9,503 pins of the eight boxes).
+
+Six units miss hold at BC, all on outputs that come straight from a register,
+and all for the reason given under Settings. The first runs showed the
+pattern, and we gave the units settings of their own (see Settings) and ran
+them again:
+
+======================== ================================ ================================
+Unit                     First run, BC hold               Run in the table
+======================== ================================ ================================
+``cmr_sched``            -9.9 ps on 7 endpoints           margin of 20 ps, met
+``cmr_scl_psum``         -0.7 ps on 2 endpoints           margin of 20 ps, met
+``cmr_scl_node``         -5.6 ps on 3 endpoints           margin of 20 ps, -9.8 ps on 1, missed
+``cmr_scl_ctrl``         -163.7 ps on 140 endpoints       hold pass, -2.0 ps on 6, missed
+``cmr_scl_info``         -144.2 ps on 1,174 endpoints     hold pass, met
+``cmr_regs``             -167.3 ps on 1,232 endpoints     hold pass, -5.4 ps on 2, missed
+``cmr_scl_llr_mem``      -135.2 ps on 781 endpoints       not run again
+``cmr_softbit_buf``      no result (below)                -13.7 ps on 1, missed
+``cmr_code_constructor`` -172.2 ps on 15,696 endpoints    the same settings, the same result
+======================== ================================ ================================
+
+The first soft-bit run stopped in the fill step, because the flow read the
+settings file while it was being rewritten, and the table gives its second
+run. The LLR memory would take the hold pass of the controller, but there was
+no time to run it again.
+
+The code constructor misses hold at BC. Each of its 15,980 outputs comes
+straight from a register, and the port budgets count from the instance's
+insertion delay at the slow corner (445 ps, see Constraints), while the
+unit's own tree reaches its registers about 170 ps sooner at the fast corner.
+Every output therefore needs about 170 ps of delay before its port at BC. The
+flow's hold repair found 15,980 endpoints failing after the clock tree and
+stopped at its buffer limit (a fifth of the instances) twice, after the clock
+tree and after global route, so the routed unit ends at -172.2 ps on 15,696
+endpoints with 141,713 cells at 70.7 % utilization. A second run without the
+buffer limit, from 30 % utilization, inserted 121,493 hold buffers (83 % more
+area) after the clock tree and still reached the limit, where the layout
+stopped, so the setting was taken back. Inside the instance these outputs feed the SCL core's
+registers on the same tree, and the whole-instance layout times them there.
+The unit's routed netlist, hold buffers included, is proved. The miss stays
+open.
+
+How the SCL core was taken
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We first synthesized the core alone with the proof inputs (226,742 cells,
+25,641 registers and 24 macros) and gave its synthesis netlist to the
+equivalence checker with two threads and a budget of 2,700 s. The checker
+collected 4,194 compare points (1,650 outputs and 2,544 macro pins) and ended
+at the budget without deciding any of them (exit 2, 1,434 s of processor time,
+3.7 GB at peak, load average about 30). That run was on the RTL before the
+final merge and with the earlier constraints. The SCL sources have not changed
+since, and the common package only gained constants and a function that the
+core does not use. The node unit alone, the largest sub-unit at 110,576 cells
+in synthesis, was proved on its synthesis netlist in 659 s with one thread in
+the same conditions.
+
+The core is therefore taken by its eight sub-units, each laid out alone and
+proved like any other unit, and by its own glue: the beat pipeline and the PE
+result registers, the channel buffer addresses and sign flips, the path
+metrics and occupancy, the tracker event stage, the cycle count and the result
+record. The glue is synthesized with the sub-units as black boxes, and the
+reference of the RTL is written with the same boxes, so the proof shows that
+the core drives and reads its sub-units as the RTL does, comparing the boxes at
+their pins. What happens inside each box is covered by that sub-unit's own
+proof. The glue is not laid out alone, because a netlist with black boxes has
+nothing to place for them. Its routed form exists only inside the instance,
+which is not proved, so the glue's sign-off is on its synthesis netlist.
 
 Soft-bit unit
 ~~~~~~~~~~~~~
@@ -348,7 +514,9 @@ checker with the cell libraries, because no source defines the macros.
 What was not run
 ----------------
 
-The SCL core was not laid out alone, because the whole instance routed. The
+The SCL core was not laid out alone as one block, only by its sub-units, and
+its glue was proved on its synthesis netlist alone. The routed netlist of the
+whole instance has no proof. The
 macros' typical timing views stand in at both corners, so the macro pins are
 not timed at the slow and fast conditions. No power or IR-drop figure is read.
 The flow's KLayout DRC deck and LVS were not run, and the only design rule
