@@ -40,6 +40,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
+# The whole instance takes a larger die and wider macro channels, because at
+# 45 % with 2 um halos global routing failed between the soft-bit bank macros.
+ifeq ($(DESIGN_NAME),cmr_top)
+export CORE_UTILIZATION ?= 40
+export MACRO_PLACE_HALO ?= 4 4
+endif
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -49,14 +55,38 @@ export MACRO_PLACE_HALO ?= 2 2
 # Unit settings
 # A unit alone can have more ports than its die has places for pins, because
 # its buses to the neighbours are wide. The result unit (about 5,000 ports)
-# puts pins on every track, and the code constructor (about 14,600) on every
-# track of two layers in each direction.
-ifneq ($(filter cmr_result cmr_code_constructor,$(DESIGN_NAME)),)
+# and the SCL PE array (about 1,600 on a die of some 44 um) put pins on every
+# track. The code constructor (about 14,600) and the CRC tracker (about 5,800
+# on some 69 um) put them on every track of two layers in each direction.
+PINS_EVERY_TRACK = cmr_result cmr_scl_pe_array
+PINS_TWO_LAYERS = cmr_code_constructor cmr_crc_tracker
+ifneq ($(filter $(PINS_EVERY_TRACK) $(PINS_TWO_LAYERS),$(DESIGN_NAME)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
-ifeq ($(DESIGN_NAME),cmr_code_constructor)
+ifneq ($(filter $(PINS_TWO_LAYERS),$(DESIGN_NAME)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+endif
+
+# Registered outputs need hold delay at BC, where our own clock tree is
+# quicker than the insertion delay that the port budgets count from. In the
+# node unit, the partial sums and the scheduler a few of them met hold after
+# global route by a hair and missed it after detailed route by up to 10 ps, so
+# their repair aims 20 ps further. The SCL controller, the SCL information bits
+# and the register block need more hold buffers than the flow's repair may add
+# (a fifth of the instances), so they get a pass of their own after the clock
+# tree and a core with room for them.
+ifneq ($(filter cmr_scl_node cmr_scl_psum cmr_sched,$(DESIGN_NAME)),)
+export HOLD_SLACK_MARGIN = 20
+endif
+ifneq ($(filter cmr_scl_ctrl cmr_scl_info cmr_regs,$(DESIGN_NAME)),)
+export POST_CTS_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
+endif
+ifeq ($(DESIGN_NAME),cmr_scl_ctrl)
+export CORE_UTILIZATION = 25
+endif
+ifneq ($(filter cmr_scl_info cmr_regs,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 35
 endif
 
 # Sign-off report, written after the flow's own final report
