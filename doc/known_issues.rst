@@ -20,26 +20,23 @@ Missed targets
   path at the parity node that holds CRC rows 2 to 7, near the end of the
   decode. No exact rule can stop a list before its CRC checks, so the target
   cannot be met while outputs stay bit-identical.
-* Equivalence of the routed instance (``make pnr``). The whole instance is
-  laid out with every net routed, no router DRC violation and no negative
-  setup or hold slack at WC and BC, and the synthesized instance passes both
-  netlist tests, but the routed netlist has no proof, after three runs. The
-  run on release 1.1 ended at its budget of 3,000 s before it had compared any
-  point. The two runs on release 1.0 went as follows. The
-  first ended at its budget of 3,000 s with 68 of 8,694 compare points
-  undecided, in the node unit's rank registers among others. The second, on
-  the RTL of this release, ended after 2,778 s without relating the registers
-  of the two netlists and asked for the reset to be named. A third run on the
-  same netlist with ``i_rst_n`` named as the reset (low for one cycle) was
-  stopped with its session before it gave an answer. ``make pnr`` therefore
-  fails on its equivalence step. The proof of the whole instance, or of each
-  unit's part of it, is still owed. The units laid out alone were each proved
-  on their own, but on earlier RTL for the scheduler.
-* CI time on two CPUs. The ``.ci/run`` of this release passed in 13.4 minutes
-  on eight free cores and in 30.7 minutes on eight shared ones. It was not run pinned to two CPUs, where release 1.0,
-  with fewer tests, took 45.9 minutes against the half hour that CI aims at,
-  so on two CPUs it is expected above the aim, though well inside the
-  120-minute limit of CI.
+* Equivalence of the routed instance (``make pnr``). The equivalence
+  sign-off is made unit by unit. Every unit and SCL sub-unit laid out alone
+  has a proof of its routed netlist, and the SCL core's glue is proved on its
+  synthesis netlist with the eight sub-units as black boxes. The routed netlist
+  of the whole instance, which is the timing layout of the paths between the
+  units, has no proof: three earlier whole-instance runs ended without an
+  answer within 3,000 s, and the SCL core alone had no answer on its synthesis
+  netlist (226,742 cells) after 2,700 s, with 0 of 4,194 compare points
+  decided. The glue is proved on a synthesis netlist only, because the core is
+  never laid out with its sub-units as boxes.
+* CI time on two CPUs. The ``.ci/run`` of the final RTL passed in 28.1 minutes
+  on eight cores shared with layout runs (load 4 to 28). A run pinned to two
+  CPUs was started and stopped after about 35 minutes to free the cores for a
+  layout, so this release has no figure on two CPUs. Release 1.0, with fewer
+  tests, took 45.9 minutes there against the half hour that CI aims at, so on
+  two CPUs it is expected above the aim, though well inside the 120-minute
+  limit of CI.
 
 Not built or not proved
 -----------------------
@@ -220,8 +217,15 @@ Weaknesses
 * ``make lint`` reads the RTL only. The checkers of ``dv/sva`` and the proof
   harnesses of ``formal/`` are compiled by the simulators and by the proofs,
   but no lint runs over them.
-* The worst netlist path of the instance is the scheduler's summary take, from
-  the head of the close queue into the summary beat and spill counters, 35
-  cells deep, at +67.7 ps (``make synth``). The same path missed by 84.4 ps on
-  release 1.0 under the same script, so its netlist slack moves by tens of ps
-  between runs and small changes of the surrounding logic.
+* The instance's synthesis netlist meets 2.5 ns with +77.0 ps (``make pnr``,
+  synthesis step), its worst paths running from the SCL core's step register
+  into the LLR memory stages. The scheduler's summary take, 35 cells deep, was
+  the worst path at +67.7 ps in a run of the same RTL under the first form of
+  the port budgets and missed by 84.4 ps on release 1.0, so these netlist
+  slacks move by tens of ps between runs.
+* Every proof of ``make pnr`` holds under the settings of its job, which the
+  checker names in its verdict: mode ``replace`` (each power-up of the netlist
+  acts as some power-up of the RTL), registers matched freely rather than one
+  to one, the reference's clock and reset logic not checked for its form, and
+  the glitch and crossing guard as a best effort. No reset was named to the
+  checker in any run.

@@ -73,7 +73,11 @@ ideal latency of ``i_clk``   445 ps            the depth of our clock tree at
                                                the slow corner, until layout
                                                builds it
 virtual clock                2,500 ps, source  the clock of the neighbours'
-``i_clk_ports``              latency 445 ps    registers, on the same tree
+``i_clk_inputs``             latency 445 ps    registers that drive our
+                                               inputs, at the slow corner
+virtual clock                2,500 ps, source  the clock of the neighbours'
+``i_clk_outputs``            latency 275 ps    registers that take our
+                                               outputs, at the fast corner
 input delay, maximum         750 ps            30% of the period for the
                                                driving block, 70% for ours
 input delay, minimum         0 ps              a neighbour register on the
@@ -86,19 +90,24 @@ output load                  4 fF              a short wire and a few gate
                                                inputs
 ============================ ================= ===============================
 
-The port delays count from ``i_clk_ports`` and apply to every port but the
-clock, ``i_rst_n`` included. The reset is synchronous, so it reaches the
+The input delays count from ``i_clk_inputs`` and the output delays from
+``i_clk_outputs``. They apply to every port but the clock, ``i_rst_n``
+included. The reset is synchronous, so it reaches the
 registers through their data pins and is a timed input like any other. The
 blocks around the instance hang on our clock tree, so their registers see the
 clock edge as late as ours, and a port budget counts from that edge. We give
-the virtual clock the insertion delay of the tree as source latency, which the
+the virtual clocks the insertion delay of the tree as source latency, which the
 layout flow keeps after it propagates the clocks, and ``i_clk`` the same figure
 as ideal latency. Synthesis and placement, before the tree, then see the same
 relation at the ports as the stages after it. Note that synthesis then takes
 the given latency in place of its own estimate of the tree, so its estimate
-charges no skew between registers. The figure was measured at the slow corner
-in layout (see the layout page), and the fast corner's tree is about 170 ps
-faster. There is no clock uncertainty, false path, multicycle path or delay
+charges no skew between registers. The figures were measured in layout (see the layout page). The fast
+corner's tree is about 170 ps faster, and one latency cannot follow both
+corners, so the inputs take the slow corner's figure, where their setup binds,
+and the outputs the fast corner's, where their hold binds. The input hold
+check at the fast corner and the output hold check at the slow corner are
+therefore loose by about 170 ps, and the output setup check at the slow corner
+strict by as much. There is no clock uncertainty, false path, multicycle path or delay
 limit. The instance has one real clock, every path is a single-cycle path, and
 layout takes the skew of the tree from its own propagated clock.
 
@@ -139,44 +148,47 @@ The release RTL gives:
 Top                      Estimate Speed Netlist Failing Area   Cells   Registers
                          slack    spare WNS     ends
 ======================== ======== ===== ======= ======= ====== ======= =========
-``cmr_top``              62       794   67.7    0       70,242 429,042 67,622
+``cmr_top``              24       624   77.0    0       70,241 428,987 67,622
 ``cmr_scl_core``         96       924   54.5    0       32,234 226,690 25,617
 ``cmr_sched``            17       794   152.5   0       5,211  36,606  7,721
 ``cmr_regs``             248      802   474.1   0       1,732  11,829  3,234
 ``cmr_softbit_buf``      793      856   738.4   0       10,049 3,022   452
 ======================== ======== ===== ======= ======= ====== ======= =========
 
-The instance row is from ``make synth`` on the final RTL of release 1.1, with
-the one-cycle read wait state of the register file and the restructured
-expansion stage 2, under the constraints with the clock tree latency (four
-threads, 229 s wall and 312 s CPU). Its total negative slack is 0 and the
-macro area 11,610 um\ :sup:`2` of 66 macros. These are its ten worst netlist
-endpoints:
+The instance row is from the synthesis step of ``make pnr`` (the script of
+``make synth``, six threads, 182 s wall and 404 s CPU) on the final RTL of
+release 1.1, with the one-cycle read wait state of the register file and the
+restructured expansion stage 2, under the constraints with the two virtual
+clocks. Its total negative slack is 0 and the macro area 11,610 um\ :sup:`2`
+of 66 macros. These are its ten worst netlist endpoints:
 
 === ================================================ ============================================ =======
 #   Start                                            End                                          Slack
 === ================================================ ============================================ =======
-1   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[5]``               67.7
-2   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.spill_r[7]``               85.1
-3   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.spill_r[1]``               85.1
-4   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.spill_r[3]``               85.1
-5   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[8]``               86.0
-6   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[11]``              88.9
-7   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[0]``               105.1
-8   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[1]``               105.1
-9   ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[2]``               105.1
-10  ``u_sched.u_close_queue.head_r[173]``            ``u_sched.u_slots.beats_r[3]``               105.1
+1   ``u_scl_core.step_b_r[15]``                      ``u_scl_core.u_llr_mem.stage2_r[129]``       77.0
+2   ``u_scl_core.step_b_r[15]``                      ``u_scl_core.u_llr_mem.stage3_r[257]``       77.0
+3   ``u_scl_core.step_b_r[15]``                      ``u_scl_core.u_llr_mem.stage1_r[65]``        77.2
+4   ``u_scl_core.step_b_r[15]``                      ``u_scl_core.u_llr_mem.stage2_r[134]``       99.0
+5   ``u_scl_core.step_b_r[15]``                      ``u_scl_core.u_llr_mem.stage3_r[262]``       99.0
+6   ``u_scl_core.step_b_r[15]``                      ``u_scl_core.u_llr_mem.stage1_r[70]``        99.2
+7   ``u_scl_core.step_b_r[15]``                      ``u_scl_core.u_llr_mem.stage3_r[393]``       102.6
+8   ``u_scl_core.step_b_r[15]``                      ``u_scl_core.u_llr_mem.stage2_r[201]``       102.6
+9   ``u_scl_core.step_b_r[15]``                      ``u_scl_core.u_llr_mem.stage1_r[105]``       102.8
+10  ``u_scl_core.step_b_r[15]``                      ``u_scl_core.u_llr_mem.stage2_r[163]``       117.7
 === ================================================ ============================================ =======
 
-All ten are the summary take of the scheduler, from the head of the close
-queue into the summary beat and spill counters, 35 cells deep. The first
-paths of other kinds follow at +123.3 ps (the SCL core's step register into
-the LLR memory stages), +154.0 ps (the close queue head into the result FIFO)
-and +188.9 ps (the close queue head into itself). The two paths that missed on
-the RTL as it landed are now far from the worst. The APB read data register
-no longer has a path from ``i_paddr`` and is not among the 5,000 worst
-endpoints (+353 ps and more), and the job list of expansion takes its write
-enables from stage-2 registers, with +245.7 ps from ``s2_full_r``.
+All ten run from the SCL core's step register into the flop stages of the LLR
+memory. The scheduler's summary take follows at +180.6 ps (the head of the
+close queue into ``u_sched.u_slots.beats_r[5]``), and the job list of
+expansion at +246.4 ps from ``s2_full_r``. The APB read data register has no
+path from ``i_paddr`` and is not among the 5,000 worst endpoints.
+
+The same script on the same RTL under the first form of these constraints,
+with one virtual clock of 445 ps for every port (``make synth``, four threads,
+229 s), gave +67.7 ps with no failing endpoint, 70,242 um\ :sup:`2` and
+429,042 cells, and its worst ten were all the summary take (+67.7 to
++105.1 ps, 35 cells deep), with the SCL core's step register at +123.3 ps. The
+order of these paths moves between runs by tens of ps.
 
 On the RTL of release 1.1 as it landed, the synthesis step of ``make pnr``
 (the script of ``make synth``, four threads, the constraints before the clock

@@ -142,7 +142,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Cover points of the test plan hit | 125 of 125 | all | `make coverage` |
 | Formal proofs | 18 of 18 tasks pass (scheduler, expansion, close queue, result unit, FIFO, generations, sorter at L = 2, 4 and 8, tracker, and the SCL progress bound by k-induction at depth 6) | every proof passes | `make formal` |
 | Mutants killed, proved equivalent, waived | 38 / 2 / 2 of 42 (12 rows drawn over the lines of the broadcast channel path) | at most 2 waived | `make mutants` |
-| Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack | +67.7 ps, no failing endpoint (the worst is the scheduler's summary take; the APB read data and the expansion's job list, which missed on the RTL as release 1.1 landed, are now at +353 ps or more and +245.7 ps); 429,042 cells, 70,242 um² | no negative slack | `make synth` |
+| Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack | +77.0 ps, no failing endpoint (the worst is the SCL core's step register into the LLR memory stages; the APB read data and the expansion's job list, which missed on the RTL as release 1.1 landed, are no longer near the worst); 428,987 cells, 70,241 um² | no negative slack | `make pnr` (synthesis step, the script of `make synth`) |
 | Layout of the whole instance at 2.5 ns, WC and BC corners (the SCL core within it) | worst setup +235.3 ps (WC), worst hold +12.8 ps (BC), 0 router DRC violations, every net routed, 483,054 cells; routed netlist not proved (no answer within 3,000 s), **missed** | no negative slack, no DRC violation, every net routed, proved | `make pnr` |
 | Layout of units alone, earlier RTL (`cmr_sched`, `cmr_result`, `cmr_rate_recovery`, `cmr_code_constructor`, `cmr_regs` of release 1.0; `cmr_softbit_buf` on the new macros) | worst setup +109.1 ps (WC), worst hold +16.9 ps (BC), 0 router DRC violations, every net routed, each proved equal to its RTL | as above | `make pnr` (PNR_TOPS as listed) |
 | Synthesized instance: one top-level test, and reset from unknown state with every control output known | passed | as stated | `make pnr` (pnr-gate) |
