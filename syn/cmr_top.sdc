@@ -6,23 +6,30 @@ set clock_period 2500
 # Clock tree latency
 # The blocks around us hang on the same clock tree, so their registers launch
 # and capture about as late as ours. The port budgets are therefore timed
-# against a virtual clock of our period whose source latency is the insertion
-# delay of our own tree at the slow corner, where setup binds (the tree step
-# gives 426 to 465 ps; at the fast corner the tree is about 170 ps faster,
-# which one figure cannot follow). It is a source latency because the layout
-# flow propagates every clock after the tree, which drops a network latency.
-# Before the tree, i_clk carries the same figure as ideal latency, so
-# synthesis and placement see the ports as layout does. Timed from the root of
-# the tree instead, a minimum input delay of 0 stood for a launch some 400 ps
-# ahead of our registers, which no neighbour makes, and hold repair buffered
-# every input path.
-set clock_insertion 445
+# against virtual clocks of our period whose source latency is the insertion
+# delay of our own tree. Timed from the root of the tree instead, a minimum
+# input delay of 0 stood for a launch some 400 ps ahead of our registers, which
+# no neighbour makes, and hold repair buffered every input path.
+# One figure cannot follow both corners, because the tree is about 170 ps
+# faster at the fast one (426 to 465 ps at the slow corner, 230 to 311 ps at
+# the fast one). Inputs launch at the slow-corner figure, where their setup
+# binds. Outputs are captured at the fast-corner figure, where their hold
+# binds, because at the slow-corner figure a register driving a port needed
+# some 170 ps of hold delay at the fast corner that no neighbour asks for.
+# It is a source latency because the layout flow propagates every clock after
+# the tree, which drops a network latency. Before the tree, i_clk carries the
+# slow-corner figure as ideal latency, so synthesis and placement see the
+# inputs as layout does.
+set insertion_slow 445
+set insertion_fast 275
 
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
-set_clock_latency $clock_insertion [get_clocks i_clk]
+set_clock_latency $insertion_slow [get_clocks i_clk]
 
-create_clock -name i_clk_ports -period $clock_period
-set_clock_latency -source $clock_insertion [get_clocks i_clk_ports]
+create_clock -name i_clk_inputs -period $clock_period
+set_clock_latency -source $insertion_slow [get_clocks i_clk_inputs]
+create_clock -name i_clk_outputs -period $clock_period
+set_clock_latency -source $insertion_fast [get_clocks i_clk_outputs]
 
 # Port budgets
 # Every port other than the clock gets 30% of the period before or after the
@@ -34,10 +41,10 @@ set port_delay_min 0
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock i_clk_ports -max $port_delay_max $data_inputs
-set_input_delay -clock i_clk_ports -min $port_delay_min $data_inputs
-set_output_delay -clock i_clk_ports -max $port_delay_max [all_outputs]
-set_output_delay -clock i_clk_ports -min $port_delay_min [all_outputs]
+set_input_delay -clock i_clk_inputs -max $port_delay_max $data_inputs
+set_input_delay -clock i_clk_inputs -min $port_delay_min $data_inputs
+set_output_delay -clock i_clk_outputs -max $port_delay_max [all_outputs]
+set_output_delay -clock i_clk_outputs -min $port_delay_min [all_outputs]
 
 # Port electrical environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
