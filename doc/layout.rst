@@ -168,14 +168,15 @@ Constraints
 The constraints are those of synthesis (see the synthesis page). Two points
 concern layout.
 
-The port delays count from a virtual clock (``i_clk_ports``) with the period of
-``i_clk`` and a source latency of 445 ps, the insertion delay of our own clock
-tree. The blocks around the instance hang on the same tree, so a neighbour's
-register launches and captures about as late as ours. The flow propagates every
+The port delays count from virtual clocks with the period of ``i_clk`` and the
+insertion delay of our own clock tree as source latency, 445 ps for the inputs
+(``i_clk_inputs``) and 275 ps for the outputs (``i_clk_outputs``). The blocks
+around the instance hang on the same tree, so a neighbour's register launches
+and captures about as late as ours. The flow propagates every
 clock after the clock tree stage, and a propagated clock drops its network
 latency, so the figure is set as a source latency, which stays. Before the
-tree, ``i_clk`` carries the same 445 ps as ideal latency, so floorplan and
-placement see the same relation at the ports as the later stages do.
+tree, ``i_clk`` carries 445 ps as ideal latency, so floorplan and placement
+see the same relation at the inputs as the later stages do.
 
 The first constraints timed the ports against ``i_clk`` itself. Once the tree
 was built, our registers took the clock about 400 ps after its root while the
@@ -191,8 +192,9 @@ clock tree stage, with four threads. The counts are read from the log of that
 stage:
 
 ===================================== ==================== ====================
-Figure after the clock tree stage     Ports on ``i_clk``   Ports on
-                                                           ``i_clk_ports``
+Figure after the clock tree stage     Ports on ``i_clk``   Ports on one
+                                                           virtual clock of
+                                                           445 ps
 ===================================== ==================== ====================
 Endpoints with hold violations        4,223                78
 before repair
@@ -209,20 +211,24 @@ The clock tree stage of the first run reported a latency of 425.8 to
 flow's timing of the placed design (rising edge). The second run placed the
 cells a little differently, and its tree gives 447.1 to 502.8 ps at WC and
 262.6 to 310.8 ps at BC, so the figure is about 30 ps short of it at WC. We
-take the slow corner's figure because setup binds there and repair works
-there. One figure cannot follow both corners, so at BC an input's minimum
-delay counts from a launch about 170 ps later than that of a neighbour on the
-tree, and an output's from a capture about as much later. The hold check of
-the inputs at BC is thus loose by about 170 ps against such a neighbour, and
-that of the outputs strict by as much, which is where the remaining hold
-buffers go (the worst endpoint before repair was ``o_pready``). After repair
-the second run has no negative setup or hold slack at either corner in the
-timing of the placed design. On routed wires the strict output check is not
-met: the whole-instance layout of the final RTL misses hold at BC on 102
-output ports (below).
+took the slow corner's figure for every port at first, because setup binds
+there and repair works there. One figure cannot follow both corners, so at BC
+an input's minimum delay counted from a launch about 170 ps later than that of
+a neighbour on the tree, and an output's from a capture about as much later.
+The hold check of the inputs at BC was thus loose by about 170 ps against such
+a neighbour, and that of the outputs strict by as much, which is where the
+remaining hold buffers went (the worst endpoint before repair was
+``o_pready``). On routed wires the strict output check was not met: the
+whole-instance layout of the final RTL missed hold at BC on 102 output ports,
+and six units laid out alone missed it on their registered outputs (below).
+The outputs therefore count from a second virtual clock with the fast
+corner's figure, 275 ps (the middle of the 230 to 311 ps that the two runs
+gave at BC), where their hold binds. Their setup check at WC is then strict by
+about 170 ps and their hold check at WC loose by as much, and the input hold
+check at BC stays loose by about 170 ps.
 
-A unit laid out alone gets the same 445 ps, which is what its neighbours in the
-instance see, although its own tree is shallower.
+A unit laid out alone gets the same figures, which are what its neighbours in
+the instance see, although its own tree is shallower.
 
 The reset gating is a true single-cycle path. ``o_pready``, ``o_pslverr``,
 ``o_irq``, ``o_res_tvalid`` and ``o_sb_tready`` must be low in the first cycle

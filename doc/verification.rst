@@ -366,15 +366,15 @@ The figures of the last ``make coverage``, run on the Verilator data of the
 ======================= ==================== ==================
 Figure (make coverage)  Measured             Target
 ======================= ==================== ==================
-Lines over ``rtl/``     1,519 of 1,603,      at least 90%
-                        94.8%
-Branches over ``rtl/``  5,575 of 5,742,      at least 90%
-                        97.1%
+Lines over ``rtl/``     1,537 of 1,624,      at least 90%
+                        94.6%
+Branches over ``rtl/``  5,618 of 5,781,      at least 90%
+                        97.2%
 Lowest file, lines      ``cmr_ram_1p``,
                         25.0%
 Lowest file, branches   ``cmr_ram_1r1w``,
                         35.0%
-Cover points hit        125 of 125           all
+Cover points hit        130 of 130           all
 ======================= ==================== ==================
 
 The RAM wrappers are the lowest files because most of their lines are the
@@ -896,15 +896,15 @@ A proof listed as undecided gets 120 s of solving after its front end, where
 it used to get 120 s in all, which could stop it before its engines started.
 No proof is listed at present.
 
-The ``.ci/run`` of this release (with the broadcast channel path) ran on a
-clean clone with an empty HOME on all eight cores, which it shared with the
-layout's equivalence proof (four threads) and the PBCH error-rate run (three
-jobs). It passed in 1,844 s (30.7 minutes) of wall time: 424 tests (212 in
-each simulator), the model's 82 tests, 18 of 18 proofs, 125 of 125 cover
-points and 42 mutants. A last run on the final commit, with the machine
-otherwise idle, passed in 805 s (13.4 minutes) with the same counts. Neither
-was run pinned to two CPUs. Release 1.0's run,
-with 336 tests and 30 mutants, took 45.9 minutes pinned to two CPUs.
+The ``.ci/run`` of the final RTL of release 1.1 (with the read wait state,
+the restructured expansion and the INCOMPLETE bit) ran on a clean clone with
+an empty HOME on all eight cores, which it shared with layout runs (load 4 to
+28). It passed in 1,688 s (28.1 minutes) of wall time: 450 tests (225 in each
+simulator), the model's 90 tests, 18 of 18 proofs, 130 of 130 cover points
+and 42 mutants (38 killed, 2 proved equivalent, 2 waived). It was not run
+pinned to two CPUs: a run pinned there was stopped after about 35 minutes to
+free the cores for a layout. Release 1.0's run, with 336 tests and 30
+mutants, took 45.9 minutes pinned to two CPUs.
 
 Known issues
 ------------
