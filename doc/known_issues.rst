@@ -30,6 +30,17 @@ Missed targets
   netlist (226,742 cells) after 2,700 s, with 0 of 4,194 compare points
   decided. The glue is proved on a synthesis netlist only, because the core is
   never laid out with its sub-units as boxes.
+* Hold at BC of three units laid out alone (``make pnr``). The whole instance
+  meets every setup and hold check at WC and BC, but ``cmr_code_constructor``
+  (-5.8 ps on 3,023 endpoints), ``cmr_softbit_buf`` (-11.1 ps on 1) and
+  ``cmr_scl_ctrl`` (-2.0 ps on 1) miss hold at BC when laid out alone, after
+  two attempts each (one virtual clock of 445 ps for every port, then the two
+  virtual clocks). Their failing endpoints are outputs that come straight from
+  a register: the outputs are captured at the instance's fast-corner
+  insertion delay (275 ps), which a unit's own shallower tree reaches sooner.
+  The routed netlist of each is proved. ``make pnr`` fails on these three
+  checks. Eight of the fourteen units and sub-units were laid out under the
+  first form of the budgets and not run again under the two clocks.
 * CI time on two CPUs. The ``.ci/run`` of the final RTL passed in 28.1 minutes
   on eight cores shared with layout runs (load 4 to 28). A run pinned to two
   CPUs was started and stopped after about 35 minutes to free the cores for a
@@ -229,3 +240,10 @@ Weaknesses
   to one, the reference's clock and reset logic not checked for its form, and
   the glitch and crossing guard as a best effort. No reset was named to the
   checker in any run.
+* The port budgets have one insertion delay a clock, while the clock tree is
+  about 170 ps faster at BC than at WC. The inputs count from the slow
+  corner's figure, so their hold check at BC is loose by about 170 ps, and the
+  outputs from the fast corner's, so their hold check at WC is loose and their
+  setup check at WC strict by about as much. Every input of the whole
+  instance met hold at BC by +7.9 ps or more under the first form of the
+  budgets, which timed the inputs the same way.

@@ -145,11 +145,13 @@ Unit                     Settings                               Reason
                          or 35 % for room
 ======================== ====================================== ==========================================
 
-The hold settings follow from the port budgets (see Constraints). They count
-from the instance's insertion delay at the slow corner, while a unit's own
-tree reaches its registers about 170 ps sooner at the fast corner, so every
-output that comes straight from a register needs about that much delay before
-its port at BC. Inside the instance most of these outputs never reach a pin.
+The hold settings were made under the first form of the port budgets (see
+Constraints), which counted every port from the instance's insertion delay at
+the slow corner, while a unit's own tree reaches its registers about 170 ps
+sooner at the fast corner. Every output that comes straight from a register
+then needed about that much delay before its port at BC. They stay in place,
+and the runs below used them. Inside the instance most of these outputs never
+reach a pin.
 
 The port counts are those of the units alone. Their buses to the neighbours
 are wide, and inside the instance they never reach pins.
@@ -315,62 +317,58 @@ um\ :sup:`2` without fill and tap cells.
 ==================================== ================= ================= ================= =================
 Figure                               First run         Release 1.0       1.1 as landed     1.1 final
 ==================================== ================= ================= ================= =================
-WC setup / hold                      179.5 / 49.3      113.7 / 52.8      235.3 / 44.6      572.4 / 53.6
-BC setup / hold                      637.4 / 8.0       609.6 / 12.1      671.1 / 12.8      812.0 / **-52.0**
-Failing endpoints, every corner      0                 0                 0                 102 (BC hold,
-                                                                                           TNS -1,310.8)
+WC setup / hold                      179.5 / 49.3      113.7 / 52.8      235.3 / 44.6      577.1 / 24.4
+BC setup / hold                      637.4 / 8.0       609.6 / 12.1      671.1 / 12.8      723.1 / 6.6
+Failing endpoints, every corner      0                 0                 0                 0
 Slew, capacitance, fan-out faults    0                 0                 0                 0
 Router DRC violations                0                 0                 0                 0
 Unrouted nets                        0                 0                 0                 0
-Cells after layout (without fill)    461,265           462,594           483,054           469,043
+Cells after layout (without fill)    461,265           462,594           483,054           468,424
 Macros                               66                66                66                66
-Cell / macro area                    60,653 / 12,283   60,851 / 12,283   63,433 / 12,283   62,207 / 12,283
+Cell / macro area                    60,653 / 12,283   60,851 / 12,283   63,433 / 12,283   62,202 / 12,283
 Core area / utilization              152,133 / 47.9 %  152,301 / 48.0 %  157,573 / 48.1 %  177,091 / 42.1 %
 Target utilization, macro halo       45 %, 2 um        45 %, 2 um        45 %, 2 um        40 %, 4 um
-Port budgets counted from            ``i_clk``         ``i_clk``         ``i_clk``         ``i_clk_ports``
-Hold buffers, clock tree stage /     not read          not read          11,012 / not read 842 / 2,025
+Port budgets counted from            ``i_clk``         ``i_clk``         ``i_clk``         two virtual
+                                                                                           clocks
+Hold buffers, clock tree stage /     not read          not read          11,012 / not read 39 / 3,454
 after global route
-Synthesis / layout wall time (s)     455 / 1,534       323 / 1,464       432 / 2,401       248 / 1,855
+Synthesis / layout wall time (s)     455 / 1,534       323 / 1,464       432 / 2,401       183 / 970
 Equivalence                          no answer in      no answer after   no answer in      not run (timing
                                      3,000 s           2,778 s           3,000 s           layout)
 ==================================== ================= ================= ================= =================
 
 The final column is the final RTL of release 1.1 (the read wait state of the
 register file and the restructured expansion stage 2) under the constraints
-with the clock tree latency, laid out with ``PNR_CORES=4`` and
-``PNR_SYNTH_THREADS=4``. Its synthesis step ran in
-``make pnr-block-cmr_top``, and its netlist figures equal those of
-``make synth`` on the synthesis page. The first layout of that netlist, with
-the settings of the units (45 %, 2 um halos), stopped in global routing:
-2,004 nets had to cross a channel of 14 um between soft-bit bank macros
-(``u_softbit_buf.g_bank[0]`` and ``g_bank[1]`` tiles, near (350, 320) um),
-where the router counted 1,538 tracks, and 4,653 tracks of overflow were left.
-Its clock tree stage had found 89 endpoints with hold violations and inserted
-728 hold buffers. ``syn/config.mk`` now gives the instance 40 % and 4 um
-halos, and the column is from the layout step of ``tools/pnr.sh`` run again on
-the same netlist with those settings (``CORE_UTILIZATION=40``,
-``MACRO_PLACE_HALO="4 4"``, four threads). ``scripts/check_pnr.py`` with
-``--timing-top cmr_top`` read the column from its reports and failed on the
-hold slack at BC alone, beside the missing unit proofs of that partial run. It
-routed with no violation, its clock
-tree stage reported a latency of 482.5 to 517.2 ps at WC (the constraints
-assume 445 ps), and hold repair inserted 842 buffers after the clock tree
-(136 endpoints) and 2,025 after global routing (79 endpoints), against 11,012
-after the clock tree in the release 1.1 run with the ports on ``i_clk``.
+with two virtual clocks (445 ps for the inputs, 275 ps for the outputs), laid
+out with ``tools/pnr.sh`` steps synth and layout, six threads each, on a
+machine that ran two unit layouts beside it (load 8 to 12), at 40 %
+utilization with 4 um macro halos. Its synthesis step runs the script of
+``make synth``, and its netlist figures are those on the synthesis page. It
+routed with no violation and no unrouted net, and ``scripts/check_pnr.py``
+with ``--timing-top cmr_top --gate`` read every timing, routing and design
+rule figure of the column as met. Hold repair found 8 endpoints after the
+clock tree (39 buffers) and 108 after global routing (3,454 buffers), against
+11,012 buffers after the clock tree in the release 1.1 run with the ports on
+``i_clk``.
 
-This layout misses the sign-off on hold at the fast corner. All 102 failing
-endpoints are output ports in the group of ``i_clk_ports`` (``o_pready``
--52.0 ps, ``o_pslverr`` -41.4 ps, ``o_res_tvalid`` -36.9 ps, ``o_irq``
--33.2 ps, ``o_sb_tready`` -31.1 ps and the rest down to the total of
--1,310.8 ps). Every register-to-register path and every input meets hold at
-BC (worst +7.9 ps, at an SCL macro's write data), and the reset gating meets
-it with +89.9 ps. The cause is in the constraints, not in the RTL. The virtual
-clock captures the outputs 445 ps after the edge at both corners, while the
-tree gives the launching registers about 250 ps at BC, so an output must be
-held some 170 ps longer there than a neighbour on the tree would need. Repair
-after global routing closed these ports with +8.9 ps on estimated wires, and
-the routed wires took that back. A clock for the outputs with the fast
-corner's latency would remove the excess, and it has not been laid out yet.
+Two earlier layouts of the final RTL led to these settings. The first, with
+the settings of the units (45 %, 2 um halos) and one virtual clock of 445 ps
+for every port, stopped in global routing: 2,004 nets had to cross a channel
+of 14 um between soft-bit bank macros (``u_softbit_buf.g_bank[0]`` and
+``g_bank[1]`` tiles, near (350, 320) um), where the router counted 1,538
+tracks. ``syn/config.mk`` now gives the instance 40 % and 4 um halos. The
+second, with those settings and still one clock for every port (248 s
+synthesis, 1,855 s layout), routed clean and met setup (WC +572.4 ps, BC
++812.0 ps) and hold at WC (+53.6 ps), but missed hold at BC on 102 output
+ports (``o_pready`` -52.0 ps, ``o_pslverr`` -41.4 ps, ``o_res_tvalid``
+-36.9 ps and the rest down to a total of -1,310.8 ps), with 469,043 cells.
+Every register-to-register path and every input met hold at BC there (worst
++7.9 ps). Its clock tree reached the registers 482.5 to 517.2 ps after the
+root at WC, and repair after global routing had closed the outputs on
+estimated wires (+8.9 ps) before the routed wires took that back. The cause
+was the constraints, which captured the outputs at the slow corner's latency
+at BC too, and the outputs now count from a clock of their own (see
+Constraints).
 
 The first run took the RTL before the scheduler's stop ahead of the deadline,
 the release 1.0 run the RTL of that release, and the release 1.1 run the RTL
@@ -450,54 +448,66 @@ Top                      WC setup WC hold BC setup BC hold Area   Util % Cells  
 ``cmr_sched``            305.2    42.9    700.3    0.9     7,491  57.8   59,273  0   0        proved             26 / 546 / 126              d1c55b2 11 to 13
 ``cmr_result``           99.2     56.7    577.2    4.9     4,002  53.5   31,549  0   0        proved             17 / 906 / 42               6b44a0a 4 to 31
 ``cmr_rate_recovery``    106.1    77.4    540.1    10.4    7,006  48.3   50,942  0   0        proved             45 / 461 / 53               6b44a0a 7 to 17
-``cmr_code_constructor`` 993.4    53.0    1,216.4  -172.2  16,301 70.7   141,713 0   0        proved             49 / 554 / 80               8258e08 3 to 13
-``cmr_regs``             511.6    67.7    772.5    -5.4    3,858  71.9   33,915  0   0        proved             7 / 290 / 18                d38e1d1 9 to 11
-``cmr_softbit_buf``      544.6    66.5    781.2    -13.7   10,614 46.7   8,472   0   0        proved             3 / 174 / 7                 5843197 11 to 12
-``cmr_scl_ctrl``         37.0     25.9    540.2    -2.0    302    79.3   2,889   0   0        proved             1 / 78 / 3                  d38e1d1 8 to 8
-``cmr_scl_llr_mem``      2.7      59.2    509.8    -135.2  6,087  57.2   32,543  0   0        proved             6 / 637 / 49                4a6fb23 3 to 18
+``cmr_code_constructor`` 978.6    48.4    1,160.5  -5.8    12,099 52.5   98,257  0   0        proved             34 / 501 / 82               a5a2799 8 to 12
+``cmr_regs``             715.5    76.8    771.9    1.1     2,103  39.2   15,485  0   0        proved             5 / 185 / 15                a5a2799 8 to 12
+``cmr_softbit_buf``      711.4    67.8    771.3    -11.1   10,562 46.5   7,964   0   0        proved             2 / 142 / 4                 a5a2799 8 to 12
+``cmr_scl_ctrl``         350.0    16.7    597.6    -2.0    123    32.5   1,041   0   0        proved             1 / 59 / 2                  a5a2799 8 to 12
+``cmr_scl_llr_mem``      78.2     54.3    456.5    0.2     5,313  49.1   22,732  0   0        proved             10 / 277 / 20               a5a2799 8 to 12
 ``cmr_scl_psum``         92.7     90.6    561.3    8.3     5,392  49.7   41,172  0   0        proved             20 / 638 / 231              d1c55b2 11 to 18
 ``cmr_scl_pe_array``     182.7    109.8   602.3    54.0    984    51.7   10,064  0   0        proved             4 / 98 / 21                 57b70ce 4 to 4
-``cmr_scl_node``         143.5    77.5    576.0    -9.8    16,296 49.6   128,023 0   0        proved             42 / 1,290 / 319            4a6fb23 3 to 18
+``cmr_scl_node``         273.3    75.4    557.0    18.1    15,900 48.4   123,691 0   0        proved             43 / 955 / 242              a5a2799 8 to 12
 ``cmr_path_sorter``      442.5    41.2    911.6    8.4     1,263  57.6   10,527  0   0        proved             6 / 122 / 9                 57b70ce 3 to 5
 ``cmr_scl_info``         1,128.6  37.9    1,308.2  9.5     3,982  67.0   35,525  0   0        proved             8 / 297 / 19                d38e1d1 8 to 11
 ``cmr_crc_tracker``      580.1    40.7    805.5    6.6     2,764  58.5   23,573  0   0        proved             7 / 181 / 20                8258e08 3 to 4
 ``cmr_scl_core`` glue    -        -       -        -       -      -      -       -   -        proved (synthesis) 7 / - / 30                  57b70ce 4 to 5
 ======================== ======== ======= ======== ======= ====== ====== ======= === ======== ================== =========================== ======= ========
 
-The DRC column is the router's count after its last iteration, and the check
-of the final layout with fill cells found no violation in any unit. Every
+The rows of commit a5a2799 ran again with the two virtual clocks of the port
+budgets (see Constraints), on a tree that equals that commit in ``rtl/``,
+``syn/`` and ``tools/`` for these units, two at a time beside the
+whole-instance layout. The other rows ran under the first form of the budgets,
+one virtual clock of 445 ps for every port, and were not run again. Under the
+two clocks their output paths get about 170 ps less setup slack at WC and
+their output hold at BC gets about 170 ps less delay to meet, so their rows
+describe the first form. The DRC column is the router's count after its last
+iteration, and the check of the final layout with fill cells found no
+violation in any unit. Every
 proof ended with exit 0 on the routed netlist in place, and no reset was named
 to the checker. The node unit's proof compared 683 points in 316 s, and the
 glue's 11,153 points (1,650 outputs and 9,503 pins of the eight boxes).
 
-Six units miss hold at BC, all on outputs that come straight from a register,
-and all for the reason given under Settings. The first runs showed the
-pattern, and we gave the units settings of their own (see Settings) and ran
-them again:
+Under the first form of the budgets six units missed hold at BC, all on
+outputs that come straight from a register, and all for the reason given under
+Settings. The first runs showed the pattern, and we gave the units settings of
+their own (see Settings) and ran them again. The last column gives the runs of
+the table, under the two virtual clocks for the six that ran again:
 
 ======================== ================================ ================================
 Unit                     First run, BC hold               Run in the table
 ======================== ================================ ================================
 ``cmr_sched``            -9.9 ps on 7 endpoints           margin of 20 ps, met
 ``cmr_scl_psum``         -0.7 ps on 2 endpoints           margin of 20 ps, met
-``cmr_scl_node``         -5.6 ps on 3 endpoints           margin of 20 ps, -9.8 ps on 1, missed
-``cmr_scl_ctrl``         -163.7 ps on 140 endpoints       hold pass, -2.0 ps on 6, missed
+``cmr_scl_node``         -5.6 ps on 3 endpoints           two clocks, met (+18.1 ps)
+``cmr_scl_ctrl``         -163.7 ps on 140 endpoints       two clocks, -2.0 ps on 1, missed
 ``cmr_scl_info``         -144.2 ps on 1,174 endpoints     hold pass, met
-``cmr_regs``             -167.3 ps on 1,232 endpoints     hold pass, -5.4 ps on 2, missed
-``cmr_scl_llr_mem``      -135.2 ps on 781 endpoints       not run again
-``cmr_softbit_buf``      no result (below)                -13.7 ps on 1, missed
-``cmr_code_constructor`` -172.2 ps on 15,696 endpoints    the same settings, the same result
+``cmr_regs``             -167.3 ps on 1,232 endpoints     two clocks, met (+1.1 ps)
+``cmr_scl_llr_mem``      -135.2 ps on 781 endpoints       two clocks, met (+0.2 ps)
+``cmr_softbit_buf``      no result (below)                two clocks, -11.1 ps on 1, missed
+``cmr_code_constructor`` -172.2 ps on 15,696 endpoints    two clocks, -5.8 ps on 3,023, missed
 ======================== ================================ ================================
 
 The first soft-bit run stopped in the fill step, because the flow read the
-settings file while it was being rewritten, and the table gives its second
-run. The LLR memory would take the hold pass of the controller, but there was
-no time to run it again.
+settings file while it was being rewritten. Under the two clocks, the outputs
+of a unit alone are captured at the instance's fast-corner insertion delay
+(275 ps), while the unit's own tree is shallower and reaches its registers
+sooner, so a registered output still needs some hold delay at BC. Three units
+keep a small miss there after two attempts, listed on the known-issues page.
 
-The code constructor misses hold at BC. Each of its 15,980 outputs comes
-straight from a register, and the port budgets count from the instance's
-insertion delay at the slow corner (445 ps, see Constraints), while the
-unit's own tree reaches its registers about 170 ps sooner at the fast corner.
+Under the first form of the budgets the code constructor missed hold at BC by
+far. Each of its 15,980 outputs comes straight from a register, and the port
+budgets counted from the instance's insertion delay at the slow corner
+(445 ps, see Constraints), while the unit's own tree reaches its registers
+about 170 ps sooner at the fast corner.
 Every output therefore needs about 170 ps of delay before its port at BC. The
 flow's hold repair found 15,980 endpoints failing after the clock tree and
 stopped at its buffer limit (a fifth of the instances) twice, after the clock
@@ -507,8 +517,9 @@ buffer limit, from 30 % utilization, inserted 121,493 hold buffers (83 % more
 area) after the clock tree and still reached the limit, where the layout
 stopped, so the setting was taken back. Inside the instance these outputs feed the SCL core's
 registers on the same tree, and the whole-instance layout times them there.
-The unit's routed netlist, hold buffers included, is proved. The miss stays
-open.
+Under the two clocks the same unit routes with 98,257 cells at 52.5 % and
+misses by 5.8 ps on 3,023 endpoints. Its routed netlist, hold buffers
+included, is proved in both runs.
 
 How the SCL core was taken
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -68,8 +68,9 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
-# Registered outputs need hold delay at BC, where our own clock tree is
-# quicker than the insertion delay that the port budgets count from. In the
+# Registered outputs needed hold delay at BC while the port budgets counted
+# every port from the slow corner's insertion delay, where our own clock tree
+# is quicker. These settings date from then and the signed-off runs used them. In the
 # node unit, the partial sums and the scheduler a few of them met hold after
 # global route by a hair and missed it after detailed route by up to 10 ps, so
 # their repair aims 20 ps further. The SCL controller, the SCL information bits

@@ -151,8 +151,8 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Formal proofs | 18 of 18 tasks pass (scheduler, expansion, close queue, result unit, FIFO, generations, sorter at L = 2, 4 and 8, tracker, and the SCL progress bound by k-induction at depth 6) | every proof passes | `make formal` |
 | Mutants killed, proved equivalent, waived | 38 / 2 / 2 of 42 (12 rows drawn over the lines of the broadcast channel path) | at most 2 waived | `make mutants` |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack | +77.0 ps, no failing endpoint (the worst is the SCL core's step register into the LLR memory stages; the APB read data and the expansion's job list, which missed on the RTL as release 1.1 landed, are no longer near the worst); 428,987 cells, 70,241 um² | no negative slack | `make pnr` (synthesis step, the script of `make synth`) |
-| Layout of the whole instance at 2.5 ns, WC and BC corners (the SCL core within it) | worst setup +235.3 ps (WC), worst hold +12.8 ps (BC), 0 router DRC violations, every net routed, 483,054 cells; routed netlist not proved (no answer within 3,000 s), **missed** | no negative slack, no DRC violation, every net routed, proved | `make pnr` |
-| Layout of units alone, earlier RTL (`cmr_sched`, `cmr_result`, `cmr_rate_recovery`, `cmr_code_constructor`, `cmr_regs` of release 1.0; `cmr_softbit_buf` on the new macros) | worst setup +109.1 ps (WC), worst hold +16.9 ps (BC), 0 router DRC violations, every net routed, each proved equal to its RTL | as above | `make pnr` (PNR_TOPS as listed) |
+| Layout of the whole instance at 2.5 ns, WC and BC corners, timing sign-off of the paths between units | worst setup +577.1 ps (WC), worst hold +6.6 ps (BC), 0 router DRC violations, every net routed, 468,424 cells, 3,493 hold buffers (11,012 after the clock tree alone on release 1.1 as landed); routed netlist not proved (equivalence is signed off unit by unit) | no negative slack, no DRC violation, every net routed | `make pnr` (synthesis and layout steps of `cmr_top`) |
+| Units and SCL sub-units laid out alone, final RTL, each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 14 of 14 routed netlists and the glue proved, 0 router DRC violations, every net routed; hold at BC missed by `cmr_code_constructor` (-5.8 ps, 3,023 endpoints), `cmr_softbit_buf` (-11.1 ps, 1) and `cmr_scl_ctrl` (-2.0 ps, 1), **missed**; 8 of the 14 ran under the first form of the port budgets | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
 | Synthesized instance: one top-level test, and reset from unknown state with every control output known | passed | as stated | `make pnr` (pnr-gate) |
 | CI run (`.ci/run` on a clean clone, empty HOME) | 28.1 min on 8 cores shared with layout runs (load 4 to 28), 450 suite tests and 90 model tests; not measured on two CPUs for this release (45.9 min there for release 1.0, with fewer tests) | about half an hour | `.ci/run` |
 
