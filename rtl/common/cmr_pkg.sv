@@ -47,9 +47,9 @@ package cmr_pkg;
   localparam int unsigned SPECIAL_MAX = 32;
 
   // List decoding
-  localparam int unsigned LMAX = 8;
-  localparam int unsigned SLOT_W = 3;
-  localparam int unsigned CAND_W = 4;
+  localparam int unsigned LMAX = 16;
+  localparam int unsigned SLOT_W = 4;
+  localparam int unsigned CAND_W = 5;
   localparam int unsigned PM_W = 12;
   localparam int unsigned PEN_W = 16;
   localparam int unsigned CMET_W = 17;
@@ -99,12 +99,14 @@ package cmr_pkg;
   typedef logic signed [CH_W-1:0] ch_sb_t;
   typedef logic signed [LLR_W-1:0] llr_t;
 
-  // List size as written in the register field
-  typedef enum logic [1:0] {
-    LIST_RSVD = 2'd0,
-    LIST_2    = 2'd1,
-    LIST_4    = 2'd2,
-    LIST_8    = 2'd3
+  // List size as written in the register field, log2 of the list size. Codes
+  // 0 and 5 to 7 are refused.
+  typedef enum logic [2:0] {
+    LIST_RSVD = 3'd0,
+    LIST_2    = 3'd1,
+    LIST_4    = 3'd2,
+    LIST_8    = 3'd3,
+    LIST_16   = 3'd4
   } list_code_e;
 
   typedef enum logic [1:0] {
@@ -302,7 +304,7 @@ package cmr_pkg;
   endfunction
 
   function automatic int unsigned list_size(list_code_e code);
-    return (code == LIST_2) ? 2 : (code == LIST_4) ? 4 : 8;
+    return (code == LIST_2) ? 2 : (code == LIST_4) ? 4 : (code == LIST_16) ? 16 : 8;
   endfunction
 
   // Mother code length by the NR rule for downlink control, n_max = 9
