@@ -189,9 +189,12 @@ equals checking at each bit.
 List sizes
 ----------
 
-``job.list_code`` gives L = 2, 4 or 8. Only slots 0 to L - 1 take part, and
-slots L and above stay unoccupied. Rate-1 and parity nodes use L in their
-round counts.
+``job.list_code`` gives L = 2, 4, 8 or 16. Only slots 0 to L - 1 take part,
+and slots L and above stay unoccupied. Rate-1 and parity nodes use L in their
+round counts, so at L = 16 a rate-1 node runs up to 15 rounds and a parity node
+up to 15. Every other rule is the same at every list size, the metric
+normalization included, so the output at L of 8 or less is that of release
+1.1.
 
 Broadcast channel jobs
 ----------------------

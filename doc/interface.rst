@@ -233,8 +233,10 @@ Deadline
 --------
 
 The deadline of slot k is loaded at strobe k+1 (opened or dropped) as
-CYCLES_PER_MS >> MU minus DEADLINE_GUARD, with the values of the active bank
-after any commit applied at that strobe, and it counts down by one per cycle.
+CYCLES_PER_MS >> MU minus DEADLINE_GUARD. CYCLES_PER_MS and MU are those of the
+active bank after any commit applied at that strobe, and DEADLINE_GUARD is the
+one of slot k's own snapshot, because the guard describes slot k's own jobs. The
+value counts down by one per cycle.
 A result below 1 expires at once. Once it has expired, every job of slot k that
 has not started (whose soft bits have not begun to be read) is retired with
 status DEADLINE, including jobs that expansion appends later. Started jobs
@@ -319,7 +321,7 @@ timing), except for an access phase held through reset (see Reset). PSLVERR
 is returned, with no effect and read data 0, for an unmapped or unaligned
 address, a write with PSTRB other than 4'hF, a write to a read-only register, a
 shadow write set up while COMMIT_PENDING is set, and a write of an illegal
-field value (LIST = 0, a DCI size other than 0 or 12 to 140, an AL code above 4,
+field value (LIST = 0 or 5 to 7, a DCI size other than 0 or 12 to 140, an AL code above 4,
 a CCE above 95, an N_ID above 1007, an LMAX code of 3 or a PBCH descriptor CCE
 above 88). PPROT is ignored. Reserved bits read 0 and ignore writes.
 
@@ -332,7 +334,7 @@ only. Unused words inside these ranges (0x04C, 0x058, 0x05C, 0x070 to 0x07C,
 Address Register         Access Reset       Fields
 ======= ================ ====== =========== =====================================================
 0x000   ID               RO     0x434D5253  block identifier
-0x004   VERSION          RO     0x00010001  bits 31:16 major, bits 15:0 minor (release 1.1)
+0x004   VERSION          RO     0x00010002  bits 31:16 major, bits 15:0 minor (release 1.2)
 0x008   CTRL             WO     0           bit 0 COMMIT, bit 1 CANCEL, bit 2 ABORT (write 1)
 0x00C   STATUS           RO     0           bit 0 COMMIT_PENDING, bit 1 ABORT_BUSY,
                                             bit 2 CTX_A_BUSY, bit 3 CTX_B_BUSY,
@@ -351,7 +353,7 @@ Address Register         Access Reset       Fields
 0x034   PAIRS_SKIPPED    RO     0           count of skipped pairs
 0x038   DEADLINE_JOBS    RO     0           count of jobs retired by the deadline
 0x03C   PBCHS            RO     0           count of PBCH records with status FOUND posted
-0x040   CFG              RW     0x00000003  bits 1:0 LIST (1 = 2, 2 = 4, 3 = 8 paths),
+0x040   CFG              RW     0x00000003  bits 2:0 LIST (1 = 2, 2 = 4, 3 = 8, 4 = 16 paths),
                                             bits 5:4 MU (0 to 3 for 15 to 120 kHz),
                                             bit 8 ET_EN (early termination)
 0x044   DEADLINE_GUARD   RW     0x00000800  bits 15:0, cycles
@@ -651,6 +653,43 @@ lowest index left in its hypothesis mask, and the payload is read from its
 information bits. Otherwise the status is NO_DCI. With early termination on or
 off a job yields the same record except for CYCLES. The decoding algorithm,
 including the exact metric, is specified in the decoding specification.
+
+List size
+---------
+
+The list size L is 2, 4, 8 or 16 paths (LIST codes 1 to 4, the base-2
+logarithm of L). Every job of a slot, PDCCH and PBCH, is decoded at the list
+size of the slot's snapshot, so a commit that changes LIST takes effect with the
+first slot opened after it and never changes a slot that is already open. A
+larger list finds more weak DCIs and takes longer per job. At L of 8 or less
+the records and CYCLES are those of release 1.1 on the same jobs.
+
+The deadline guard covers two jobs in flight plus the posting of their
+results, so it depends on the list size. Firmware writes DEADLINE_GUARD in the
+same commit as LIST:
+
+====== ======================= ===========================================
+L      DEADLINE_GUARD          Decode budget per job (N = 512)
+====== ======================= ===========================================
+2 to 8 2,048 (the reset value) 650 cycles for K up to 64, 800 up to 164
+16     3,072                   1,000 cycles for K up to 64, 1,400 up to 164
+====== ======================= ===========================================
+
+A guard that is too small for the list size costs DEADLINE records, never a
+mixed generation or a lost record. Because slot k's deadline uses the guard of
+slot k's snapshot, a commit at strobe k+1 that changes LIST and
+DEADLINE_GUARD together moves the deadline of slot k+1 and not that of slot k.
+
+PBCH jobs come last in a slot's job order, so under a heavy slot they are the
+first jobs retired at the deadline. The core decodes one job at a time, and
+slots that follow each other with the same load must each fit in one slot
+period on average. At numerology 3 with the reset CYCLES_PER_MS (400,000, a slot
+of 50,000 cycles) and the decode budgets above, all four PBCH jobs of every slot
+finish under any job list at L of 8 or less ((50,000 - 4 x 650) / 800 is above
+the 36 PDCCH jobs that fit beside four PBCH jobs), and at L = 16 under at most
+32 PDCCH jobs of K up to 164 beside the four PBCH jobs ((50,000 - 4 x 1,000) /
+1,400 = 32.9). A job list past this load can lose its PBCH jobs to the
+deadline in every slot.
 
 Broadcast channel
 -----------------

@@ -244,8 +244,11 @@ Deadline
 --------
 
 The deadline of a slot is loaded in the cycle after the next strobe (opened or
-dropped), from the active bank of that cycle, as
-(CYCLES_PER_MS >> MU) - DEADLINE_GUARD. A value below 1 counts as 0. For a
+dropped) as (CYCLES_PER_MS >> MU) - DEADLINE_GUARD. CYCLES_PER_MS and MU come
+from the active bank of that cycle, so a commit applied at that strobe counts,
+and DEADLINE_GUARD comes from the slot's own snapshot in its context. A guard
+written for a new list size therefore never shortens or stretches the deadline
+of a slot decoded at the old one. A value below 1 counts as 0. For a
 strobe in cycle s and a value V the slot is past its deadline from cycle
 X = s + 2 + V on, and the sequencer then retires the rest of its jobs one per
 cycle, including jobs that expansion appends later.
