@@ -3,6 +3,8 @@
 // one: a g step at the common ancestor, then f steps down to the node. The node
 // unit then runs the node's rounds, and its done pulse starts the next node's
 // first beat in the same cycle. Abort and early termination cut the walk short.
+// At L = 16 every beat is issued twice, half 0 and then half 1 in the next
+// cycle, and the walk moves on after half 1.
 module cmr_scl_ctrl
   import cmr_pkg::*;
   import cmr_scl_pkg::*;
@@ -76,8 +78,11 @@ module cmr_scl_ctrl
   logic is_g_r;
   logic [BEAT_W-1:0] beat_r;
   logic gap_r;
+  logic half_r;
+  logic list16;
   logic start_node;
   logic issue;
+  logic beat_end;
   logic [STAGE_W-1:0] src_parent;
   logic src_g;
   logic [BEAT_W-1:0] src_beat;
@@ -95,6 +100,7 @@ module cmr_scl_ctrl
   logic abort_r;
 
   assign n_log = STAGE_W'(job_r.n_log);
+  assign list16 = job_r.list_code == LIST_16;
   assign o_ready = state_r == S_IDLE;
   assign o_job = job_r;
   assign o_node_idx = fetch_idx_r;
@@ -151,9 +157,13 @@ module cmr_scl_ctrl
   assign src_capture = (src_parent - 4'd1) == src_size;
   assign issue = !stop && (start_node || ((state_r == S_STEP) && !gap_r));
 
+  // The walk advances with the beat's last half, half 1 at L = 16
+  assign beat_end = issue && (half_r == list16);
+
   always_comb begin
     o_step = '0;
     o_step.valid = issue;
+    o_step.half = half_r;
     o_step.is_g = src_g;
     o_step.root = src_parent == n_log;
     o_step.stage = src_parent;
@@ -165,13 +175,23 @@ module cmr_scl_ctrl
 
   assign o_node_start = issue && start_node;
 
+  // Half 0 of a beat at L = 16 loads the walk registers with the beat itself,
+  // so that half 1 issues it again from them in the next cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       parent_r <= '0;
       is_g_r <= 1'b0;
       beat_r <= '0;
       gap_r <= 1'b0;
+      half_r <= 1'b0;
+    end else if (issue && !beat_end) begin
+      parent_r <= src_parent;
+      is_g_r <= src_g;
+      beat_r <= src_beat;
+      gap_r <= 1'b0;
+      half_r <= 1'b1;
     end else if (issue) begin
+      half_r <= 1'b0;
       if (src_last) begin
         parent_r <= src_parent - 4'd1;
         is_g_r <= 1'b0;
@@ -184,7 +204,8 @@ module cmr_scl_ctrl
         gap_r <= 1'b0;
       end
     end else begin
-      gap_r <= 1'b0;
+      gap_r  <= 1'b0;
+      half_r <= 1'b0;
     end
   end
 
@@ -210,12 +231,12 @@ module cmr_scl_ctrl
     case (state_r)
       S_IDLE:  if (i_start) state_nxt = S_FIRST;
       S_FIRST, S_STEP: begin
-        if (issue && src_last && src_capture) state_nxt = S_NODE;
+        if (beat_end && src_last && src_capture) state_nxt = S_NODE;
         else if (issue) state_nxt = S_STEP;
       end
       S_NODE: begin
         if (i_node_done && (nodes_left_r == '0)) state_nxt = S_DRAIN;
-        else if (issue && src_last && src_capture) state_nxt = S_NODE;
+        else if (beat_end && src_last && src_capture) state_nxt = S_NODE;
         else if (issue) state_nxt = S_STEP;
       end
       S_DRAIN: begin
@@ -255,7 +276,8 @@ module cmr_scl_ctrl
   assign o_early_term = job_r.et_en && !i_any_alive;
   assign o_abort_seen = abort_r || abort_now;
 
-  // Channel buffer release after the last root read, or at the job end
+  // Channel buffer release after the last root read (half 1 at L = 16), or at
+  // the job end
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       released_r <= 1'b0;
@@ -265,7 +287,7 @@ module cmr_scl_ctrl
       o_llr_release <= 1'b0;
     end else begin
       o_llr_release <= 1'b0;
-      if (!released_r && ((issue && o_step.root && src_g && src_last) || (state_r == S_DRAIN))) begin
+      if (!released_r && ((beat_end && o_step.root && src_g && src_last) || (state_r == S_DRAIN))) begin
         released_r <= 1'b1;
         o_llr_release <= 1'b1;
       end
@@ -285,6 +307,27 @@ module cmr_scl_ctrl
   a_walk_above_node :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_step.valid |-> (o_step.stage > src_size) && (o_step.stage <= n_log));
+
+  // Halves: half 1 repeats half 0's beat in the next cycle unless the walk
+  // stops, a node starts with half 0, and L of 8 or less never issues half 1
+  a_half_one_only_at_16 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step.valid && o_step.half |-> list16);
+  a_half_one_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_step.valid && !o_step.half && list16) |=>
+      stop || (o_step.valid && o_step.half && (o_step.stage == $past(
+      o_step.stage
+  )) && (o_step.is_g == $past(
+      o_step.is_g
+  )) && (o_step.beat == $past(
+      o_step.beat
+  ))));
+  a_half_one_after_half_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_step.valid && o_step.half) |-> $past(
+      o_step.valid && !o_step.half
+  ));
+  a_node_starts_half_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_node_start |-> !o_step.half);
 `endif
 
 endmodule
