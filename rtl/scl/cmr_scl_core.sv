@@ -1,9 +1,10 @@
-// CRC-aided successive-cancellation list decoder core, L up to 8 and N up to
+// CRC-aided successive-cancellation list decoder core, L up to 16 and N up to
 // 512. All path slots step through the job's node list together: the
-// controller issues f and g beats to 64 PEs (eight per slot) that read the
-// channel buffer or the lazy-copy LLR memory, the node unit turns each node into
-// sorter rounds, and the survivors' lineage updates the pointers, partial sums
-// and information bits. The CRC tracker follows the decisions and kills paths.
+// controller issues f and g beats to 64 PEs (eight groups of eight) that read
+// the channel buffer or the lazy-copy LLR memory, the node unit turns each node
+// into sorter rounds, and the survivors' lineage updates the pointers, partial
+// sums and information bits. The CRC tracker follows the decisions and kills
+// paths. At L = 16 each beat takes the PEs twice, slots 0 to 7 and then 8 to 15.
 module cmr_scl_core
   import cmr_pkg::*;
   import cmr_scl_pkg::*;
@@ -48,6 +49,8 @@ module cmr_scl_core
   node_t node;
   step_t step_a;
   step_t step_b_r;
+  logic list16;
+  logic beat_end_b;
   logic capture_r;
   logic [BEAT_W-1:0] capture_beat_r;
   logic capture_last_r;
@@ -67,11 +70,11 @@ module cmr_scl_core
   logic [LLR_WORD-1:0] flip_hi;
 
   // Datapath
-  lane_word_t [LMAX-1:0] operand_lo;
-  lane_word_t [LMAX-1:0] operand_hi;
-  logic [LMAX-1:0][LANES-1:0] beta_lanes;
-  lane_word_t [LMAX-1:0] pe_result;
-  lane_word_t [LMAX-1:0] pe_result_r;
+  group_word_t operand_lo;
+  group_word_t operand_hi;
+  logic [GROUPS-1:0][LANES-1:0] beta_lanes;
+  group_word_t pe_result;
+  lane_word_t [LMAX-1:0] cap_data_r;
 
   // Path state
   logic [LMAX-1:0] occupied_r;
@@ -165,19 +168,28 @@ module cmr_scl_core
   assign flip_lo     = flip_words[job.buf_sel][o_llr_addr0];
   assign flip_hi     = flip_words[job.buf_sel][o_llr_addr1];
 
-  // Beat pipeline: A issue, B operands and PEs, C node capture and RAM write
+  // Beat pipeline: A issue, B operands and PEs, C node capture and RAM write.
+  // At L = 16 the capture waits for the beat's half 1.
+  assign list16      = job.list_code == LIST_16;
+  assign beat_end_b  = step_b_r.valid && (step_b_r.half == list16);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
       step_b_r  <= '0;
       capture_r <= 1'b0;
     end else begin
       step_b_r  <= step_a;
-      capture_r <= step_b_r.valid && step_b_r.capture;
+      capture_r <= beat_end_b && step_b_r.capture;
     end
   end
 
+  // Node capture of all slots. Half 0's results stay in the lower slots while
+  // half 1 runs, so that the node unit sees the whole beat in one cycle. At L
+  // of 8 or less the upper slots read zero.
   always_ff @(posedge i_clk) begin
-    pe_result_r <= pe_result;
+    if (!step_b_r.half) cap_data_r[GROUPS-1:0] <= pe_result;
+    if (step_b_r.half) cap_data_r[LMAX-1:GROUPS] <= pe_result;
+    else if (!list16) cap_data_r[LMAX-1:GROUPS] <= '0;
     capture_beat_r <= step_b_r.beat;
     capture_last_r <= step_b_r.last;
   end
@@ -230,7 +242,7 @@ module cmr_scl_core
       .i_cap_valid    (capture_r),
       .i_cap_beat     (capture_beat_r),
       .i_cap_last     (capture_last_r),
-      .i_cap_data     (pe_result_r),
+      .i_cap_data     (cap_data_r),
       .i_occupied     (occupied_r),
       .i_metric       (metric_r),
       .o_sort_valid   (sort_valid),
@@ -412,6 +424,38 @@ module cmr_scl_core
   a_occupied_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((occupied_r + LMAX'(1)) & occupied_r) == '0);
+  a_occupied_in_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_ready |-> (occupied_r & ~LMAX'((1 << list_size(
+      job.list_code
+  )) - 1)) == '0);
+
+  // Halves: half 1 of a beat in cycle B right after its half 0 unless the
+  // walk was stopped, never at L of 8 or less, and the capture after half 1
+  a_half_one_only_at_16 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (step_b_r.valid && step_b_r.half) |-> list16);
+  a_half_one_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (step_b_r.valid && !step_b_r.half && list16) |=>
+      $past(
+      flush
+  ) || (step_b_r.valid && step_b_r.half && (step_b_r.stage == $past(
+      step_b_r.stage
+  )) && (step_b_r.is_g == $past(
+      step_b_r.is_g
+  )) && (step_b_r.beat == $past(
+      step_b_r.beat
+  ))));
+  a_half_one_after_half_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (step_b_r.valid && step_b_r.half) |-> $past(
+      step_b_r.valid && !step_b_r.half
+  ));
+  a_capture_after_last_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture_r |-> $past(
+      step_b_r.valid && step_b_r.capture && (step_b_r.half == list16)
+  ));
 
   // Aborted flag of the result: set exactly when the job's context was aborted
   // in some cycle from the job's first busy cycle up to the finish cycle

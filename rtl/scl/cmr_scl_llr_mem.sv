@@ -1,8 +1,11 @@
-// Internal LLR memory of the SCL core. Stages 4 to 8 sit in two wide 1R1W RAMs,
-// the lower half of each stage vector in one and the upper half in the other,
-// with one bank per path slot side by side in a word. Stages 1 to 3 are flops.
-// A pointer per slot and stage names the bank that holds the slot's LLRs (lazy
-// copy), and every slot writes only its own bank.
+// Internal LLR memory of the SCL core. Stages 4 to 8 sit in 1R1W RAMs, the
+// lower half of each stage vector in one pair and the upper half in the other,
+// with one bank per path slot side by side. Each pair is two tile sets, banks 0
+// to 7 for path half 0 and banks 8 to 15 for half 1, so that a half writes only
+// its own set. Stages 1 to 3 are flops. A pointer per slot and stage names the
+// bank that holds the slot's LLRs (lazy copy), and every slot writes only its
+// own bank. At L = 16 a beat is read once, in its half-0 cycle, and the held
+// read data serves half 1 in the next cycle.
 module cmr_scl_llr_mem
   import cmr_pkg::*;
   import cmr_scl_pkg::*;
@@ -18,12 +21,12 @@ module cmr_scl_llr_mem
     input logic  [LLR_WORD-1:0] i_flip_hi,
 
     // Operands, cycle B
-    input  step_t                 i_step_b,
-    output lane_word_t [LMAX-1:0] o_lo,
-    output lane_word_t [LMAX-1:0] o_hi,
+    input  step_t       i_step_b,
+    output group_word_t o_lo,
+    output group_word_t o_hi,
 
     // PE results, cycle B
-    input lane_word_t [LMAX-1:0] i_result,
+    input group_word_t i_result,
 
     // Lineage copy at the end of a node
     input logic      i_copy,
@@ -37,31 +40,34 @@ module cmr_scl_llr_mem
   ptr_row_t [PS_STAGES-1:0] ptr_nxt;
   logic [STAGE_W-1:0] own_stage;
   logic [STAGE_W-1:0] read_stage;
+  logic [GROUPS-1:0][SLOT_W-1:0] read_bank;
 
   // Flop stages
   logic [LMAX-1:0][1:0][LLR_W-1:0] stage1_r;
   logic [LMAX-1:0][3:0][LLR_W-1:0] stage2_r;
   logic [LMAX-1:0][7:0][LLR_W-1:0] stage3_r;
 
-  // RAM halves
+  // RAM tile sets, one per path half in each RAM half
   logic ram_re;
   logic [LLR_RAM_ADDR_W-1:0] ram_raddr;
-  logic [LLR_RAM_WIDTH-1:0] ram_lo_rdata;
-  logic [LLR_RAM_WIDTH-1:0] ram_hi_rdata;
-  logic ram_lo_we_r;
-  logic ram_hi_we_r;
+  logic [HALVES-1:0][LLR_RAM_WIDTH-1:0] ram_lo_rdata;
+  logic [HALVES-1:0][LLR_RAM_WIDTH-1:0] ram_hi_rdata;
+  logic [HALVES-1:0] ram_lo_we_r;
+  logic [HALVES-1:0] ram_hi_we_r;
   logic [LLR_RAM_ADDR_W-1:0] ram_waddr_r;
   logic [LLR_RAM_WIDTH-1:0] ram_wdata_r;
   logic [LLR_RAM_ADDR_W-1:0] ram_waddr_nxt;
-  logic ram_lo_we_nxt;
-  logic ram_hi_we_nxt;
+  logic [HALVES-1:0] ram_lo_we_nxt;
+  logic [HALVES-1:0] ram_hi_we_nxt;
   logic [BEAT_W-1:0] half_beats;
 
   // Write forwarding
-  logic fwd_hi_r;
+  logic [HALVES-1:0] fwd_hi_r;
   logic [LLR_RAM_WIDTH-1:0] fwd_data_r;
-  logic [LLR_RAM_WIDTH-1:0] ram_lo_word;
-  logic [LLR_RAM_WIDTH-1:0] ram_hi_word;
+  logic [HALVES-1:0][LLR_RAM_WIDTH-1:0] ram_lo_word;
+  logic [HALVES-1:0][LLR_RAM_WIDTH-1:0] ram_hi_word;
+  lane_word_t [LMAX-1:0] bank_lo;
+  lane_word_t [LMAX-1:0] bank_hi;
 
   // Channel words
   lane_word_t chan_lo_r;
@@ -71,8 +77,9 @@ module cmr_scl_llr_mem
   lane_word_t chan_lo;
   lane_word_t chan_hi;
 
-  // Read addresses
-  assign ram_re = i_step_a.valid && !i_step_a.root && (i_step_a.stage >= STAGE_W'(RAM_STAGE_MIN));
+  // Read addresses. Half 1 reads nothing and uses the held data of half 0.
+  assign ram_re = i_step_a.valid && !i_step_a.half && !i_step_a.root &&
+      (i_step_a.stage >= STAGE_W'(RAM_STAGE_MIN));
   assign ram_raddr = ram_base(i_step_a.stage) + LLR_RAM_ADDR_W'(i_step_a.beat);
 
   // Channel words, -128 read as -127
@@ -97,17 +104,17 @@ module cmr_scl_llr_mem
     end
   end
 
-  // Child write, registered for the RAM
+  // Child write, registered for the RAM, into the tile set of the beat's half
   assign half_beats = BEAT_W'(i_step_b.beats >> 1);
   always_comb begin
-    ram_lo_we_nxt = 1'b0;
-    ram_hi_we_nxt = 1'b0;
+    ram_lo_we_nxt = '0;
+    ram_hi_we_nxt = '0;
     ram_waddr_nxt = ram_base(i_step_b.stage - 4'd1) + LLR_RAM_ADDR_W'(i_step_b.beat);
     if (i_step_b.valid && !i_step_b.capture && (i_step_b.stage > STAGE_W'(RAM_STAGE_MIN))) begin
       if (i_step_b.beat < half_beats) begin
-        ram_lo_we_nxt = 1'b1;
+        ram_lo_we_nxt[i_step_b.half] = 1'b1;
       end else begin
-        ram_hi_we_nxt = 1'b1;
+        ram_hi_we_nxt[i_step_b.half] = 1'b1;
         ram_waddr_nxt = ram_base(i_step_b.stage - 4'd1) +
             LLR_RAM_ADDR_W'(i_step_b.beat - half_beats);
       end
@@ -116,8 +123,8 @@ module cmr_scl_llr_mem
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ram_lo_we_r <= 1'b0;
-      ram_hi_we_r <= 1'b0;
+      ram_lo_we_r <= '0;
+      ram_hi_we_r <= '0;
     end else begin
       ram_lo_we_r <= ram_lo_we_nxt;
       ram_hi_we_r <= ram_hi_we_nxt;
@@ -129,98 +136,125 @@ module cmr_scl_llr_mem
     ram_wdata_r <= i_result;
   end
 
-  cmr_ram_1r1w #(
-      .DEPTH(LLR_RAM_DEPTH),
-      .WIDTH(LLR_RAM_WIDTH)
-  ) u_ram_lo (
-      .i_clk  (i_clk),
-      .i_re   (ram_re),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_lo_rdata),
-      .i_we   (ram_lo_we_r),
-      .i_waddr(ram_waddr_r),
-      .i_wdata(ram_wdata_r)
-  );
+  for (genvar h = 0; h < HALVES; h++) begin : g_set
+    cmr_ram_1r1w #(
+        .DEPTH(LLR_RAM_DEPTH),
+        .WIDTH(LLR_RAM_WIDTH)
+    ) u_ram_lo (
+        .i_clk  (i_clk),
+        .i_re   (ram_re),
+        .i_raddr(ram_raddr),
+        .o_rdata(ram_lo_rdata[h]),
+        .i_we   (ram_lo_we_r[h]),
+        .i_waddr(ram_waddr_r),
+        .i_wdata(ram_wdata_r)
+    );
 
-  cmr_ram_1r1w #(
-      .DEPTH(LLR_RAM_DEPTH),
-      .WIDTH(LLR_RAM_WIDTH)
-  ) u_ram_hi (
-      .i_clk  (i_clk),
-      .i_re   (ram_re),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_hi_rdata),
-      .i_we   (ram_hi_we_r),
-      .i_waddr(ram_waddr_r),
-      .i_wdata(ram_wdata_r)
-  );
+    cmr_ram_1r1w #(
+        .DEPTH(LLR_RAM_DEPTH),
+        .WIDTH(LLR_RAM_WIDTH)
+    ) u_ram_hi (
+        .i_clk  (i_clk),
+        .i_re   (ram_re),
+        .i_raddr(ram_raddr),
+        .o_rdata(ram_hi_rdata[h]),
+        .i_we   (ram_hi_we_r[h]),
+        .i_waddr(ram_waddr_r),
+        .i_wdata(ram_wdata_r)
+    );
+  end
 
   // The next step reads the upper half of a RAM stage while its last words
   // are still being written, and a read in the cycle of a write to the same
-  // word returns the old word. We hold the written word and substitute it. The
-  // lower half is always written at least a cycle before it is read.
+  // word returns the old word. We hold the written word and substitute it,
+  // for each tile set. The lower half is always written at least a cycle
+  // before it is read.
+  //
+  // A step of b beats per slot issues beat j's half h in cycle t + 2j + h at
+  // L = 16 and writes it in cycle t + 2j + h + 2, and the next step reads word
+  // j in cycle t + 2b + gap + 2j. Only the two-beat step (parent stage 5) meets
+  // its reader, where set 1's upper word is written in the cycle of the read,
+  // one cycle after its gap. At L of 8 or less the same holds for set 0 as in
+  // release 1.1. The forwarding flag and word change only on a read, like the
+  // RAM's read data, so both still hold in the half-1 cycle.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) fwd_hi_r <= 1'b0;
-    else fwd_hi_r <= ram_re && ram_hi_we_r && (ram_waddr_r == ram_raddr);
+    if (!i_rst_n) begin
+      fwd_hi_r <= '0;
+    end else if (ram_re) begin
+      for (int h = 0; h < HALVES; h++) fwd_hi_r[h] <= ram_hi_we_r[h] && (ram_waddr_r == ram_raddr);
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    fwd_data_r <= ram_wdata_r;
+    if (ram_re) fwd_data_r <= ram_wdata_r;
   end
 
-  assign ram_lo_word = ram_lo_rdata;
-  assign ram_hi_word = fwd_hi_r ? fwd_data_r : ram_hi_rdata;
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      ram_lo_word[h] = ram_lo_rdata[h];
+      ram_hi_word[h] = fwd_hi_r[h] ? fwd_data_r : ram_hi_rdata[h];
+    end
+  end
 
-  // Flop stages take the PE results at the end of cycle B
+  assign bank_lo = ram_lo_word;
+  assign bank_hi = ram_hi_word;
+
+  // Flop stages take the PE results at the end of cycle B, half h into slots
+  // 8h to 8h + 7. A stage is read at the earliest in the B cycle after its
+  // last write, so the flops need no forwarding.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage1_r <= '0;
       stage2_r <= '0;
       stage3_r <= '0;
     end else if (i_step_b.valid && !i_step_b.capture) begin
-      for (int q = 0; q < LMAX; q++) begin
+      for (int g = 0; g < GROUPS; g++) begin
         case (i_step_b.stage)
-          4'd2: stage1_r[q] <= i_result[q][1:0];
-          4'd3: stage2_r[q] <= i_result[q][3:0];
-          4'd4: stage3_r[q] <= i_result[q];
+          4'd2: stage1_r[GROUPS*i_step_b.half+g] <= i_result[g][1:0];
+          4'd3: stage2_r[GROUPS*i_step_b.half+g] <= i_result[g][3:0];
+          4'd4: stage3_r[GROUPS*i_step_b.half+g] <= i_result[g];
           default: ;
         endcase
       end
     end
   end
 
-  // Read crossbar, cycle B
+  // Read crossbar, cycle B: group g takes the bank of slot 8h + g, any of 16
   assign read_stage = i_step_b.stage;
 
   always_comb begin
-    for (int q = 0; q < LMAX; q++) begin
-      logic [SLOT_W-1:0] bank;
-      bank = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      read_bank[g] = '0;
       for (int st = 0; st < PS_STAGES; st++) begin
-        if (read_stage == STAGE_W'(st)) bank = ptr_r[st][q];
+        if (read_stage == STAGE_W'(st)) read_bank[g] = ptr_r[st][GROUPS*i_step_b.half+g];
       end
-      o_lo[q] = '0;
-      o_hi[q] = '0;
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      o_lo[g] = '0;
+      o_hi[g] = '0;
       if (i_step_b.root) begin
-        o_lo[q] = chan_lo;
-        o_hi[q] = chan_hi;
+        o_lo[g] = chan_lo;
+        o_hi[g] = chan_hi;
       end else begin
         case (i_step_b.stage)
           4'd1: begin
-            o_lo[q][0] = stage1_r[bank][0];
-            o_hi[q][0] = stage1_r[bank][1];
+            o_lo[g][0] = stage1_r[read_bank[g]][0];
+            o_hi[g][0] = stage1_r[read_bank[g]][1];
           end
           4'd2: begin
-            o_lo[q][1:0] = stage2_r[bank][1:0];
-            o_hi[q][1:0] = stage2_r[bank][3:2];
+            o_lo[g][1:0] = stage2_r[read_bank[g]][1:0];
+            o_hi[g][1:0] = stage2_r[read_bank[g]][3:2];
           end
           4'd3: begin
-            o_lo[q][3:0] = stage3_r[bank][3:0];
-            o_hi[q][3:0] = stage3_r[bank][7:4];
+            o_lo[g][3:0] = stage3_r[read_bank[g]][3:0];
+            o_hi[g][3:0] = stage3_r[read_bank[g]][7:4];
           end
           default: begin
-            o_lo[q] = ram_lo_word[bank*LANES*LLR_W+:LANES*LLR_W];
-            o_hi[q] = ram_hi_word[bank*LANES*LLR_W+:LANES*LLR_W];
+            o_lo[g] = bank_lo[read_bank[g]];
+            o_hi[g] = bank_hi[read_bank[g]];
           end
         endcase
       end
@@ -266,9 +300,42 @@ module cmr_scl_llr_mem
       i_step_a.valid |-> (i_step_a.stage >= 4'd1) && (i_step_a.stage <= 4'(NLOG_MAX)));
   a_lower_half_written_before_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (ram_re && ram_lo_we_r) |-> (ram_waddr_r != ram_raddr));
+      (ram_re && (ram_lo_we_r != '0)) |-> (ram_waddr_r != ram_raddr));
   a_no_write_collision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ram_lo_we_r && ram_hi_we_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({ram_lo_we_r, ram_hi_we_r}));
+
+  // The read data and its forwarding serve the cycle after a read and, at
+  // L = 16, the one after that. A write of the word read in either of them
+  // would come too late for the held data.
+  logic [1:0] chk_read_r;
+  logic [1:0][LLR_RAM_ADDR_W-1:0] chk_raddr_r;
+  logic chk_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_read_r <= '0;
+    end else begin
+      chk_read_r <= {chk_read_r[0], ram_re};
+    end
+    chk_raddr_r <= {chk_raddr_r[0], ram_raddr};
+  end
+
+  assign chk_write = (ram_lo_we_r != '0) || (ram_hi_we_r != '0);
+
+  a_no_write_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chk_write |-> (!chk_read_r[0] || (ram_waddr_r != chk_raddr_r[0])) &&
+      (!chk_read_r[1] || (ram_waddr_r != chk_raddr_r[1])));
+  a_half_one_uses_held_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_step_b.valid && i_step_b.half && !i_step_b.root &&
+       (i_step_b.stage >= STAGE_W'(RAM_STAGE_MIN))) |->
+      !chk_read_r[0] && chk_read_r[1] &&
+      (chk_raddr_r[1] == ram_base(
+      i_step_b.stage
+  ) + LLR_RAM_ADDR_W'(i_step_b.beat)));
+  a_copy_with_half_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy |-> !i_step_a.half);
 `endif
 
 endmodule

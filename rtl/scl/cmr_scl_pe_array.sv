@@ -1,19 +1,20 @@
-// f and g processing elements, eight lanes for every path slot
+// f and g processing elements, eight groups of eight lanes. A group serves the
+// slot of its index in the beat's path half.
 module cmr_scl_pe_array
   import cmr_pkg::*;
   import cmr_scl_pkg::*;
 (
-    input  logic                             i_is_g,
-    input  lane_word_t [LMAX-1:0]            i_lo,
-    input  lane_word_t [LMAX-1:0]            i_hi,
-    input  logic       [LMAX-1:0][LANES-1:0] i_beta,
-    output lane_word_t [LMAX-1:0]            o_out
+    input  logic                                i_is_g,
+    input  group_word_t                         i_lo,
+    input  group_word_t                         i_hi,
+    input  logic        [GROUPS-1:0][LANES-1:0] i_beta,
+    output group_word_t                         o_out
 );
 
   localparam logic signed [LLR_W:0] SAT_HI = (LLR_W + 1)'(LLR_MAX);
   localparam logic signed [LLR_W:0] SAT_LO = -(LLR_W + 1)'(LLR_MAX);
 
-  for (genvar q = 0; q < LMAX; q++) begin : g_slot
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       llr_t a;
       llr_t b;
@@ -24,8 +25,8 @@ module cmr_scl_pe_array
       logic signed [LLR_W:0] g_sum;
       llr_t g_out;
 
-      assign a = i_lo[q][lane];
-      assign b = i_hi[q][lane];
+      assign a = i_lo[g][lane];
+      assign b = i_hi[g][lane];
 
       // Min-sum f
       assign mag_a = a[LLR_W-1] ? -a : a;
@@ -34,7 +35,7 @@ module cmr_scl_pe_array
       assign f_out = (a[LLR_W-1] ^ b[LLR_W-1]) ? -mag_min : mag_min;
 
       // g with symmetric saturation
-      assign g_sum = i_beta[q][lane] ? ((LLR_W + 1)'(b) - (LLR_W + 1)'(a))
+      assign g_sum = i_beta[g][lane] ? ((LLR_W + 1)'(b) - (LLR_W + 1)'(a))
                                      : ((LLR_W + 1)'(b) + (LLR_W + 1)'(a));
       always_comb begin
         if (g_sum > SAT_HI) g_out = llr_t'(LLR_MAX);
@@ -42,7 +43,7 @@ module cmr_scl_pe_array
         else g_out = llr_t'(g_sum);
       end
 
-      assign o_out[q][lane] = i_is_g ? g_out : f_out;
+      assign o_out[g][lane] = i_is_g ? g_out : f_out;
     end
   end
 
