@@ -1,6 +1,7 @@
 // Cover points of the SCL core, bound into every cmr_scl_core
 module cmr_scl_cover
   import cmr_pkg::*;
+  import cmr_scl_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -12,6 +13,17 @@ module cmr_scl_cover
     input logic       [NODE_IDX_W-1:0] i_nodes_left,
     input logic                        i_node_busy,
     input logic                        i_last_round,
+
+    // Beat halves, the read crossbar and the node capture
+    input step_t                          i_step_a,
+    input step_t                          i_step_b,
+    input logic  [GROUPS-1:0][SLOT_W-1:0] i_read_bank,
+    input logic                           i_capture,
+    input logic  [BEAT_W-1:0]             i_capture_beat,
+
+    // Sorter input
+    input logic              i_sort_valid,
+    input logic [2*LMAX-1:0] i_cand_valid,
 
     // Tracker check stage
     input logic                         i_tracker_start,
@@ -129,6 +141,48 @@ module cmr_scl_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_node_start && (i_start_kind == NODE_SPC) && (i_list_code == LIST_8));
 
+  // Halves at L = 16
+  logic list16;
+  logic ram_read_b;
+  logic other_set_read;
+  logic over_16;
+
+  assign over_16 = $countones(i_cand_valid) > 16;
+  assign list16 = i_list_code == LIST_16;
+  assign ram_read_b = i_step_b.valid && !i_step_b.root &&
+      (i_step_b.stage >= STAGE_W'(RAM_STAGE_MIN));
+
+  always_comb begin
+    other_set_read = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (i_read_bank[g][SLOT_W-1] != i_step_b.half) other_set_read = 1'b1;
+    end
+  end
+
+  cp_half_one_beat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_step_a.valid && i_step_a.half);
+  cp_read_other_set :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) list16 && ram_read_b && other_set_read);
+  cp_sort_over_16_candidates :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_sort_valid && over_16);
+  cp_capture_l16_multi_beat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_capture && list16 && (i_capture_beat != '0));
+
+  // Node kinds at L = 16
+  cp_node_rate0_l16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_node_start && (i_start_kind == NODE_R0) && list16);
+  cp_node_rate1_l16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_node_start && (i_start_kind == NODE_R1) && list16);
+  cp_node_rep_l16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_node_start && (i_start_kind == NODE_REP) && list16);
+  cp_node_spc_l16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_node_start && (i_start_kind == NODE_SPC) && list16);
+
   // An event offered to the tracker and not taken. The core's assertion
   // a_tracker_keeps_up says this never happens.
   cp_scl_tracker_wait :
@@ -145,6 +199,13 @@ bind cmr_scl_core cmr_scl_cover u_scl_cover (
     .i_nodes_left    (u_ctrl.nodes_left_r),
     .i_node_busy     (node_busy),
     .i_last_round    (u_node.last_round_r),
+    .i_step_a        (step_a),
+    .i_step_b        (step_b_r),
+    .i_read_bank     (u_llr_mem.read_bank),
+    .i_capture       (capture_r),
+    .i_capture_beat  (capture_beat_r),
+    .i_sort_valid    (sort_valid),
+    .i_cand_valid    (cand_valid),
     .i_tracker_start (tracker_start_r),
     .i_check_valid   (u_tracker.check_valid_r),
     .i_check_rows    (u_tracker.check_rows_r),
