@@ -244,7 +244,7 @@ valid candidates) as its candidate index. Survivor r takes path slot r. Every
 survivor's new metric is its candidate metric minus the best candidate metric,
 saturated to 12 bits, and the best candidate metric is given out so that the
 core can add it to the job's metric offset. Each slot also gives the sorter a
-3-bit tag (the slot's origin in the node), which survivor r carries out with its
+4-bit tag (the slot's origin in the node), which survivor r carries out with its
 candidate index. The core passes the origin this way so that a new slot's
 origin comes from a register and not from a lookup behind the sorter.
 
@@ -256,6 +256,71 @@ node's rounds), the occupied flags, k0, the number of information bits n (0 to
 it is offered, because it clears an event in at most four cycles and a node
 takes at least six from one decision to the next, so the core never holds a
 node back for it. The core waits for it only at the end of a job.
+
+Path halves at L = 16
+~~~~~~~~~~~~~~~~~~~~~
+
+At L = 16 the 16 path slots share the 64 PEs in two halves. Slot 8h + g uses
+PE group g when half h of a beat is issued (``step_t.half``). The controller
+issues every beat twice, half 0 in one cycle and half 1 in the next, and goes on
+to the next beat after half 1. A node's first beat, issued with the node unit's
+done pulse, is half 0, and the idle cycle after the last beat of a two-beat step
+follows that beat's half 1. At L of 8 or less half is always 0, slot q uses group
+q, and the core issues, reads and writes exactly as in release 1.1.
+
+Each of the two LLR RAMs, which hold the lower and the upper half of every stage
+vector, is built from two tile sets, one per path half. A set is its own
+``cmr_ram_1r1w`` of 32 words of 512 bits with its own write enable, and set h
+holds banks 8h to 8h + 7, slot 8h + g's own bank in position g. Half h writes
+only set h, in its own cycle, because the macros have no write mask. A beat is
+read once, in its half-0 cycle, from all four sets at the same address. The
+wrapper's read data changes only on a read, so it still holds the beat in the
+half-1 cycle, and the forwarding flag and word of each set are loaded only on a
+read for the same reason. The read crossbar gives group g the bank that slot 8h
++ g's pointer names for the stage, any of the 16. The pointer table has 16 rows
+of 4-bit bank indices, the flop stages 1 to 3 hold 16 slots, and half h writes
+flop slots 8h to 8h + 7. At a node end the pointers, partial sums and
+information bits of the 16 slots are copied from their parent slots.
+
+The node unit takes a beat of all 16 slots at once. The core keeps half 0's PE
+results in the lower slots of its capture register while half 1 runs, and
+presents the whole beat with half 1's results one cycle after half 0's. At L of
+8 or less the upper slots of the capture read zero.
+
+A RAM read returns the old word when the word is written in the same cycle. A
+step of b beats per slot issues half h of beat j in cycle t + 2j + h and writes
+its child word two cycles later, and the next step reads word j in cycle t + 2b
++ gap + 2j. Only the two-beat step (parent stage 5, child stage 4) meets its
+reader, as the example shows. Set 1's upper word is written in the cycle of the
+read, and that set's forwarding supplies it. Without the gap the read would come
+a cycle before the write. Every other word is written at least a cycle before it
+is read, and the flop stages are read at the earliest in the cycle after their
+last write. The assertions ``a_lower_half_written_before_read``,
+``a_no_write_after_read`` and ``a_half_one_uses_held_read`` in
+``cmr_scl_llr_mem`` check this in simulation.
+
+===== ======================== ===================================
+cycle issue (cycle A)          RAM write (cycle C)
+===== ======================== ===================================
+t     beat 0, half 0
+t+1   beat 0, half 1
+t+2   beat 1, half 0           stage 4 lower word, set 0
+t+3   beat 1, half 1           stage 4 lower word, set 1
+t+4   gap                      stage 4 upper word, set 0
+t+5   next step, half 0 (read) stage 4 upper word, set 1 (forwarded)
+===== ======================== ===================================
+
+With early termination off and no abort, a job at L = 16 takes exactly B + 2 dR
+more core cycles than the same job at L = 8. B is the number of beats the
+controller issues for the job at L = 8, capture beats included, and each of them
+costs its half-1 cycle. The one cycle by which every sort fed from the PEs starts
+later is the half-1 cycle of the node's last capture beat, so B includes it. dR
+is the number of extra sorter rounds at L = 16, the sum over rate-1 and parity
+nodes of rounds(16) - rounds(8), at two cycles a round. B follows from the node
+list: node i's walk has one step for every stage from its first parent stage
+down to its size_log + 1, where the first parent stage is n for node 0 and t + 1
+for a later node whose first u index has its lowest set bit at t, and a step
+whose parent is at stage s has max(1, 2^(s-4)) beats.
 
 PBCH jobs
 ---------
