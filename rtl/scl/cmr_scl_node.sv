@@ -3,7 +3,8 @@
 // the path sorter, two cycles per round. Rate-0 and repetition nodes add up
 // their penalties over the beats. Rate-1 and parity nodes rank their positions
 // by magnitude once, and each round flips the next least reliable position of
-// the slot the path descends from.
+// the slot the path descends from. Every slot's work runs in parallel, for all
+// 16 slots at L = 16, so the pipeline has the same depth at every list size.
 module cmr_scl_node
   import cmr_pkg::*;
   import cmr_scl_pkg::*;
@@ -52,7 +53,8 @@ module cmr_scl_node
   localparam int unsigned KEY_W = MAG_W + 1;
   localparam int unsigned SUM_W = 11;
   localparam int unsigned RANK_W = NODE_POS_W;
-  localparam int unsigned ROUND_W = 4;
+  localparam int unsigned ROUND_W = $clog2(ROUND_MAX);
+  localparam int unsigned ORDER_W = $clog2(ROUND_MAX);
   localparam int unsigned TRI = POS * (POS - 1) / 2;
 
   typedef logic [MAG_W-1:0] mag_t;
@@ -63,6 +65,8 @@ module cmr_scl_node
   logic [POS-1:0] pos_valid_r;
   logic [ROUND_W-1:0] rounds_r;
   logic [ROUND_W-1:0] round_r;
+  logic [ROUND_W:0] round_after_next;
+  logic wide_r;
   logic is_flip;
   logic is_spc;
 
@@ -152,11 +156,13 @@ module cmr_scl_node
       busy_r <= 1'b0;
       kind_r <= NODE_R0;
       rounds_r <= '0;
+      wide_r <= 1'b0;
       pos_valid_r <= '0;
     end else if (i_start) begin
       busy_r   <= 1'b1;
       kind_r   <= i_kind;
       rounds_r <= round_count(i_kind, i_stage, i_list_code);
+      wide_r   <= i_list_code == LIST_16;
       for (int i = 0; i < POS; i++) pos_valid_r[i] <= (i < (1 << i_stage));
     end else if (o_done) begin
       busy_r <= 1'b0;
@@ -402,6 +408,8 @@ module cmr_scl_node
     end
   end
 
+  assign round_after_next = (ROUND_W + 1)'(round_r) + (ROUND_W + 1)'(2);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       round_r <= '0;
@@ -411,25 +419,30 @@ module cmr_scl_node
       if (i_start) round_r <= '0;
       else if (i_surv_ready && busy_r) round_r <= round_r + 1'b1;
       if (i_start) last_round_r <= (round_count(i_kind, i_stage, i_list_code) == ROUND_W'(1));
-      else if (i_surv_ready && busy_r) last_round_r <= (round_r + ROUND_W'(2)) == rounds_r;
+      else if (i_surv_ready && busy_r) last_round_r <= round_after_next == {1'b0, rounds_r};
       round_wait_r <= o_sort_valid;
     end
   end
 
-  // Flip masks of the round in flight and penalties of the next round
+  // Flip masks of the round in flight and penalties of the next round. The
+  // order ends at position 8 below L = 16 as in release 1.1, so that the
+  // penalty offered after a node's last round stays the same there.
   always_comb begin
     for (int q = 0; q < LMAX; q++) begin
       logic [SLOT_W-1:0] o;
       logic [NODE_POS_W-1:0] index;
       logic [NODE_POS_W-1:0] index_next;
+      logic order_end;
       logic [MAG_W-1:0] m_next;
       logic [MAG_W-1:0] m_zero;
       o = origin_r[q];
       index = NODE_POS_W'(round_r) + (is_spc ? NODE_POS_W'(1) : '0);
       index_next = index + NODE_POS_W'(1);
-      flip_mask_nxt[q] = (POS'(1) << pos_r[o][index[2:0]]) |
+      order_end = wide_r ? (index_next >= NODE_POS_W'(ROUND_MAX)) :
+          (index_next >= NODE_POS_W'(ROUND_MAX / 2));
+      flip_mask_nxt[q] = (POS'(1) << pos_r[o][index[ORDER_W-1:0]]) |
           (is_spc ? (POS'(1) << pos_r[o][0]) : '0);
-      m_next = (index_next < NODE_POS_W'(ROUND_MAX)) ? mag_r[o][index_next[2:0]] : '0;
+      m_next = order_end ? '0 : mag_r[o][index_next[ORDER_W-1:0]];
       m_zero = mag_r[o][0];
       for (int ch = 0; ch < 2; ch++) begin
         if (!is_spc) next_pen_nxt[q][ch] = PEN_W'(m_next);
@@ -494,7 +507,17 @@ module cmr_scl_node
       (busy_r && i_surv_ready) |-> chk_origin_ok);
   a_rounds_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      busy_r |-> (rounds_r != '0) && (rounds_r <= ROUND_W'(ROUND_MAX)));
+      busy_r |-> (rounds_r != '0) && (32'(rounds_r) < ROUND_MAX));
+  a_rounds_in_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      busy_r |-> (32'(rounds_r) < (wide_r ? LMAX : LMAX / 2)));
+  a_flip_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (round_wait_r && is_flip) |->
+      (32'(round_r) + (is_spc ? 1 : 0) < (wide_r ? ROUND_MAX : ROUND_MAX / 2)));
+  a_candidates_in_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (o_sort_valid && !wide_r) |-> (o_cand_valid[2*LMAX-1:LMAX] == '0));
 `endif
 
 endmodule
