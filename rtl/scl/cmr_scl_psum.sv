@@ -1,7 +1,9 @@
 // Partial sums of the SCL core. Each slot keeps, per stage, the codeword bits
 // of the left sibling still waiting for its right half. At a node end every
 // new slot copies its parent's sums and folds the node's bits upward until the
-// subtree is a left child, where the folded vector is stored.
+// subtree is a left child, where the folded vector is stored. The fold is
+// linear, so we fold every slot's own sums before the parent is known and
+// select last, and only the node's bits are added after the 16-to-1 select.
 module cmr_scl_psum
   import cmr_pkg::*;
   import cmr_scl_pkg::*;
@@ -11,8 +13,8 @@ module cmr_scl_psum
     input logic i_clear,
 
     // g-step lanes, cycle B
-    input  step_t                       i_step_b,
-    output logic  [LMAX-1:0][LANES-1:0] o_beta,
+    input  step_t                         i_step_b,
+    output logic  [GROUPS-1:0][LANES-1:0] o_beta,
 
     // Node end
     input logic                      i_update,
@@ -22,22 +24,30 @@ module cmr_scl_psum
     input logic       [NLOG_MAX-1:0] i_node_start
 );
 
+  localparam int unsigned NODE_STAGES = $clog2(NODE_LLR_MAX) + 1;
+
   typedef logic [PS_STAGES-1:0][PS_W-1:0] ps_row_t;
 
   ps_row_t [LMAX-1:0] ps_r;
   ps_row_t [LMAX-1:0] ps_nxt;
-  ps_row_t [LMAX-1:0] fold;
+  ps_row_t [LMAX-1:0] own;
+  ps_row_t [LMAX-1:0] spread;
+  logic [LMAX-1:0][LANES-1:0] lanes;
   logic [PS_STAGES-1:0] store;
+  logic [PS_STAGES-1:0] above;
   logic [STAGE_W-1:0] child_stage;
 
-  // g-step lanes
+  // g-step lanes of every slot, then the half's eight
   assign child_stage = i_step_b.stage - 4'd1;
   always_comb begin
     for (int q = 0; q < LMAX; q++) begin
-      o_beta[q] = '0;
+      lanes[q] = '0;
       if (child_stage < STAGE_W'(PS_STAGES)) begin
-        o_beta[q] = ps_r[q][child_stage][{i_step_b.beat, 3'b000}+:LANES];
+        lanes[q] = ps_r[q][child_stage][{i_step_b.beat, 3'b000}+:LANES];
       end
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      o_beta[g] = i_step_b.half ? lanes[GROUPS+g] : lanes[g];
     end
   end
 
@@ -51,52 +61,55 @@ module cmr_scl_psum
         if (chain && !i_node_start[t]) store[t] = 1'b1;
         chain = chain && i_node_start[t];
       end
+      above[t] = t > int'(i_node_stage);
     end
   end
 
-  // Folding per level
-  for (genvar q = 0; q < LMAX; q++) begin : g_slot
-    ps_row_t parent_ps;
-
-    assign parent_ps = ps_r[i_origin[q]];
-
-    logic unused_top;
-    assign unused_top = ^parent_ps[PS_STAGES-1];
-
-    for (genvar t = 0; t < PS_STAGES; t++) begin : g_level
-      localparam int unsigned SIZE = 1 << t;
-      logic [SIZE-1:0] level;
-
-      if (t == 0) begin : g_base
-        assign level = i_node_beta[q][0];
-      end else begin : g_up
-        localparam int unsigned HALF = SIZE / 2;
-        logic [SIZE-1:0] folded;
-        assign folded = {g_level[t-1].level, parent_ps[t-1][HALF-1:0] ^ g_level[t-1].level};
-        if (SIZE <= NODE_LLR_MAX) begin : g_node
-          assign level = (i_node_stage == STAGE_W'(t)) ? i_node_beta[q][SIZE-1:0] : folded;
-        end else begin : g_big
-          assign level = (i_node_stage == STAGE_W'(t)) ? '0 : folded;
+  // Row each slot hands to a child: its own left siblings folded from the
+  // node's stage up (the fold with zero node bits) on the stored level, and
+  // its own row elsewhere
+  always_comb begin
+    for (int p = 0; p < LMAX; p++) begin
+      ps_row_t folded;
+      folded = '0;
+      own[p] = '0;
+      for (int t = 1; t < PS_STAGES; t++) begin
+        for (int j = 0; j < (1 << t); j++) begin
+          if (j < (1 << (t - 1))) begin
+            folded[t][j] = above[t] && (ps_r[p][t-1][j] ^ folded[t-1][j]);
+          end else begin
+            folded[t][j] = above[t] && folded[t-1][j-(1<<(t-1))];
+          end
         end
       end
-
-      assign fold[q][t] = PS_W'(level);
+      for (int t = 0; t < PS_STAGES; t++) begin
+        for (int j = 0; j < (1 << t); j++) own[p][t][j] = store[t] ? folded[t][j] : ps_r[p][t][j];
+      end
     end
   end
 
-  // The step's other fields and the top level of the parent copy are not needed
-  logic unused_inputs;
-  assign unused_inputs = ^{i_step_b.valid, i_step_b.is_g, i_step_b.root, i_step_b.beats,
-                           i_step_b.last, i_step_b.capture};
+  // Node bits repeated over the stored level, bit j from node bit j mod 2^stage
+  always_comb begin
+    for (int q = 0; q < LMAX; q++) begin
+      spread[q] = '0;
+      for (int t = 0; t < PS_STAGES; t++) begin
+        for (int j = 0; j < (1 << t); j++) begin
+          logic bit_value;
+          bit_value = 1'b0;
+          for (int s = 0; s < NODE_STAGES; s++) begin
+            if ((s <= t) && (i_node_stage == STAGE_W'(s))) bit_value = i_node_beta[q][j%(1<<s)];
+          end
+          spread[q][t][j] = store[t] && bit_value;
+        end
+      end
+    end
+  end
 
+  // Parent select last, so the survivor origin only drives the 16-to-1 select
   always_comb begin
     ps_nxt = ps_r;
     if (i_update) begin
-      for (int q = 0; q < LMAX; q++) begin
-        for (int t = 0; t < PS_STAGES; t++) begin
-          ps_nxt[q][t] = store[t] ? fold[q][t] : ps_r[i_origin[q]][t];
-        end
-      end
+      for (int q = 0; q < LMAX; q++) ps_nxt[q] = own[i_origin[q]] ^ spread[q];
     end
   end
 
@@ -107,9 +120,16 @@ module cmr_scl_psum
     end
   end
 
+  // The step's other fields are not needed
+  logic unused_inputs;
+  assign unused_inputs = ^{i_step_b.valid, i_step_b.is_g, i_step_b.root, i_step_b.beats,
+                           i_step_b.last, i_step_b.capture};
+
 `ifndef SYNTHESIS
   a_no_update_during_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_update && i_clear));
+  a_one_store_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_update |-> $onehot0(store));
 `endif
 
 endmodule
