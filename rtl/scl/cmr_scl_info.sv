@@ -1,7 +1,8 @@
 // Decided information bits of the SCL core. One cycle after a node ends, the
 // node's codeword bits are turned back into u bits, its information bits are
 // placed at k0 of every new slot over a copy of the parent's bits, and the same
-// bits go out as the CRC tracker's event.
+// bits go out as the CRC tracker's event. The copy selects among all 16 slots
+// from the origins registered here, so it starts from a register.
 module cmr_scl_info
   import cmr_pkg::*;
   import cmr_scl_pkg::*;
@@ -130,9 +131,31 @@ module cmr_scl_info
   end
 
 `ifndef SYNTHESIS
+  // Slots occupied after the last node, slot 0 alone at a job start
+  logic [LMAX-1:0] chk_before_r;
+  logic chk_parents_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) chk_before_r <= LMAX'(1);
+    else if (update_r) chk_before_r <= occupied_r;
+  end
+
+  always_comb begin
+    chk_parents_ok = 1'b1;
+    for (int q = 0; q < LMAX; q++) begin
+      if (occupied_r[q] && !chk_before_r[origin_r[q]]) chk_parents_ok = 1'b0;
+    end
+  end
+
   a_bits_inside_k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       update_r |-> (32'(k0_r) + 32'(nbits) <= K_MAX));
+  a_parent_occupied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      update_r |-> chk_parents_ok);
+  a_occupied_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      update_r |-> (((occupied_r + LMAX'(1)) & occupied_r) == '0));
 `endif
 
 endmodule
