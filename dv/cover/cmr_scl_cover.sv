@@ -201,7 +201,7 @@ bind cmr_scl_core cmr_scl_cover u_scl_cover (
     .i_last_round    (u_node.last_round_r),
     .i_step_a        (step_a),
     .i_step_b        (step_b_r),
-    .i_read_bank     (u_llr_mem.read_bank),
+    .i_read_bank     (u_llr_mem.read_bank_r),
     .i_capture       (capture_r),
     .i_capture_beat  (capture_beat_r),
     .i_sort_valid    (sort_valid),

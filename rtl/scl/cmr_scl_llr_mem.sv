@@ -39,8 +39,9 @@ module cmr_scl_llr_mem
   ptr_row_t [PS_STAGES-1:0] ptr_r;
   ptr_row_t [PS_STAGES-1:0] ptr_nxt;
   logic [STAGE_W-1:0] own_stage;
-  logic [STAGE_W-1:0] read_stage;
-  logic [GROUPS-1:0][SLOT_W-1:0] read_bank;
+  ptr_row_t read_row;
+  logic [GROUPS-1:0][SLOT_W-1:0] read_bank_nxt;
+  logic [GROUPS-1:0][SLOT_W-1:0] read_bank_r;
 
   // Flop stages
   logic [LMAX-1:0][1:0][LLR_W-1:0] stage1_r;
@@ -219,18 +220,27 @@ module cmr_scl_llr_mem
     end
   end
 
-  // Read crossbar, cycle B: group g takes the bank of slot 8h + g, any of 16
-  assign read_stage = i_step_b.stage;
-
+  // Read banks, chosen in cycle A: group g takes the bank of slot 8h + g, any
+  // of 16. The row of the step's own stage changes at the end of cycle A only
+  // by a node-end copy, so the copy is applied here too and cycle B starts
+  // from a registered bank.
   always_comb begin
+    read_row = '0;
+    for (int st = 0; st < PS_STAGES; st++) begin
+      if (i_step_a.stage == STAGE_W'(st)) read_row = ptr_r[st];
+    end
     for (int g = 0; g < GROUPS; g++) begin
-      read_bank[g] = '0;
-      for (int st = 0; st < PS_STAGES; st++) begin
-        if (read_stage == STAGE_W'(st)) read_bank[g] = ptr_r[st][GROUPS*i_step_b.half+g];
-      end
+      logic [SLOT_W-1:0] slot;
+      slot = SLOT_W'(GROUPS * i_step_a.half + g);
+      read_bank_nxt[g] = i_copy ? read_row[i_copy_origin[slot]] : read_row[slot];
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    read_bank_r <= read_bank_nxt;
+  end
+
+  // Read crossbar, cycle B
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       o_lo[g] = '0;
@@ -241,20 +251,20 @@ module cmr_scl_llr_mem
       end else begin
         case (i_step_b.stage)
           4'd1: begin
-            o_lo[g][0] = stage1_r[read_bank[g]][0];
-            o_hi[g][0] = stage1_r[read_bank[g]][1];
+            o_lo[g][0] = stage1_r[read_bank_r[g]][0];
+            o_hi[g][0] = stage1_r[read_bank_r[g]][1];
           end
           4'd2: begin
-            o_lo[g][1:0] = stage2_r[read_bank[g]][1:0];
-            o_hi[g][1:0] = stage2_r[read_bank[g]][3:2];
+            o_lo[g][1:0] = stage2_r[read_bank_r[g]][1:0];
+            o_hi[g][1:0] = stage2_r[read_bank_r[g]][3:2];
           end
           4'd3: begin
-            o_lo[g][3:0] = stage3_r[read_bank[g]][3:0];
-            o_hi[g][3:0] = stage3_r[read_bank[g]][7:4];
+            o_lo[g][3:0] = stage3_r[read_bank_r[g]][3:0];
+            o_hi[g][3:0] = stage3_r[read_bank_r[g]][7:4];
           end
           default: begin
-            o_lo[g] = bank_lo[read_bank[g]];
-            o_hi[g] = bank_hi[read_bank[g]];
+            o_lo[g] = bank_lo[read_bank_r[g]];
+            o_hi[g] = bank_hi[read_bank_r[g]];
           end
         endcase
       end
@@ -334,6 +344,17 @@ module cmr_scl_llr_mem
       (chk_raddr_r[1] == ram_base(
       i_step_b.stage
   ) + LLR_RAM_ADDR_W'(i_step_b.beat)));
+  logic chk_bank_ok;
+  always_comb begin
+    chk_bank_ok = 1'b1;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (read_bank_r[g] != ptr_r[i_step_b.stage][GROUPS*i_step_b.half+g]) chk_bank_ok = 1'b0;
+    end
+  end
+
+  a_read_bank_of_pointer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_step_b.valid && !i_step_b.root && (i_step_b.stage < STAGE_W'(PS_STAGES))) |-> chk_bank_ok);
   a_copy_with_half_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy |-> !i_step_a.half);
 `endif
