@@ -421,41 +421,59 @@ module cmr_scl_core
   a_flip_pbch_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (step_a.valid && step_a.root && !job.pbch) |-> ((flip_lo | flip_hi) == '0));
+  logic [LMAX-1:0] chk_list_mask;
+  assign chk_list_mask = LMAX'((1 << list_size(job.list_code)) - 1);
+
   a_occupied_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((occupied_r + LMAX'(1)) & occupied_r) == '0);
   a_occupied_in_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_ready |-> (occupied_r & ~LMAX'((1 << list_size(
-      job.list_code
-  )) - 1)) == '0);
+      !o_ready |-> ((occupied_r & ~chk_list_mask) == '0));
 
   // Halves: half 1 of a beat in cycle B right after its half 0 unless the
   // walk was stopped, never at L of 8 or less, and the capture after half 1
+  logic chk_valid_r;
+  logic chk_half_r;
+  logic chk_capture_r;
+  logic [STAGE_W-1:0] chk_stage_r;
+  logic chk_is_g_r;
+  logic [BEAT_W-1:0] chk_beat_r;
+  logic chk_flush_r;
+  logic chk_same_beat;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_valid_r <= 1'b0;
+      chk_flush_r <= 1'b0;
+    end else begin
+      chk_valid_r <= step_b_r.valid;
+      chk_flush_r <= flush;
+    end
+    chk_half_r    <= step_b_r.half;
+    chk_capture_r <= step_b_r.capture;
+    chk_stage_r   <= step_b_r.stage;
+    chk_is_g_r    <= step_b_r.is_g;
+    chk_beat_r    <= step_b_r.beat;
+  end
+
+  assign chk_same_beat = (step_b_r.stage == chk_stage_r) &&
+      (step_b_r.is_g == chk_is_g_r) && (step_b_r.beat == chk_beat_r);
+
   a_half_one_only_at_16 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (step_b_r.valid && step_b_r.half) |-> list16);
   a_half_one_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (step_b_r.valid && !step_b_r.half && list16) |=>
-      $past(
-      flush
-  ) || (step_b_r.valid && step_b_r.half && (step_b_r.stage == $past(
-      step_b_r.stage
-  )) && (step_b_r.is_g == $past(
-      step_b_r.is_g
-  )) && (step_b_r.beat == $past(
-      step_b_r.beat
-  ))));
+      (chk_valid_r && !chk_half_r && list16) |->
+      chk_flush_r || (step_b_r.valid && step_b_r.half && chk_same_beat));
   a_half_one_after_half_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (step_b_r.valid && step_b_r.half) |-> $past(
-      step_b_r.valid && !step_b_r.half
-  ));
+      (step_b_r.valid && step_b_r.half) |->
+      (chk_valid_r && !chk_half_r && chk_same_beat));
   a_capture_after_last_half :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture_r |-> $past(
-      step_b_r.valid && step_b_r.capture && (step_b_r.half == list16)
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      capture_r |-> (chk_valid_r && chk_capture_r && (chk_half_r == list16)));
 
   // Aborted flag of the result: set exactly when the job's context was aborted
   // in some cycle from the job's first busy cycle up to the finish cycle

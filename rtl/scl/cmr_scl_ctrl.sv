@@ -310,22 +310,38 @@ module cmr_scl_ctrl
 
   // Halves: half 1 repeats half 0's beat in the next cycle unless the walk
   // stops, a node starts with half 0, and L of 8 or less never issues half 1
+  logic chk_valid_r;
+  logic chk_half_r;
+  logic [STAGE_W-1:0] chk_stage_r;
+  logic chk_is_g_r;
+  logic [BEAT_W-1:0] chk_beat_r;
+  logic chk_same_beat;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_valid_r <= 1'b0;
+      chk_half_r  <= 1'b0;
+    end else begin
+      chk_valid_r <= o_step.valid;
+      chk_half_r  <= o_step.half;
+    end
+    chk_stage_r <= o_step.stage;
+    chk_is_g_r  <= o_step.is_g;
+    chk_beat_r  <= o_step.beat;
+  end
+
+  assign chk_same_beat = (o_step.stage == chk_stage_r) &&
+      (o_step.is_g == chk_is_g_r) && (o_step.beat == chk_beat_r);
+
   a_half_one_only_at_16 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step.valid && o_step.half |-> list16);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_step.valid && o_step.half) |-> list16);
   a_half_one_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_step.valid && !o_step.half && list16) |=>
-      stop || (o_step.valid && o_step.half && (o_step.stage == $past(
-      o_step.stage
-  )) && (o_step.is_g == $past(
-      o_step.is_g
-  )) && (o_step.beat == $past(
-      o_step.beat
-  ))));
+      (chk_valid_r && !chk_half_r && list16) |->
+      stop || (o_step.valid && o_step.half && chk_same_beat));
   a_half_one_after_half_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_step.valid && o_step.half) |-> $past(
-      o_step.valid && !o_step.half
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_step.valid && o_step.half) |-> (chk_valid_r && !chk_half_r && chk_same_beat));
   a_node_starts_half_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_node_start |-> !o_step.half);
 `endif
