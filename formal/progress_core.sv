@@ -64,7 +64,9 @@ module cmr_progress_formal
     if (i_start) begin
       assume (ready);
       assume ((i_job.n_log >= n_log_t'(NLOG_MIN)) && (i_job.n_log <= n_log_t'(NLOG_MAX)));
-      assume (i_job.list_code != LIST_RSVD);
+      // The cycle budgets of the progress package count the walk of L of 8 or
+      // less, where every beat is issued once
+      assume (i_job.list_code inside {LIST_2, LIST_4, LIST_8});
       assume (i_node_count[i_job.buf_sel] != '0);
       assume (32'(i_node_count[i_job.buf_sel]) <= NODE_MAX);
     end
@@ -172,8 +174,9 @@ module cmr_progress_formal
       end
       if (track.phase != P_IDLE) begin
         assert ((32'(job_r.n_log) >= NLOG_MIN) && (32'(job_r.n_log) <= NLOG_MAX));
-        assert (job_r.list_code != LIST_RSVD);
+        assert (job_r.list_code inside {LIST_2, LIST_4, LIST_8});
       end
+      assert (!u_core.u_ctrl.half_r && !u_core.step_b_r.half);
       assert (track.started <= track.nodes);
       if ((track.phase == P_FIRST) || (track.phase == P_NODE)) begin
         assert (32'(track.started) + 32'(nodes_left) == 32'(track.nodes));
