@@ -98,7 +98,7 @@ module tb_path_sorter;
     for (int i = 0; i < num_cases; i++) begin
       count = 0;
       count += $fscanf(fd, "%h", value);
-      cases[i].list_code = list_code_e'(value[1:0]);
+      cases[i].list_code = list_code_e'(value[2:0]);
       count += $fscanf(fd, "%h", value);
       cases[i].occupied = value[LMAX-1:0];
       count += $fscanf(fd, "%h", value);
@@ -138,7 +138,7 @@ module tb_path_sorter;
     occupied <= LMAX'($urandom());
     cand_valid <= NUM_CAND'($urandom());
     penalty <= {NUM_CAND{16'($urandom())}};
-    tag <= (LMAX * SLOT_W)'($urandom());
+    tag <= (LMAX * SLOT_W)'({$urandom(), $urandom()});
   endtask
 
   task automatic drive_case(input int unsigned index);
@@ -149,7 +149,7 @@ module tb_path_sorter;
     cand_valid <= cases[index].cand_valid;
     penalty <= cases[index].penalty;
     // Tags are random, and each survivor must carry the one of its parent slot
-    case_tag[index] = (LMAX * SLOT_W)'($urandom());
+    for (int s = 0; s < LMAX; s++) case_tag[index][s] = SLOT_W'($urandom());
     tag <= case_tag[index];
     in_index <= index;
   endtask
@@ -211,7 +211,17 @@ module tb_path_sorter;
         end
       end
     end
-    if (cases[index].surv_valid[0] && (best_metric !== cases[index].best_metric)) begin
+    // Absent survivors and the best metric of an empty sort read zero, as in
+    // the release with eight slots
+    for (int r = 0; r < LMAX; r++) begin
+      if (!cases[index].surv_valid[r] && (surv_cand[r] !== '0 || surv_metric[r] !== '0 ||
+                                          surv_tag[r] !== '0)) begin
+        $display("case %0d: absent survivor %0d reads candidate %0d, metric %0d, tag %0d", index,
+                 r, surv_cand[r], surv_metric[r], surv_tag[r]);
+        errors++;
+      end
+    end
+    if (best_metric !== cases[index].best_metric) begin
       $display("case %0d: best metric %0d, expected %0d", index, best_metric,
                cases[index].best_metric);
       errors++;
