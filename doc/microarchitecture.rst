@@ -244,9 +244,28 @@ valid candidates) as its candidate index. Survivor r takes path slot r. Every
 survivor's new metric is its candidate metric minus the best candidate metric,
 saturated to 12 bits, and the best candidate metric is given out so that the
 core can add it to the job's metric offset. Each slot also gives the sorter a
-3-bit tag (the slot's origin in the node), which survivor r carries out with its
+4-bit tag (the slot's origin in the node), which survivor r carries out with its
 candidate index. The core passes the origin this way so that a new slot's
 origin comes from a register and not from a lookup behind the sorter.
+
+The sorter is built for 16 slots and 32 candidates and takes a decision in
+every cycle. Its first stage adds each penalty to its parent metric (17 bits,
+so the sum is exact) and compares every pair of candidates, 496 comparators in
+all, and registers for each pair which of the two goes first. The second stage
+counts for each candidate the candidates that go ahead of it (31 inputs), which
+gives its rank, and places the candidate of rank r in survivor slot r. A
+31-input count, the compaction and a 12-bit subtract in series do not fit
+2.5 ns, so the normalization does not wait for rank 0. The best candidate is the
+competing one that no other candidate goes ahead of, which the compare matrix
+gives directly as a one-hot flag, and its metric is subtracted from every
+candidate metric while the ranks are counted. The compaction then moves the
+normalized metric and the tag of each survivor beside its candidate index.
+Slots from L upwards take no part in the sort whatever their inputs, so at L of
+8 or less candidates 2L to 31 are left out, and every output equals that of the
+eight-slot sorter of release 1.1 bit for bit. Absent survivors and the best
+metric of a sort without candidates read zero. The metric, penalty and sum
+widths are parameters of the module only so that the formal proof can run the
+sorter narrower; every build keeps the widths of the package.
 
 The tracker keeps per path slot a 24-bit syndrome, an alive flag and an 8-bit
 RNTI hypothesis mask. It is loaded at job start and takes one event per node,

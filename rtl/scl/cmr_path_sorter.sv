@@ -1,37 +1,43 @@
 // Path sorter: picks L survivors out of 2L candidates on (metric, candidate index).
 // Stage 1 adds each penalty to its parent metric, compares every pair of
 // candidates, keeping which of each pair goes first. Stage 2 counts the candidates ahead of
-// each one to get its rank, places rank r in survivor slot r, and subtracts the
-// best candidate metric so that stored metrics stay within 12 bits. Each slot
+// each one to get its rank and places rank r in survivor slot r. In parallel with the
+// count it takes the best candidate straight from the compare matrix and subtracts
+// its metric from every candidate, so that stored metrics stay within 12 bits. Each slot
 // also brings a tag, which its survivors carry out beside their candidate index.
 module cmr_path_sorter
   import cmr_pkg::*;
-(
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_valid,
-    input  list_code_e                          i_list_code,
-    input  logic       [  LMAX-1:0][  PM_W-1:0] i_metric,
-    input  logic       [  LMAX-1:0]             i_occupied,
-    input  logic       [2*LMAX-1:0]             i_cand_valid,
-    input  logic       [2*LMAX-1:0][ PEN_W-1:0] i_penalty,
-    input  logic       [  LMAX-1:0][SLOT_W-1:0] i_tag,
-    output logic                                o_valid,
-    output logic       [  LMAX-1:0]             o_surv_valid,
-    output logic       [  LMAX-1:0][CAND_W-1:0] o_surv_cand,
-    output logic       [  LMAX-1:0][  PM_W-1:0] o_surv_metric,
-    output logic       [  LMAX-1:0][SLOT_W-1:0] o_surv_tag,
-    output logic       [CMET_W-1:0]             o_best_metric
+#(
+    // Narrower metrics serve the formal proof only. Every build keeps the defaults.
+    parameter int unsigned METRIC_W = PM_W,
+    parameter int unsigned PENALTY_W = PEN_W,
+    parameter int unsigned SUM_W = CMET_W
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_valid,
+    input  list_code_e                             i_list_code,
+    input  logic       [  LMAX-1:0][ METRIC_W-1:0] i_metric,
+    input  logic       [  LMAX-1:0]                i_occupied,
+    input  logic       [2*LMAX-1:0]                i_cand_valid,
+    input  logic       [2*LMAX-1:0][PENALTY_W-1:0] i_penalty,
+    input  logic       [  LMAX-1:0][   SLOT_W-1:0] i_tag,
+    output logic                                   o_valid,
+    output logic       [  LMAX-1:0]                o_surv_valid,
+    output logic       [  LMAX-1:0][   CAND_W-1:0] o_surv_cand,
+    output logic       [  LMAX-1:0][ METRIC_W-1:0] o_surv_metric,
+    output logic       [  LMAX-1:0][   SLOT_W-1:0] o_surv_tag,
+    output logic       [ SUM_W-1:0]                o_best_metric
 );
 
   localparam int unsigned NUM_CAND = 2 * LMAX;
   localparam int unsigned RANK_W = CAND_W;
-  localparam int unsigned HI_W = CMET_W - PM_W;
-  localparam logic [PM_W-1:0] PM_SAT = '1;
+  localparam int unsigned HI_W = SUM_W - METRIC_W;
+  localparam logic [METRIC_W-1:0] PM_SAT = '1;
 
-  typedef logic [CMET_W-1:0] cmet_t;
+  typedef logic [SUM_W-1:0] cmet_t;
 
-  // Parallel-prefix adder: a + b + cin, modulo 2^CMET_W
+  // Parallel-prefix adder: a + b + cin, modulo 2^SUM_W
   function automatic cmet_t fast_add(cmet_t a, cmet_t b, logic cin);
     cmet_t g;
     cmet_t p;
@@ -40,8 +46,8 @@ module cmr_path_sorter
     cmet_t sum;
     g = a & b;
     p = a ^ b;
-    for (int d = 1; d < CMET_W; d = d * 2) begin
-      for (int i = 0; i < CMET_W; i++) begin
+    for (int d = 1; d < SUM_W; d = d * 2) begin
+      for (int i = 0; i < SUM_W; i++) begin
         if (i >= d) begin
           gn[i] = g[i] | (p[i] & g[i-d]);
           pn[i] = p[i] & p[i-d];
@@ -54,7 +60,7 @@ module cmr_path_sorter
       p = pn;
     end
     sum = a ^ b;
-    for (int i = 0; i < CMET_W; i++) begin
+    for (int i = 0; i < SUM_W; i++) begin
       if (i == 0) sum[i] = sum[i] ^ cin;
       else sum[i] = sum[i] ^ (g[i-1] | (p[i-1] & cin));
     end
@@ -82,20 +88,20 @@ module cmr_path_sorter
   cmet_t best;
   logic [HI_W:0] best_hi;
   logic [HI_W:0] best_hi_next;
-  logic [NUM_CAND-1:0][PM_W:0] low_diff;
+  logic [NUM_CAND-1:0][METRIC_W:0] low_diff;
   logic [NUM_CAND-1:0] in_range;
-  logic [NUM_CAND-1:0][PM_W-1:0] norm;
+  logic [NUM_CAND-1:0][METRIC_W-1:0] norm;
   logic [LMAX-1:0][NUM_CAND-1:0] take;
 
   logic [LMAX-1:0] surv_valid_nxt;
   logic [LMAX-1:0][CAND_W-1:0] surv_cand_nxt;
-  logic [LMAX-1:0][PM_W-1:0] surv_metric_nxt;
+  logic [LMAX-1:0][METRIC_W-1:0] surv_metric_nxt;
   logic [LMAX-1:0][SLOT_W-1:0] surv_tag_nxt;
 
   logic o_valid_r;
   logic [LMAX-1:0] surv_valid_r;
   logic [LMAX-1:0][CAND_W-1:0] surv_cand_r;
-  logic [LMAX-1:0][PM_W-1:0] surv_metric_r;
+  logic [LMAX-1:0][METRIC_W-1:0] surv_metric_r;
   logic [LMAX-1:0][SLOT_W-1:0] surv_tag_r;
   cmet_t best_r;
 
@@ -110,7 +116,7 @@ module cmr_path_sorter
   always_comb begin
     for (int c = 0; c < NUM_CAND; c++) begin
       s1_compete_nxt[c] = i_cand_valid[c] && i_occupied[c/2] && s1_slot_ok_nxt[c/2];
-      s1_cmet_nxt[c] = fast_add(CMET_W'(i_metric[c/2]), CMET_W'(i_penalty[c]), 1'b0);
+      s1_cmet_nxt[c] = fast_add(SUM_W'(i_metric[c/2]), SUM_W'(i_penalty[c]), 1'b0);
     end
   end
 
@@ -190,13 +196,13 @@ module cmr_path_sorter
   // out of the low part, or differ by one without it. This keeps the 17-bit
   // carry chain out of the path behind the best metric.
   always_comb begin
-    best_hi = {1'b0, best[CMET_W-1:PM_W]};
+    best_hi = {1'b0, best[SUM_W-1:METRIC_W]};
     best_hi_next = best_hi + 1'b1;
     for (int c = 0; c < NUM_CAND; c++) begin
-      low_diff[c] = {1'b0, s1_cmet_r[c][PM_W-1:0]} + {1'b0, ~best[PM_W-1:0]} + 1'b1;
-      in_range[c] = ({1'b0, s1_cmet_r[c][CMET_W-1:PM_W]} == best_hi) ? low_diff[c][PM_W] :
-          ({1'b0, s1_cmet_r[c][CMET_W-1:PM_W]} == best_hi_next) && !low_diff[c][PM_W];
-      norm[c] = in_range[c] ? low_diff[c][PM_W-1:0] : PM_SAT;
+      low_diff[c] = {1'b0, s1_cmet_r[c][METRIC_W-1:0]} + {1'b0, ~best[METRIC_W-1:0]} + 1'b1;
+      in_range[c] = ({1'b0, s1_cmet_r[c][SUM_W-1:METRIC_W]} == best_hi) ? low_diff[c][METRIC_W] :
+          ({1'b0, s1_cmet_r[c][SUM_W-1:METRIC_W]} == best_hi_next) && !low_diff[c][METRIC_W];
+      norm[c] = in_range[c] ? low_diff[c][METRIC_W-1:0] : PM_SAT;
     end
   end
 
@@ -240,6 +246,11 @@ module cmr_path_sorter
   assign o_surv_metric = surv_metric_r;
   assign o_surv_tag = surv_tag_r;
   assign o_best_metric = best_r;
+
+  // Parameter check: sums must be exact
+  if (SUM_W <= METRIC_W || SUM_W <= PENALTY_W) begin : g_sum_width_check
+    $error("cmr_path_sorter: SUM_W must exceed METRIC_W and PENALTY_W");
+  end
 
 `ifndef SYNTHESIS
   // Reference copies for the checks below
