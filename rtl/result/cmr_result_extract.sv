@@ -50,6 +50,7 @@ module cmr_result_extract
   localparam int unsigned CHUNK_W = $clog2(NUM_CHUNK);
   localparam int unsigned SUM_W = OFFSET_W + 1;
   localparam int unsigned KNOWN_CNT_W = $clog2(PBCH_A + 1);
+  localparam int unsigned RNTI_IDX_W = $clog2(NUM_RNTI);
   localparam logic [3:0] NO_RNTI_INDEX = 4'hF;
 
   typedef enum logic [2:0] {
@@ -279,7 +280,7 @@ module cmr_result_extract
     if (state_r == ST_SUM) begin
       metric_out_r <= metric_sum[SUM_W-1:METRIC_OUT_W] != '0 ? '1 : metric_sum[METRIC_OUT_W-1:0];
       ridx_r <= ridx;
-      rnti_r <= i_ctx_cfg[job_r.ctx].rnti[ridx[SLOT_W-1:0]];
+      rnti_r <= i_ctx_cfg[job_r.ctx].rnti[ridx[RNTI_IDX_W-1:0]];
       incomplete_r <= incomplete && !aborted_r;
       if (drop_block) found_r <= 1'b0;
     end
