@@ -5,16 +5,16 @@ import numpy as np
 from .crc import CRC_PLAIN
 from .tables import CRC_LEN
 
-LMAX = 8
+LMAX = 16
 
 
-def start(crc_init, rnti_mask):
+def start(crc_init, rnti_mask, slots=LMAX):
     """Tracker state at job start: slot 0 occupied and alive, the rest empty."""
     state = {
-        "occupied": np.zeros(LMAX, dtype=int),
-        "syndrome": np.zeros(LMAX, dtype=np.int64),
-        "alive": np.zeros(LMAX, dtype=int),
-        "mask": np.zeros(LMAX, dtype=int),
+        "occupied": np.zeros(slots, dtype=int),
+        "syndrome": np.zeros(slots, dtype=np.int64),
+        "alive": np.zeros(slots, dtype=int),
+        "mask": np.zeros(slots, dtype=int),
     }
     state["occupied"][0] = 1
     state["syndrome"][0] = crc_init
@@ -48,11 +48,12 @@ def event(state, parents, occupied, k0, bits, crc_col, pi, a, rntis):
     crc_col, pi: code tables by decoding index, a: payload size
     rntis: the eight RNTI register values of the job's context
 
-    Returns the new state. Unoccupied slots come out with zero syndrome,
-    alive and mask.
+    Returns the new state, with as many slots as occupied has. Unoccupied
+    slots come out with zero syndrome, alive and mask.
     """
-    new = {key: np.zeros_like(value) for key, value in state.items()}
-    for r in range(LMAX):
+    slots = len(occupied)
+    new = {key: np.zeros(slots, dtype=value.dtype) for key, value in state.items()}
+    for r in range(slots):
         if not occupied[r]:
             continue
         p = parents[r]
