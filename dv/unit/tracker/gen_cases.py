@@ -9,9 +9,10 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
-from cmrmodel import crc, tables  # noqa: E402
+from cmrmodel import crc, tables, tracker  # noqa: E402
 
-LMAX = 8
+LMAX = 16
+HALF = LMAX // 2
 NUM_RNTI = 8
 CRC_W = 24
 CRC_PLAIN = 8
@@ -23,7 +24,7 @@ REVERSED_RNTI = 0x8062
 
 
 class Tracker:
-    """Path state of the tracker as the microarchitecture specification defines it."""
+    """Path state after each event, from the model's tracker."""
 
     def __init__(self, a, pi, col, rnti):
         self.a = a
@@ -32,46 +33,21 @@ class Tracker:
         self.rnti = rnti
 
     def start(self, crc_init, rnti_mask):
-        self.syndrome = [0] * LMAX
-        self.alive = [False] * LMAX
-        self.mask = [0] * LMAX
-        self.occupied = [False] * LMAX
-        self.syndrome[0] = crc_init
-        self.mask[0] = rnti_mask
-        self.alive[0] = rnti_mask != 0
-        self.occupied[0] = True
+        self.state = tracker.start(crc_init, rnti_mask, LMAX)
 
     def event(self, parent, occupied, k0, nbits, bits):
-        syndrome = [0] * LMAX
-        alive = [False] * LMAX
-        mask = [0] * LMAX
-        for r in range(LMAX):
-            if not occupied[r]:
-                continue
-            p = parent[r]
-            value = self.syndrome[p]
-            for j in range(nbits):
-                if (bits[r] >> j) & 1:
-                    value ^= self.col[k0 + j]
-            live = self.alive[p]
-            hyps = self.mask[p]
-            for j in range(nbits):
-                row = self.pi[k0 + j] - self.a
-                if row < 0:
-                    continue
-                bit = (value >> row) & 1
-                if row < CRC_PLAIN:
-                    if bit:
-                        live = False
-                else:
-                    for h in range(NUM_RNTI):
-                        if ((self.rnti[h] >> (CRC_W - 1 - row)) & 1) != bit:
-                            hyps &= ~(1 << h)
-            if hyps == 0:
-                live = False
-            syndrome[r], alive[r], mask[r] = value, live, hyps
-        self.syndrome, self.alive, self.mask = syndrome, alive, mask
-        self.occupied = list(occupied)
+        # Bits past nbits are not the node's
+        node_bits = [[(bits[r] >> j) & 1 for j in range(nbits)] for r in range(LMAX)]
+        self.state = tracker.event(self.state, parent, occupied, k0, node_bits, self.col,
+                                   self.pi, self.a, self.rnti)
+
+    @property
+    def alive(self):
+        return [bool(v) for v in self.state["alive"]]
+
+    @property
+    def mask(self):
+        return [int(v) for v in self.state["mask"]]
 
 
 def real_tables(a):
@@ -144,8 +120,8 @@ class Job:
             out.append(f"{self.pi[kk]:02x} {self.col[kk]:06x}")
         for parent, occupied, k0, nbits, bits, alive, mask in self.events:
             occ = sum(1 << r for r in range(LMAX) if occupied[r])
-            fields = [f"{p:x}" for p in parent] + [f"{occ:02x}", f"{k0:02x}", f"{nbits:02x}"]
-            fields += [f"{b:08x}" for b in bits] + [f"{alive:02x}"] + [f"{m:02x}" for m in mask]
+            fields = [f"{p:x}" for p in parent] + [f"{occ:04x}", f"{k0:02x}", f"{nbits:02x}"]
+            fields += [f"{b:08x}" for b in bits] + [f"{alive:04x}"] + [f"{m:02x}" for m in mask]
             out.append(" ".join(fields))
         return out
 
@@ -246,9 +222,52 @@ def first_row_kill_job(rng, a):
     return job, first
 
 
-def random_job(rng, fixed_nbits=None, count=40):
+def half_swap_map(rng, kind):
+    """A map that pairs every slot with one of the other half, and is its own inverse."""
+    if kind == 0:
+        return [r ^ HALF for r in range(LMAX)]
+    if kind == 1:
+        return [LMAX - 1 - r for r in range(LMAX)]
+    upper = list(range(HALF, LMAX))
+    rng.shuffle(upper)
+    pairs = [0] * LMAX
+    for r in range(HALF):
+        pairs[r], pairs[upper[r]] = upper[r], r
+    return pairs
+
+
+def cross_half_job(rng, a, first_slots):
+    """All 16 slots occupied from the first node on, and every slot takes its parent
+    from the other half at every later node. Two codewords, under 0x4601 and under
+    another RNTI, start in first_slots and move across the halves with their
+    parents. Returns the job and the expected mask of the two final slots."""
+    pi, col, init = real_tables(a)
+    k = a + CRC_W
+    rnti = rnti_set(rng)
+    asymmetric = rnti.index(ASYMMETRIC_RNTI)
+    other = rng.choice([h for h in range(NUM_RNTI) if rnti[h] not in (ASYMMETRIC_RNTI, REVERSED_RNTI)])
+    mask = (1 << asymmetric) | (1 << other) | rng.getrandbits(NUM_RNTI)
+    job = Job(a, pi, col, init, rnti, mask)
+    carried = {first_slots[0]: codeword_in_decoding_order(rng, a, rnti[asymmetric], pi),
+               first_slots[1]: codeword_in_decoding_order(rng, a, rnti[other], pi)}
+    hyps = {first_slots[0]: 1 << asymmetric, first_slots[1]: 1 << other}
+    for index, (k0, nbits) in enumerate(partition(rng, k)):
+        if index == 0:
+            parent = [0] * LMAX
+        else:
+            parent = half_swap_map(rng, index % 3)
+            carried = {parent[slot]: path for slot, path in carried.items()}
+            hyps = {parent[slot]: hyp for slot, hyp in hyps.items()}
+        bits = [bits_of(carried[r], k0, nbits) if r in carried else rng.getrandbits(32)
+                for r in range(LMAX)]
+        job.add(parent, [True] * LMAX, k0, nbits, bits)
+    return job, hyps
+
+
+def random_job(rng, fixed_nbits=None, count=40, slots=LMAX):
     """Random tables and events. With fixed_nbits every event has that many bits at a
-    random k0, which need not follow decoding order because the tracker does not care."""
+    random k0, which need not follow decoding order because the tracker does not care.
+    Only the first `slots` slots are ever occupied or parents."""
     a = rng.randint(A_MIN, A_MAX) if fixed_nbits is None else A_MAX
     k = a + CRC_W
     pi, col, init = random_tables(rng, a)
@@ -259,8 +278,8 @@ def random_job(rng, fixed_nbits=None, count=40):
     else:
         nodes = [(rng.randint(0, k - fixed_nbits), fixed_nbits) for _ in range(count)]
     for k0, nbits in nodes:
-        parent = [rng.randrange(LMAX) for _ in range(LMAX)]
-        occupied = [rng.random() < 0.8 for _ in range(LMAX)]
+        parent = [rng.randrange(slots) for _ in range(LMAX)]
+        occupied = [r < slots and rng.random() < 0.8 for r in range(LMAX)]
         # Bits past nbits are don't care and stay random
         bits = [rng.getrandbits(32) for _ in range(LMAX)]
         job.add(parent, occupied, k0, nbits, bits)
@@ -295,7 +314,7 @@ def main():
 
     # Two RNTIs passing on different paths, real NR tables, L = 8, 4 and 2
     directed = []
-    for a, size in ((40, 8), (12, 4), (140, 8), (64, 2)):
+    for a, size in ((40, 8), (12, 4), (140, 8), (64, 2), (40, 16), (140, 16)):
         job, expect = lineage_job(rng, a, size, True, [0, size - 1])
         check_outcome(job, True, expect)
         directed.append(job)
@@ -312,6 +331,26 @@ def main():
                        rng.random() < 0.5, [])[0] for _ in range(30)])
     write(os.path.join(args.out, "rate1.txt"), [random_job(rng, 1, 100) for _ in range(4)])
     write(os.path.join(args.out, "rate32.txt"), [random_job(rng, 32, 100) for _ in range(4)])
+
+    # 16 slots: each slot the end of a passing path, paths across the halves, and
+    # random jobs on the first eight slots only. These draw from their own stream.
+    rng = random.Random(args.seed + 1000)
+    wide = []
+    for slot in range(LMAX):
+        a = rng.choice((12, 40, 64, 100, 140))
+        job, expect = lineage_job(rng, a, LMAX, True, [slot, (slot + 5) % LMAX])
+        check_outcome(job, True, expect)
+        wide.append(job)
+    for a, first_slots in ((40, (0, 15)), (140, (7, 8)), (64, (3, 12)), (12, (9, 1))):
+        job, expect = cross_half_job(rng, a, first_slots)
+        check_outcome(job, True, expect)
+        wide.append(job)
+    for a in (24, 140):
+        job, _ = first_row_kill_job(rng, a)
+        check_outcome(job, False, {})
+        wide.append(job)
+    write(os.path.join(args.out, "wide.txt"), wide)
+    write(os.path.join(args.out, "narrow.txt"), [random_job(rng, slots=8) for _ in range(30)])
 
 
 if __name__ == "__main__":
