@@ -12,16 +12,19 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.a
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 from cmrmodel import construct, pbch, records  # noqa: E402
+from cmrmodel import decoder  # noqa: E402
 from cmrmodel.decoder import select_output  # noqa: E402
 
-LMAX = 8
+LMAX = 16
+HALF = LMAX // 2
 K_MAX = 164
 PI_W = 8
 CRC_W = 24
 SIZES = (12, 40, 64, 65, 140)
 
 CLOSE_DECODE, CLOSE_RETIRE, CLOSE_SUMMARY = 0, 1, 2
-LIST_CODES = {2: 1, 4: 2, 8: 3}
+LIST_CODES = {2: 1, 4: 2, 8: 3, 16: 4}
+LIST_SIZES = {code: size for size, code in LIST_CODES.items()}
 
 # PBCH code, L_max codes and payload bits
 PBCH_A = 32
@@ -53,11 +56,11 @@ def incomplete(job, written):
 # Packed layouts of the package types, most significant field first
 JOB_T = [("ctx", 1), ("job", 6), ("desc", 6), ("css", 1), ("cce", 7), ("al", 3),
          ("size_idx", 2), ("a", 8), ("k", 8), ("e", 11), ("n_log", 4), ("cinit", 31),
-         ("rnti_mask", 8), ("list_code", 2), ("et_en", 1), ("pbch", 1), ("v", 3), ("buf_sel", 1)]
+         ("rnti_mask", 8), ("list_code", 3), ("et_en", 1), ("pbch", 1), ("v", 3), ("buf_sel", 1)]
 JOB_W = sum(w for _, w in JOB_T)
 CLOSE_W = 2 + 2 + JOB_W + 1 + 16 + 16 + 6 + 10 + 16 + 1
 CORE_W = JOB_W + 1 + 1 + 16 + 24 + LMAX + LMAX + LMAX * 8 + LMAX * 12 + LMAX * K_MAX
-GLOB_W = 2 + 2 + 1 + 16 + 20
+GLOB_W = 3 + 2 + 1 + 16 + 20
 PBCH_CFG_W = 10 + 2 + 32 + 32
 CFG_W = 16 + 16 + GLOB_W + 8 * 16 + PBCH_CFG_W
 OVR_W = 1 + 16 + 16 + 16
@@ -138,7 +141,7 @@ class Scenario:
         if rng.random() < 0.3:
             self.generation = (self.generation + 1) & 0xFFFF
         rntis = [rng.randrange(1 << 16) for _ in range(8)]
-        glob = Packer().add(rng.choice((1, 2, 3)), 2).add(rng.randrange(4), 2)
+        glob = Packer().add(rng.choice((1, 2, 3, 4)), 3).add(rng.randrange(4), 2)
         glob.add(rng.randrange(2), 1).add(rng.randrange(1 << 16), 16).add(rng.randrange(1 << 20), 20)
         cfg = Packer().add(self.generation, 16).add(self.slot_seq, 16).add(glob.value, GLOB_W)
         for r in reversed(range(8)):
@@ -170,7 +173,7 @@ class Scenario:
                 "cce": rng.randrange(96), "al": al, "size_idx": rng.randrange(4), "a": a,
                 "k": a + CRC_W, "e": 108 << al, "n_log": rng.randrange(5, 10),
                 "cinit": rng.randrange(1 << 31), "rnti_mask": rng.randrange(1, 256),
-                "list_code": rng.choice((1, 2, 3)), "et_en": rng.randrange(2), "pbch": 0, "v": 0,
+                "list_code": rng.choice((1, 2, 3, 4)), "et_en": rng.randrange(2), "pbch": 0, "v": 0,
                 "buf_sel": 0}
 
     def close_token(self, kind, status, job, extra=None):
@@ -209,9 +212,15 @@ class Scenario:
                 self.slot["aborts"] += 1
 
     # Jobs
-    def decode_job(self, index, kind="random", a=None, aborted_core=False, cce=None, al=None):
+    def decode_job(self, index, kind="random", a=None, aborted_core=False, cce=None, al=None,
+                   paths=None, winner=None):
+        """A decoded PDCCH job. paths, when given, maps each occupied slot to its
+        (alive, metric, mask) and the job runs at L = 16. winner is the slot that
+        the model must pick, as a check of the case."""
         rng = self.rng
         job = self.random_job(index, a)
+        if paths is not None:
+            job["list_code"] = LIST_CODES[LMAX]
         if cce is not None:
             job["cce"] = cce
         if al is not None:
@@ -219,14 +228,18 @@ class Scenario:
         job["buf_sel"] = self.buf_sel
         self.buf_sel ^= 1
         k, a = job["k"], job["a"]
-        size = {1: 2, 2: 4, 3: 8}[job["list_code"]]
+        size = LIST_SIZES[job["list_code"]]
         occupied = [0] * LMAX
         alive = [0] * LMAX
         metric = [0] * LMAX
         mask = [0] * LMAX
         info = [[0] * k for _ in range(LMAX)]
         offset = rng.choice((0, rng.randrange(1 << 16), rng.randrange(1 << 24)))
-        if kind != "early_term" and not aborted_core:
+        if paths is not None:
+            for s, (live, value, hyps) in paths.items():
+                occupied[s], alive[s], metric[s], mask[s] = 1, live, value, hyps
+                info[s] = [rng.randrange(2) for _ in range(k)]
+        elif kind != "early_term" and not aborted_core:
             used = rng.randrange(1, size + 1)
             level = rng.randrange(1 << 12)
             for s in range(used):
@@ -248,6 +261,8 @@ class Scenario:
         self.core_line(job, report, kind == "early_term", cycles, pi, self.prng.randrange(1 << PBCH_BUF_W))
 
         out = select_output(report, {"k": k, "a": a, "pi": pi}, self.cfg[self.ctx]["rntis"])
+        if winner is not None and out["slot"] != winner:
+            raise SystemExit(f"{self.name}: the model picks slot {out['slot']}, the case {winner}")
         status = records.DCI if out["status"] == "DCI" else records.NO_DCI
         if aborted_core or self.aborted[self.ctx]:
             status = records.ABORTED
@@ -295,7 +310,7 @@ class Scenario:
         return {"ctx": self.ctx, "job": index, "desc": desc, "css": 0,
                 "cce": drawn_cce if cce is None else cce,
                 "al": 3, "size_idx": 0, "a": PBCH_A, "k": PBCH_K, "e": 864, "n_log": 9,
-                "cinit": pcfg["n_id"], "rnti_mask": 1, "list_code": prng.choice((1, 2, 3)),
+                "cinit": pcfg["n_id"], "rnti_mask": 1, "list_code": prng.choice((1, 2, 3, 4)),
                 "et_en": prng.randrange(2), "pbch": 1, "v": v, "buf_sel": 0}
 
     def pbch_tables(self):
@@ -306,18 +321,22 @@ class Scenario:
         return cfg["tables"]
 
     def pbch_job(self, index, kind="found", payload=None, aborted_core=False, desc=None, v=None,
-                 cce=None):
+                 cce=None, winner=None):
         """A decoded PBCH job. The winning path of a found block carries the decided
-        bits of payload (random when None), its other paths random bits."""
+        bits of payload (random when None), its other paths random bits. With winner,
+        the job runs at L = 16, every slot is occupied, and that slot has the best
+        metric of the live paths, tied by a dead path below it and by a live one above."""
         prng = self.prng
         pcfg = self.cfg[self.ctx]["pbch"]
         job = self.pbch_token_job(index, desc, v, cce)
+        if winner is not None:
+            job["list_code"] = LIST_CODES[LMAX]
         job["buf_sel"] = self.buf_sel
         self.buf_sel ^= 1
         tabs = self.pbch_tables()
         pi = [int(x) for x in tabs["pi"]]
         buf = tabs["pbch_buf"]
-        size = {1: 2, 2: 4, 3: 8}[job["list_code"]]
+        size = LIST_SIZES[job["list_code"]]
         occupied = [0] * LMAX
         alive = [0] * LMAX
         metric = [0] * LMAX
@@ -328,13 +347,25 @@ class Scenario:
             payload = prng.randrange(1 << PBCH_A)
         crc_in = [int(x) for x in pbch.crc_input(payload, pcfg["n_id"], pcfg["lmax"])]
         if not aborted_core:
-            used = prng.randrange(1, size + 1)
+            used = LMAX if winner is not None else prng.randrange(1, size + 1)
             for s in range(used):
                 occupied[s] = 1
                 alive[s] = int(kind == "found" and (s == 0 or prng.random() < 0.5))
                 metric[s] = prng.choice((prng.randrange(1 << 12), 0, (1 << 12) - 1))
                 mask[s] = 1 if alive[s] else 0
                 info[s] = [prng.randrange(2) for _ in pi]
+            if winner is not None and kind == "found":
+                best = prng.randrange(1 << 11)
+                for s in range(LMAX):
+                    alive[s] = int(s > winner and prng.random() < 0.5)
+                    metric[s] = best + 1 + prng.randrange(1 << 11)
+                alive[winner], metric[winner] = 1, best
+                if winner > 0:
+                    metric[prng.randrange(winner)] = best
+                if winner < LMAX - 1:
+                    tie = prng.randrange(winner + 1, LMAX)
+                    alive[tie], metric[tie] = 1, best
+                mask = [int(bool(live)) for live in alive]
             # The path that will win carries the block's own CRC-input bits
             live = [s for s in range(LMAX) if occupied[s] and alive[s]]
             if live:
@@ -352,6 +383,8 @@ class Scenario:
 
         out = select_output(report, {"k": PBCH_K, "a": PBCH_A, "pi": pi},
                             self.cfg[self.ctx]["rntis"])
+        if winner is not None and kind == "found" and not aborted_core and out["slot"] != winner:
+            raise SystemExit(f"{self.name}: the model picks slot {out['slot']}, the case {winner}")
         status = records.DCI if out["status"] == "DCI" else records.NO_DCI
         if aborted_core or self.aborted[self.ctx]:
             status = records.ABORTED
@@ -366,19 +399,21 @@ class Scenario:
         self.add_pbch_record(job, status, found_payload, buf["mask"], out["metric"], cycles)
         return token
 
-    def pbch_decoded_job(self, index, block, noise, desc, v):
+    def pbch_decoded_job(self, index, block, noise, desc, v, list_code=None):
         """A PBCH job whose core result is the model decoder's on the encoded block
         with Gaussian noise of the given standard deviation (soft-bit units)."""
         prng = self.prng
         pcfg = self.cfg[self.ctx]["pbch"]
         job = self.pbch_token_job(index, desc, v)
+        if list_code is not None:
+            job["list_code"] = list_code
         job["buf_sel"] = self.buf_sel
         self.buf_sel ^= 1
         noise_rng = np.random.default_rng(prng.randrange(1 << 30))
         sent = np.asarray(pbch.encode(block, pcfg["n_id"], pcfg["lmax"], job["v"]), dtype=int)
         soft = np.clip(np.rint((1 - 2 * sent) * 16 + noise_rng.normal(0, noise, sent.size)), -31, 31)
         out = pbch.decode([int(x) for x in soft], pcfg["n_id"], pcfg["lmax"], job["v"],
-                          pcfg["mask"], pcfg["kval"], list_size={1: 2, 2: 4, 3: 8}[job["list_code"]])
+                          pcfg["mask"], pcfg["kval"], list_size=LIST_SIZES[job["list_code"]])
         tabs = out.tabs
         buf = tabs["pbch_buf"]
         report = dict(out.report)
@@ -722,11 +757,129 @@ def incomplete_scenarios(out):
     scn.write(out)
 
 
+def hyps(rng):
+    return rng.randrange(1, 1 << 8)
+
+
+def wide_scenarios(out):
+    """Core results of 16 slots. They draw from their own stream."""
+    rng = random.Random(43)
+    scn = Scenario(rng, "wide")
+
+    # Winner in each slot of the upper half, with a dead path of the same metric
+    # in every slot below it and a live one of the same metric above it
+    scn.open_slot()
+    for index, winner in enumerate(range(HALF, LMAX)):
+        best = rng.randrange(1 << 12)
+        paths = {s: (0, best, rng.randrange(1 << 8)) for s in range(winner)}
+        paths[winner] = (1, best, hyps(rng))
+        for s in range(winner + 1, LMAX):
+            paths[s] = (1, rng.choice((best, min(best + 1, (1 << 12) - 1))), hyps(rng))
+        scn.decode_job(index, "dci", rng.choice(SIZES), paths=paths, winner=winner)
+    scn.summary()
+
+    # Ties across the halves. Each case gives the live slots and their metrics,
+    # then the model picks.
+    ties = [
+        ({3: 100, 11: 100}, 3),
+        ({0: 4095, 15: 4095}, 0),
+        ({7: 0, 8: 0}, 7),
+        ({8: 5, 15: 5, 9: 6}, 8),
+        ({1: 7, 9: 7, 12: 7, 14: 6}, 14),
+        ({s: 2000 for s in range(LMAX)}, 0),
+        ({s: 2000 for s in range(1, LMAX)}, 1),
+        ({s: 2000 for s in range(HALF, LMAX)}, HALF),
+        ({6: 1000, 14: 999}, 14),
+        ({6: 999, 14: 1000}, 6),
+    ]
+    for group in range(0, len(ties), 5):
+        scn.open_slot(scn.random_overrun())
+        for index, (live, winner) in enumerate(ties[group:group + 5]):
+            paths = {s: (int(s in live), live.get(s, rng.randrange(1 << 12)),
+                         hyps(rng) if s in live else 0) for s in range(LMAX)}
+            # A dead path below every winner, with a smaller metric
+            paths[0] = paths[0] if 0 in live else (0, 0, hyps(rng))
+            scn.decode_job(index, "dci", rng.choice(SIZES), paths=paths, winner=winner)
+        scn.summary()
+
+    # Only the upper half alive, the lower half better but dead, or unoccupied with
+    # its alive flags set
+    scn.open_slot()
+    for index in range(4):
+        paths = {s: (0, rng.randrange(64), hyps(rng)) for s in range(HALF)}
+        for s in range(HALF, LMAX):
+            paths[s] = (int(rng.random() < 0.6), 64 + rng.randrange(1 << 11), hyps(rng))
+        if index % 2:
+            for s in range(HALF):
+                paths.pop(s)
+        scn.decode_job(index, "dci", rng.choice(SIZES), paths=paths)
+    # Every slot dead
+    scn.decode_job(4, "dci", 140, paths={s: (0, rng.randrange(1 << 12), 0) for s in range(LMAX)})
+    scn.summary()
+
+    # Random results over 16 slots
+    for _ in range(8):
+        scn.open_slot(scn.random_overrun())
+        for index in range(rng.randrange(1, 7)):
+            paths = {}
+            level = rng.randrange(1 << 12)
+            for s in range(LMAX):
+                if rng.random() < 0.8:
+                    live = int(rng.random() < 0.5)
+                    paths[s] = (live, rng.choice((level, rng.randrange(1 << 12), 0, (1 << 12) - 1)),
+                                hyps(rng) if live else rng.randrange(1 << 8))
+            scn.decode_job(index, "dci", rng.choice(SIZES), paths=paths)
+        scn.summary()
+    scn.write(out)
+
+    # PBCH at L = 16, the winner in every slot of the upper half and in slot 0
+    scn = Scenario(rng, "pbch16")
+    winners = list(range(HALF, LMAX)) + [0, HALF - 1]
+    for lmax in LMAX_CODES:
+        for group in range(0, len(winners), 4):
+            pcfg = {"n_id": rng.randrange(1008), "lmax": lmax,
+                    "mask": rng.choice((0, SFN_HRF_MASK, rng.randrange(1 << PBCH_A))),
+                    "kval": rng.randrange(1 << PBCH_A)}
+            scn.open_slot(pbch_cfg=pcfg)
+            scn.decode_job(0, "dci", 40, paths={rng.randrange(LMAX): (1, 0, hyps(rng))})
+            for n, winner in enumerate(winners[group:group + 4]):
+                scn.pbch_job(1 + n, "found", desc=n, winner=winner)
+            scn.summary()
+    scn.open_slot()
+    for n in range(4):
+        scn.pbch_job(n, "not_found", desc=n, winner=HALF + n)
+    scn.summary()
+    # Blocks through the model decoder at L = 16
+    for n_id, lmax, mask, noise in ((2, 1, SFN_HRF_MASK, 2.0), (1007, 2, 0, 6.0)):
+        block = sfn_block(rng.randrange(1 << PBCH_A), rng.randrange(1024), 0, rng.randrange(8))
+        scn.open_slot(pbch_cfg={"n_id": n_id, "lmax": lmax, "mask": mask, "kval": block})
+        for n in range(2):
+            scn.pbch_decoded_job(n, block, noise, n, 2 * n, list_code=LIST_CODES[LMAX])
+        scn.summary()
+    scn.write(out)
+
+    # Latency of a DCI record at A = 140 and of a PBCH record, winners in slot 15
+    scn = Scenario(rng, "latency16")
+    scn.open_slot()
+    scn.decode_job(0, "dci", 140, paths={s: (1, 10 + (LMAX - 1 - s), hyps(rng)) for s in range(LMAX)},
+                   winner=LMAX - 1)
+    scn.summary()
+    scn.write(out)
+    scn = Scenario(rng, "pbch_latency16")
+    scn.open_slot(pbch_cfg={"n_id": 1007, "lmax": 2, "mask": 0, "kval": 0})
+    scn.pbch_job(0, "found", winner=LMAX - 1)
+    scn.summary()
+    scn.write(out)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
+    if decoder.LMAX < LMAX:
+        raise SystemExit(f"the model's result selection covers {decoder.LMAX} path slots, "
+                         f"these tests need {LMAX}")
     os.makedirs(args.out, exist_ok=True)
     rng = random.Random(args.seed)
 
@@ -798,6 +951,7 @@ def main():
 
     pbch_scenarios(rng, args.out)
     incomplete_scenarios(args.out)
+    wide_scenarios(args.out)
 
 
 if __name__ == "__main__":
