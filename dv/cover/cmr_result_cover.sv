@@ -4,17 +4,20 @@ module cmr_result_cover
 #(
     localparam int unsigned WCOUNT_W = $clog2(REC_MAX_BEATS + 1)
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic                  i_close_valid,
-    input logic                  i_close_ready,
-    input close_t                i_close,
-    input logic   [         1:0] i_ctx_aborted,
-    input logic                  i_rec_valid,
-    input logic                  i_rec_fire,
-    input logic   [WCOUNT_W-1:0] i_rec_count,
-    input logic   [   RES_W-1:0] i_rec_beat0,
-    input logic   [   RES_W-1:0] i_rec_beat2
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_close_valid,
+    input logic                     i_close_ready,
+    input close_t                   i_close,
+    input logic      [         1:0] i_ctx_aborted,
+    input logic                     i_rec_valid,
+    input logic                     i_rec_fire,
+    input logic      [WCOUNT_W-1:0] i_rec_count,
+    input logic      [   RES_W-1:0] i_rec_beat0,
+    input logic      [   RES_W-1:0] i_rec_beat2,
+    input logic                     i_core_valid,
+    input logic                     i_core_ready,
+    input core_res_t                i_core_res
 );
 
   // Job record entering the FIFO, and its context's abort flag at that edge
@@ -92,6 +95,37 @@ module cmr_result_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     pbch_enter && (pbch_status == ST_NO_DCI) && i_rec_beat0[56]);
 
+  // Best live path of each path half in a taken core result
+  localparam int unsigned HALF = LMAX / 2;
+
+  logic take;
+  logic [LMAX-1:0] live;
+  logic [1:0] half_live;
+  logic [1:0][PM_W-1:0] half_best;
+
+  assign take = i_core_valid && i_core_ready;
+  assign live = i_core_res.occupied & i_core_res.alive;
+
+  always_comb begin
+    half_live = '0;
+    half_best = '1;
+    for (int s = 0; s < LMAX; s++) begin
+      if (live[s]) begin
+        half_live[s/HALF] = 1'b1;
+        if (i_core_res.metric[s] < half_best[s/HALF]) half_best[s/HALF] = i_core_res.metric[s];
+      end
+    end
+  end
+
+  cp_result_winner_upper_half :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && half_live[1] && (!half_live[0] || (half_best[1] < half_best[0])));
+  cp_result_tie_across_halves :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && (half_live == 2'b11) && (half_best[0] == half_best[1]));
+  cp_result_all_slots_live :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) take && (&live));
+
 endmodule
 
 bind cmr_result cmr_result_cover u_cover (
@@ -105,5 +139,8 @@ bind cmr_result cmr_result_cover u_cover (
     .i_rec_fire   (fire),
     .i_rec_count  (rec_count),
     .i_rec_beat0  (rec_data[0]),
-    .i_rec_beat2  (rec_data[2])
+    .i_rec_beat2  (rec_data[2]),
+    .i_core_valid (i_core_valid),
+    .i_core_ready (o_core_ready),
+    .i_core_res   (i_core_res)
 );
