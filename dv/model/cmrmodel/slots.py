@@ -74,11 +74,14 @@ IRQ_MASK = 0x3F
 # ERR_STATUS bits: BEATS_DROPPED, PAIRS_SKIPPED, SLOT_DROPPED, DEADLINE
 ERR_MASK = 0xF
 
+# CFG.LIST codes, log2 of the list size. 0 and 5 to 7 are refused.
+LIST_CODES = {1: 2, 2: 4, 3: 8, 4: 16}
+
 ID_VALUE = 0x434D5253
-VERSION_VALUE = 0x00010001
+VERSION_VALUE = 0x00010002
 
 # Writable bits of every shadow register
-BANK_FIELDS = {CFG: 0x133, DEADLINE_GUARD: 0xFFFF, CYCLES_PER_MS: 0xFFFFF,
+BANK_FIELDS = {CFG: 0x137, DEADLINE_GUARD: 0xFFFF, CYCLES_PER_MS: 0xFFFFF,
                CINIT0: 0x7FFFFFFF, CINIT1: 0x7FFFFFFF}
 BANK_FIELDS.update({DCI_SIZE0 + 4 * i: 0xFF for i in range(NUM_SIZE)})
 BANK_FIELDS.update({RNTI0 + 4 * i: 0xFFFF for i in range(NUM_RNTI)})
@@ -110,7 +113,7 @@ def is_active(address):
 def legal_value(address, value):
     """False for the field values that a shadow write refuses."""
     if address == CFG:
-        return value & 0x3 != 0
+        return value & 0x7 in LIST_CODES
     if DCI_SIZE0 <= address < DCI_SIZE0 + 4 * NUM_SIZE:
         size = value & 0xFF
         return size == 0 or A_MIN <= size <= A_MAX
@@ -163,7 +166,7 @@ class Bank:
 
     @property
     def list_size(self):
-        return {1: 2, 2: 4, 3: 8}[self.image[CFG] & 0x3]
+        return LIST_CODES[self.image[CFG] & 0x7]
 
     @property
     def mu(self):
@@ -181,9 +184,13 @@ class Bank:
     def cycles_per_ms(self):
         return self.image[CYCLES_PER_MS]
 
-    def deadline(self):
-        """Deadline counter value loaded at the strobe that closes a slot."""
-        return (self.cycles_per_ms >> self.mu) - self.guard
+    def deadline(self, guard=None):
+        """Deadline counter value loaded at the strobe that closes a slot.
+
+        The slot time comes from this bank, the active one after that strobe's
+        commit, and the guard from the closing slot's own snapshot.
+        """
+        return (self.cycles_per_ms >> self.mu) - (self.guard if guard is None else guard)
 
     @property
     def rntis(self):
@@ -545,7 +552,7 @@ class Instance:
         expiry within DEADLINE_REACH cycles races the decoder, so those slots
         accept DEADLINE for any suffix of their jobs.
         """
-        value = self.active.deadline()
+        value = self.active.deadline(slot.bank.guard)
         slot.deadline_strobe = self.seq
         slot.deadline_offset = 2 + max(value, 0)
         if slot.starts is not None:

@@ -82,6 +82,59 @@ def test_deadline_set_from_start_cycles():
                             for job in range(4)]
 
 
+def test_list_field():
+    for code, size in ((1, 2), (2, 4), (3, 8), (4, 16)):
+        assert slots.legal_value(slots.CFG, code | 0x130)
+        bank = slots.Bank()
+        bank.write(slots.CFG, code | 0xFFFFFFF8)
+        assert bank.image[slots.CFG] == code | 0x130 and bank.list_size == size
+    for code in (0, 5, 6, 7):
+        assert not slots.legal_value(slots.CFG, code)
+        assert not slots.legal_value(slots.CFG, code | 0x138)
+    assert slots.BANK_RESET[slots.CFG] == 0x3 and slots.BANK_FIELDS[slots.CFG] == 0x137
+
+
+def test_list_refusal_leaves_shadow():
+    model = _instance()
+    assert model.apb_write(FAR, slots.CFG, 0x4) == 0
+    for code in (0, 5, 6, 7):
+        assert model.apb_write(FAR, slots.CFG, code | 0x10) == 1
+    assert model.shadow.image[slots.CFG] == 0x4 and model.shadow.list_size == 16
+    assert model.active.list_size == 8
+
+
+def _deadline_switch(first, second):
+    """Slot 0 under bank first, strobe 1 applying bank second 500 cycles later.
+    Each bank is (list code, MU, CYCLES_PER_MS, DEADLINE_GUARD)."""
+    model = slots.Instance(_no_decode)
+    for bank in (first, second):
+        code, mu, cpms, guard = bank
+        assert model.apb_write(FAR, slots.CFG, code | mu << 4) == 0
+        assert model.apb_write(FAR, slots.CYCLES_PER_MS, cpms) == 0
+        assert model.apb_write(FAR, slots.DEADLINE_GUARD, guard) == 0
+        assert model.apb_write(FAR, slots.CTRL, slots.CTRL_COMMIT) == 0
+        if bank is first:
+            model.strobe(0)
+            slot = model.last_open
+        else:
+            _, applied = model.strobe(500, busy=False)
+            assert applied
+    return model, slot
+
+
+def test_deadline_guard_of_own_snapshot():
+    # 16 to 8: the slot time of the new bank, the guard of 3,072 of slot 0
+    model, slot = _deadline_switch((4, 0, 3400, 3072), (3, 1, 6224, 2048))
+    assert slot.bank.list_size == 16 and model.active.list_size == 8
+    assert slot.deadline_offset == 2 + (6224 >> 1) - 3072
+    # 8 to 16: the guard of 2,048 of slot 0, never the new 3,072
+    model, slot = _deadline_switch((3, 3, 40000, 2048), (4, 2, 8352, 3072))
+    assert slot.bank.list_size == 8 and model.active.list_size == 16
+    assert slot.deadline_offset == 2 + (8352 >> 2) - 2048
+    # the new guard alone would give a value below 1
+    assert model.active.deadline() < 1
+
+
 def _pbch_bank(pbch_descs, lmax=1, n_id=5, pdcch=0, sizes=(40,)):
     bank = slots.Bank()
     bank.write(slots.PBCH_CFG, slots.pbch_cfg_word(n_id, lmax))
@@ -107,7 +160,7 @@ def test_pbch_register_fields():
     bank.write(slots.PBCH_CFG, 0xFFFFFFFF)
     assert bank.image[slots.PBCH_CFG] == 0x303FF
     assert 0x1CC not in slots.BANK_FIELDS and slots.PBCHS in slots.READ_ONLY
-    assert slots.STATUS_REGS[slots.VERSION] == 0x00010001
+    assert slots.STATUS_REGS[slots.VERSION] == 0x00010002
 
 
 def test_pbch_jobs_follow_pdcch_in_descriptor_order():
