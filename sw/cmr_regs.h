@@ -6,7 +6,7 @@
 #define CMR_ID                      0x000u
 #define CMR_ID_RESET                0x434D5253u
 #define CMR_VERSION                 0x004u
-#define CMR_VERSION_RESET           0x00010001u
+#define CMR_VERSION_RESET           0x00010002u
 
 /* Control, write only */
 #define CMR_CTRL                    0x008u
@@ -64,14 +64,15 @@
 /* The active bank reads at the shadow offset plus this, read only */
 #define CMR_ACTIVE_OFFSET           0x400u
 
-/* Global configuration, shadow bank */
+/* Global configuration, shadow bank. LIST codes 0 and 5 to 7 are refused. */
 #define CMR_CFG                     0x040u
 #define CMR_CFG_RESET               0x00000003u
 #define CMR_CFG_LIST_SHIFT          0
-#define CMR_CFG_LIST_MASK           (0x3u << CMR_CFG_LIST_SHIFT)
+#define CMR_CFG_LIST_MASK           (0x7u << CMR_CFG_LIST_SHIFT)
 #define CMR_CFG_LIST_2              1u
 #define CMR_CFG_LIST_4              2u
 #define CMR_CFG_LIST_8              3u
+#define CMR_CFG_LIST_16             4u
 #define CMR_CFG_MU_SHIFT            4
 #define CMR_CFG_MU_MASK             (0x3u << CMR_CFG_MU_SHIFT)
 #define CMR_CFG_ET_EN               (1u << 8)

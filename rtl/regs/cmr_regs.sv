@@ -44,9 +44,10 @@ module cmr_regs
   localparam int unsigned ERR_W = 4;
   localparam int unsigned CNT_W = 32;
   localparam int unsigned NUM_CNT = 8;
+  localparam int unsigned LIST_CODE_W = $bits(list_code_e);
 
   localparam logic [31:0] ID_VALUE = 32'h434D_5253;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   // Word addresses of the global registers
   localparam logic [WORD_W-1:0] W_ID = 10'h000;
@@ -196,7 +197,7 @@ module cmr_regs
     result = '0;
     if (idx == I_CFG) begin
       result.hit = 1'b1;
-      result.data[1:0] = bank.glob.list_code;
+      result.data[LIST_CODE_W-1:0] = bank.glob.list_code;
       result.data[5:4] = bank.glob.mu;
       result.data[8] = bank.glob.et_en;
     end else if (idx == I_GUARD) begin
@@ -263,7 +264,7 @@ module cmr_regs
     bank_t result;
     result = bank;
     if (index == I_CFG) begin
-      result.glob.list_code = list_code_e'(data[1:0]);
+      result.glob.list_code = list_code_e'(data[LIST_CODE_W-1:0]);
       result.glob.mu = data[5:4];
       result.glob.et_en = data[8];
     end
@@ -373,7 +374,7 @@ module cmr_regs
   always_comb begin
     value_ok = 1'b1;
     if (addr_index == I_CFG) begin
-      value_ok = (i_pwdata[1:0] != LIST_RSVD);
+      value_ok = (i_pwdata[LIST_CODE_W-1:0] >= LIST_2) && (i_pwdata[LIST_CODE_W-1:0] <= LIST_16);
     end
     for (int s = 0; s < NUM_SIZE; s++) begin
       if (addr_index == I_SIZE + INDEX_W'(s)) begin

@@ -225,7 +225,7 @@ def bank_image(rng):
     for s in reversed(range(NUM_SEED)):
         packer.add(writes[0x050 + 4 * s], 31)
     cfg = writes[0x040]
-    packer.add(cfg & 0x3, 2)
+    packer.add(cfg & 0x7, 3)
     packer.add((cfg >> 4) & 0x3, 2)
     packer.add((cfg >> 8) & 1, 1)
     packer.add(writes[0x044], 16)
@@ -268,7 +268,7 @@ def check_header(path):
         if f"CMR_{name}_RESET" in HEADER_RESETS_OPTIONAL:
             continue
         assert value(f"CMR_{name}_RESET") == reset, name
-    assert value("CMR_ID_RESET") == 0x434D5253 and value("CMR_VERSION_RESET") == 0x00010001
+    assert value("CMR_ID_RESET") == slots.ID_VALUE and value("CMR_VERSION_RESET") == slots.VERSION_VALUE
     assert value("CMR_ACTIVE_OFFSET") == ACTIVE
     for addr, name, reset, mask in BANK:
         indexed = re.match(r"(CINIT|DCI_SIZE|RNTI|DESC|PBCH_DESC)(\d+)$", name)
@@ -289,6 +289,8 @@ def check_header(path):
     assert value("CMR_PBCH_DESC_VALID") | value("CMR_PBCH_DESC_CCE_MASK") | \
         value("CMR_PBCH_DESC_V_MASK") == PBCH_DESC_MASK
     assert value("CMR_PBCH_DESC_CCE_MAX") == PBCH_CCE_MAX
+    assert {code: value(f"CMR_CFG_LIST_{size}") for code, size in slots.LIST_CODES.items()} == \
+        {code: code for code in slots.LIST_CODES}
     assert value("CMR_NUM_PBCH") == NUM_PBCH
     assert value("CMR_IRQ_PBCH") == 1 << 5 and value("CMR_IRQ_ALL") == 0x3F
 

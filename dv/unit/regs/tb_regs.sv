@@ -22,9 +22,14 @@ module tb_regs;
   localparam logic [11:0] A_PBCH_DESC0 = 12'h1D0;
   localparam logic [11:0] ACTIVE = 12'h400;
 
+  localparam logic [31:0] VERSION = 32'h0001_0002;
+
   localparam logic [31:0] COMMIT = 32'h1;
   localparam logic [31:0] CANCEL = 32'h2;
   localparam logic [31:0] ABORT = 32'h4;
+
+  // LIST codes without a list size
+  localparam logic [31:0] ILLEGAL_LIST[4] = '{32'h0, 32'h5, 32'h6, 32'h7};
 
   // Strobe or event placement relative to an APB transfer
   localparam int NONE = -1;
@@ -881,7 +886,7 @@ module tb_regs;
     // Back-to-back reads of different registers
     check_reg(A_ID, 32'h434D_5253);
     check_reg(A_GUARD, 32'h800);
-    check_reg(A_ID + 12'h004, 32'h0001_0001);
+    check_reg(A_ID + 12'h004, VERSION);
     check_reg(A_GUARD + ACTIVE, 32'h800);
   endtask
 
@@ -1194,7 +1199,7 @@ module tb_regs;
     write_reg(12'h1E0, 32'h1, 1'b1);
     write_reg(12'h5CC, 32'h1, 1'b1);
     check_reg(A_PBCHS, 32'h0);
-    check_reg(12'h004, 32'h0001_0001);
+    check_reg(12'h004, VERSION);
 
     // N_ID up to 1007 and LMAX codes 0 to 2, reserved bits dropped
     write_reg(A_PBCH_CFG, pbch_cfg_word(1007, 1, 1'b0), 1'b0);
@@ -1337,6 +1342,70 @@ module tb_regs;
     check_reg(A_PBCHS, 32'd11);
   endtask
 
+  // LIST codes 1 to 4 are written and read back, 0 and 5 to 7 are refused
+  // and change nothing, and 16 paths take effect at the applying strobe
+  task automatic run_list();
+    check_reg(A_ID + 12'h004, VERSION);
+    check_reg(A_CFG, 32'h3);
+    check_reg(A_CFG + ACTIVE, 32'h3);
+    expect_eq("active list code at reset", 64'(active.glob.list_code), 64'(LIST_8));
+
+    // Legal codes with MU, ET_EN and every reserved bit set
+    for (int code = 1; code <= 4; code++) begin
+      write_reg(A_CFG, 32'hFFFF_FFF8 | 32'(code), 1'b0);
+      check_reg(A_CFG, 32'h0000_0130 | 32'(code));
+    end
+
+    // Refused codes, alone and with the other fields set
+    write_reg(A_CFG, 32'h0000_0024, 1'b0);
+    foreach (ILLEGAL_LIST[i]) begin
+      write_reg(A_CFG, ILLEGAL_LIST[i], 1'b1);
+      write_reg(A_CFG, 32'h0000_0110 | ILLEGAL_LIST[i], 1'b1);
+      write_reg(A_CFG, 32'hFFFF_FFF8 | ILLEGAL_LIST[i], 1'b1);
+      check_reg(A_CFG, 32'h0000_0024);
+    end
+    check_reg(A_CFG + ACTIVE, 32'h3);
+    check_reg(A_STATUS, 32'h0);
+    expect_eq("active list code after refusals", 64'(active.glob.list_code), 64'(LIST_8));
+
+    // Commit of 16 paths with its guard: not at an unaccepted strobe, at the accepted one
+    write_reg(A_GUARD, 32'h0C00, 1'b0);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    write_reg(A_CFG, 32'h0000_0003, 1'b1);
+    strobe(1'b0);
+    expect_eq("list code after an unaccepted strobe", 64'(active.glob.list_code), 64'(LIST_8));
+    check_reg(A_CFG + ACTIVE, 32'h3);
+    slot_strobe = 1'b1;
+    slot_accept = 1'b1;
+    #1;
+    expect_eq("list code in the strobe cycle", 64'(active.glob.list_code), 64'(LIST_8));
+    @(posedge clk);
+    #1;
+    expect_eq("list code after the strobe", 64'(active.glob.list_code), 64'(LIST_16));
+    expect_eq("guard after the strobe", 64'(active.glob.deadline_guard), 64'(16'h0C00));
+    expect_eq("MU after the strobe", 64'(active.glob.mu), 64'(2));
+    expect_eq("generation after the strobe", 64'(generation), 64'(1));
+    @(negedge clk);
+    slot_strobe = 1'b0;
+    slot_accept = 1'b0;
+    check_reg(A_CFG + ACTIVE, 32'h24);
+    check_reg(A_GUARD + ACTIVE, 32'h0C00);
+    check_reg(A_STATUS, 32'h0001_0000);
+
+    // Refusals with 16 paths active, then back to 8 paths
+    foreach (ILLEGAL_LIST[i]) write_reg(A_CFG, ILLEGAL_LIST[i], 1'b1);
+    check_reg(A_CFG, 32'h24);
+    write_reg(A_CFG, 32'h0000_0003, 1'b0);
+    write_reg(A_GUARD, 32'h0800, 1'b0);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    strobe(1'b1);
+    expect_eq("list code back at 8", 64'(active.glob.list_code), 64'(LIST_8));
+    check_reg(A_CFG + ACTIVE, 32'h3);
+    check_reg(A_GUARD + ACTIVE, 32'h0800);
+    check_reg(A_STATUS, 32'h0002_0000);
+    check_reg(A_ID + 12'h004, VERSION);
+  endtask
+
   initial begin
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/regs";
     if (!$value$plusargs("test=%s", test)) test = "reset_values";
@@ -1377,6 +1446,7 @@ module tb_regs;
       "read_sweep": run_read_sweep();
       "refusal_timing": run_refusal_timing();
       "pbch": run_pbch();
+      "list": run_list();
       default: fail({"unknown test ", test});
     endcase
 
