@@ -152,4 +152,18 @@ module cmr_fv_regs
   assert property (@(posedge i_clk)
     !valid_r || !rst_n_r || (active == active_r) || (generation != generation_r));
 
+  // LIST: both banks hold a code for 2 to 16 paths from the first reset on, so
+  // no write of code 0 or 5 to 7 ever reaches them
+  function automatic logic list_legal(logic [2:0] code);
+    return (code >= LIST_2) && (code <= LIST_16);
+  endfunction
+
+  f_shadow_list_legal :
+  assert property (@(posedge i_clk) !reset_seen_r || !rst_n_r || list_legal(
+      u_regs.shadow_r.glob.list_code
+  ));
+
+  f_active_list_legal :
+  assert property (@(posedge i_clk) !reset_seen_r || !rst_n_r || list_legal(active.glob.list_code));
+
 endmodule
