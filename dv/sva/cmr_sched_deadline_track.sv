@@ -17,12 +17,16 @@ module cmr_sched_deadline_track
 );
 
   // Deadline of each slot from the interface rule: loaded at the next strobe
-  // from the bank after its commit, expired from s + 2 + max(V, 0), cleared at
-  // the release
+  // from the slot time of the bank after its commit and the guard that the
+  // slot took when it opened, expired from s + 2 + max(V, 0), cleared at the
+  // release
   logic prev_open_r;
   logic prev_ctx_r;
   logic load_r;
   logic load_ctx_r;
+  logic opened_r;
+  logic opened_ctx_r;
+  logic [1:0][GUARD_W-1:0] guard_r;
   logic [1:0] armed_r;
   logic [1:0][LEFT_W-1:0] left_r;
   logic signed [CPMS_W+1:0] value;
@@ -30,8 +34,21 @@ module cmr_sched_deadline_track
   assign value = $signed(
       {2'b00, i_glob.cycles_per_ms >> i_glob.mu}
   ) - $signed(
-      {{(CPMS_W + 2 - GUARD_W) {1'b0}}, i_glob.deadline_guard}
+      {{(CPMS_W + 2 - GUARD_W) {1'b0}}, guard_r[load_ctx_r]}
   );
+
+  // Guard of each opened slot, from the bank after its own strobe's commit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      opened_r <= 1'b0;
+      opened_ctx_r <= 1'b0;
+      guard_r <= '0;
+    end else begin
+      opened_r <= i_slot_strobe && i_slot_accept;
+      if (i_slot_strobe && i_slot_accept) opened_ctx_r <= i_open_ctx;
+      if (opened_r) guard_r[opened_ctx_r] <= i_glob.deadline_guard;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

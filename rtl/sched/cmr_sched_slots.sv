@@ -61,6 +61,7 @@ module cmr_sched_slots
   // Deadline
   logic dl_load_r;
   logic dl_ctx_r;
+  logic [GUARD_W-1:0] dl_guard;
   logic signed [DEADLINE_W-1:0] dl_value;
   logic dl_value_low;
   logic dl_value_near;
@@ -161,11 +162,16 @@ module cmr_sched_slots
     end
   end
 
-  // Deadline of the previous slot, from the bank after this strobe's commit
+  // Deadline of the previous slot: the slot time of the bank after this
+  // strobe's commit, minus the guard of that slot's own snapshot, because the
+  // guard covers the slot's own jobs. A slot opened by the same strobe writes
+  // the other context's snapshot.
+  assign dl_guard = cfg_r[dl_ctx_r].glob.deadline_guard;
+
   assign dl_value = $signed(
       {1'b0, i_glob.cycles_per_ms >> i_glob.mu}
   ) - $signed(
-      {{(DEADLINE_W - GUARD_W) {1'b0}}, i_glob.deadline_guard}
+      {{(DEADLINE_W - GUARD_W) {1'b0}}, dl_guard}
   );
 
   assign dl_value_low = dl_value < 1;
@@ -400,6 +406,11 @@ module cmr_sched_slots
   a_stop_before_expiry_1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_prep_stop[1] |=> !o_expired[1])
   else $error("deadline expired without a stop in the cycle before");
+
+  a_guard_of_own_snapshot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dl_load_r |-> !(snap_pend_r && (snap_ctx_r == dl_ctx_r)))
+  else $error("deadline guard read from a snapshot being written");
 
   a_abort_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_done |=> !abort_busy_r)

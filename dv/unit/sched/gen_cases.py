@@ -52,7 +52,7 @@ def write_banks(path, banks):
         out.write(f"{len(banks)}\n")
         for bank in banks:
             image = bank.image
-            out.write(f"{image[CFG] & 3} {(image[CFG] >> 4) & 3} {(image[CFG] >> 8) & 1} "
+            out.write(f"{image[CFG] & 7} {(image[CFG] >> 4) & 3} {(image[CFG] >> 8) & 1} "
                       f"{image[DEADLINE_GUARD]} {image[CYCLES_PER_MS]}\n")
             out.write(" ".join(str(s) for s in bank.sizes) + "\n")
             out.write(" ".join(str(c) for c in bank.cinits) + "\n")
@@ -336,6 +336,23 @@ def main():
         pbch_small(prng, 12),
         pbch_small(prng, 30, cpms=3000, mu=1, guard=1000),
         pbch_small(prng, 20, cpms=1000, mu=0, guard=1200),
+    ])
+    # List sizes 2 to 16, from their own generator, and the deadline across a
+    # commit that switches the list size and the guard at strobe k+1: slot k
+    # under bank 0 (16 paths, guard 3,072) and bank 1 (8 paths, guard 2,048,
+    # slot time 3,112) give V = 40, as do bank 2 (8 paths, guard 2,048) and
+    # bank 3 (16 paths, guard 3,072, slot time 2,088). The guard of the new
+    # bank would give 1,064 and 0, the slot time of the old one 328 and 2,952.
+    lrng = random.Random(1616)
+    list_banks = [random_bank(lrng) for _ in range(12)]
+    for index, bank in enumerate(list_banks):
+        bank.image[CFG] = (bank.image[CFG] & ~0x7) | (1 + index % 4)
+    write_banks(os.path.join(out, "commit_list16.txt"), list_banks)
+    write_banks(os.path.join(out, "deadline_switch.txt"), [
+        small_bank(lrng, 6, list_code=4, cpms=3400, mu=0, guard=3072),
+        small_bank(lrng, 6, list_code=3, cpms=6224, mu=1, guard=2048),
+        small_bank(lrng, 6, list_code=3, cpms=40000, mu=3, guard=2048),
+        small_bank(lrng, 6, list_code=4, cpms=8352, mu=2, guard=3072),
     ])
     write_banks(os.path.join(out, "basic.txt"), [
         small_bank(rng, 12),

@@ -235,6 +235,8 @@ module tb_sched;
   longint rr_open_at;
   bit rr_gate_armed;
   int rr_gate_offset;
+  int rr_gate_time_bank;
+  int rr_gate_own_bank;
   longint watch_cyc;
   bit watch_free;
   bit watch_prep;
@@ -352,10 +354,17 @@ module tb_sched;
   job_t prep_q[$];
   int open_q[$];
 
-  function automatic longint deadline_of(int b);
+  // Deadline value of a slot opened under bank own, loaded at a strobe after
+  // which bank time is active: the slot time of bank time minus the guard of
+  // bank own
+  function automatic longint deadline_value(int time_bank, int own_bank);
+    return longint'(banks[time_bank].glob.cycles_per_ms >> banks[time_bank].glob.mu) -
+        longint'(banks[own_bank].glob.deadline_guard);
+  endfunction
+
+  function automatic longint deadline_of(int time_bank, int own_bank);
     longint v;
-    v = longint'(banks[b].glob.cycles_per_ms >> banks[b].glob.mu) -
-        longint'(banks[b].glob.deadline_guard);
+    v = deadline_value(time_bank, own_bank);
     return (v < 1) ? 0 : v;
   endfunction
 
@@ -578,7 +587,7 @@ module tb_sched;
         post_idx = (expect_accept && commit_pend) ? shadow_idx : active_idx;
         post_gen = int'(generation) + ((expect_accept && commit_pend) ? 1 : 0);
         if (prev_opened) begin
-          sl_expire[last_open_seq] = cyc + 2 + deadline_of(post_idx);
+          sl_expire[last_open_seq] = cyc + 2 + deadline_of(post_idx, sl_bank[last_open_seq]);
         end
         if (expect_accept) begin
           sl_open[n_strobes] = 1;
@@ -671,7 +680,7 @@ module tb_sched;
       cc_due.delete();
     end else begin
       if (slot_strobe && rr_gate_armed) begin
-        rr_open_at = cyc + 2 + deadline_of(active_idx) + rr_gate_offset;
+        rr_open_at = cyc + 2 + deadline_of(rr_gate_time_bank, rr_gate_own_bank) + rr_gate_offset;
         rr_gate_armed = 0;
       end
       rr_ready <= (rnd(1, 100) <= ready_pct) && (cyc + 1 >= rr_open_at);
@@ -1162,8 +1171,11 @@ module tb_sched;
   // its soft bits from t + 1. Rate recovery becomes ready in X + free_at. With
   // free_at = -2 job 0 is free to start in X - 2 and must start there, and job 1
   // is free in X - 1 and must not. With free_at of -1 or 0 nothing starts.
-  task automatic run_deadline_exact(int bank, int free_at, bit abort_at_expiry);
+  // With next of 0 or more, strobe k+1 applies a commit of bank next, whose
+  // slot time gives V together with the guard of slot k's bank.
+  task automatic run_deadline_exact(int bank, int free_at, bit abort_at_expiry, int next = -1);
     int seq;
+    int time_bank;
     longint strobe_cyc;
     longint expiry;
     ready_pct = 100;
@@ -1181,21 +1193,35 @@ module tb_sched;
     tick(150);
     check(ex_count[bank] >= 2 && sl_prepped[seq] == 0,
           "scenario: slot not held before its deadline");
-    rr_gate_armed  = 1;
+    time_bank = bank;
+    if (next >= 0) begin
+      commit(next);
+      time_bank = next;
+    end
+    rr_gate_armed = 1;
     rr_gate_offset = free_at;
+    rr_gate_time_bank = time_bank;
+    rr_gate_own_bank = bank;
     strobe();
     strobe_cyc = cyc;
-    expiry = strobe_cyc + 2 + deadline_of(bank);
+    expiry = strobe_cyc + 2 + deadline_of(time_bank, bank);
     watch_cyc = expiry + free_at;
-    $display(
-        "deadline value %0d, strobe in cycle %0d, expiry in cycle %0d",
-        longint'(banks[bank].glob.cycles_per_ms >> banks[bank].glob.mu) - longint'(banks[bank].glob.deadline_guard),
-        strobe_cyc, expiry);
+    $display("deadline value %0d, strobe in cycle %0d, expiry in cycle %0d", deadline_value(
+             time_bank, bank), strobe_cyc, expiry);
+
     if (abort_at_expiry) begin
       while (cyc < expiry - 1) tick(1);
       abort();
     end
     while (cyc < expiry + 2) tick(1);
+    if (next >= 0) begin
+      check(sl_open[seq+1] == 1 && sl_bank[seq+1] == next && sl_ctx[seq+1] != sl_ctx[seq],
+            "scenario: strobe k+1 did not open slot k+1 under the committed bank");
+      check(
+          ctx_cfg[sl_ctx[seq]].glob == banks[bank].glob &&
+              ctx_cfg[sl_ctx[seq+1]].glob == banks[next].glob,
+          "snapshots of slots k and k+1");
+    end
     check(sl_expire[seq] == expiry, $sformatf("expiry predicted at %0d", sl_expire[seq]));
     check(watch_free, "scenario: job not free to start in the watched cycle");
     if (free_at < -1) begin
@@ -1238,7 +1264,7 @@ module tb_sched;
     strobe();
     tick(150);
     strobe();
-    expiry = cyc + 2 + deadline_of(bank);
+    expiry = cyc + 2 + deadline_of(bank, bank);
     while (cyc < expiry + after - 1) tick(1);
     abort();
     rr_open_at = 0;
@@ -1555,10 +1581,12 @@ module tb_sched;
         int bank;
         int free_at;
         int abort_at_expiry;
+        int next;
         if (!$value$plusargs("bank=%d", bank)) bank = 0;
         if (!$value$plusargs("free_at=%d", free_at)) free_at = -1;
         if (!$value$plusargs("abort_at_expiry=%d", abort_at_expiry)) abort_at_expiry = 0;
-        run_deadline_exact(bank, free_at, abort_at_expiry != 0);
+        if (!$value$plusargs("next=%d", next)) next = -1;
+        run_deadline_exact(bank, free_at, abort_at_expiry != 0, next);
       end
       "overrun": run_overrun();
       "late_beats": run_late_beats();
