@@ -15,7 +15,9 @@ module cmr_regs_cover (
     input logic        i_abort_req,
     input logic [ 1:0] i_ctx_busy,
     input logic [ 5:0] i_irq_set,
-    input logic [ 3:0] i_err_set
+    input logic [ 3:0] i_err_set,
+    input logic [ 2:0] i_active_list,
+    input logic [ 2:0] i_shadow_list
 );
 
   localparam logic [11:0] CTRL = 12'h008;
@@ -28,6 +30,12 @@ module cmr_regs_cover (
   localparam logic [11:0] PBCH_DESC_LAST = 12'h1DC;
   localparam int unsigned NID_MAX = 1007;
   localparam int unsigned PBCH_CCE_MAX = 88;
+
+  // LIST codes
+  localparam logic [2:0] L2 = 3'd1;
+  localparam logic [2:0] L4 = 3'd2;
+  localparam logic [2:0] L8 = 3'd3;
+  localparam logic [2:0] L16 = 3'd4;
 
   // Completed accesses
   logic access;
@@ -113,6 +121,59 @@ module cmr_regs_cover (
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     write_ok && (i_paddr == IRQ_STATUS) && i_pwdata[5] && i_irq_set[5]);
 
+  // List size switched by an applied commit, every pair of sizes
+  logic list_switch;
+
+  assign list_switch = apply && (i_active_list != i_shadow_list);
+
+  cp_list_2_to_4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_switch && (i_active_list == L2) && (i_shadow_list == L4));
+
+  cp_list_2_to_8 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_switch && (i_active_list == L2) && (i_shadow_list == L8));
+
+  cp_list_2_to_16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_switch && (i_active_list == L2) && (i_shadow_list == L16));
+
+  cp_list_4_to_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_switch && (i_active_list == L4) && (i_shadow_list == L2));
+
+  cp_list_4_to_8 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_switch && (i_active_list == L4) && (i_shadow_list == L8));
+
+  cp_list_4_to_16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_switch && (i_active_list == L4) && (i_shadow_list == L16));
+
+  cp_list_8_to_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_switch && (i_active_list == L8) && (i_shadow_list == L2));
+
+  cp_list_8_to_4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_switch && (i_active_list == L8) && (i_shadow_list == L4));
+
+  cp_list_8_to_16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_switch && (i_active_list == L8) && (i_shadow_list == L16));
+
+  cp_list_16_to_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_switch && (i_active_list == L16) && (i_shadow_list == L2));
+
+  cp_list_16_to_4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_switch && (i_active_list == L16) && (i_shadow_list == L4));
+
+  cp_list_16_to_8 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_switch && (i_active_list == L16) && (i_shadow_list == L8));
+
 endmodule
 
 bind cmr_regs cmr_regs_cover u_cover (
@@ -131,5 +192,7 @@ bind cmr_regs cmr_regs_cover u_cover (
     .i_abort_req  (o_abort_req),
     .i_ctx_busy   (i_ctx_busy),
     .i_irq_set    (irq_set),
-    .i_err_set    (err_set)
+    .i_err_set    (err_set),
+    .i_active_list(active_r.glob.list_code),
+    .i_shadow_list(shadow_r.glob.list_code)
 );

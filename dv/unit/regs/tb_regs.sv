@@ -31,6 +31,9 @@ module tb_regs;
   // LIST codes without a list size
   localparam logic [31:0] ILLEGAL_LIST[4] = '{32'h0, 32'h5, 32'h6, 32'h7};
 
+  // Codes from 8 paths that switch once between every two list sizes
+  localparam logic [31:0] LIST_WALK[12] = '{1, 4, 2, 3, 2, 4, 3, 4, 1, 2, 1, 3};
+
   // Strobe or event placement relative to an APB transfer
   localparam int NONE = -1;
   localparam int IN_SETUP = 0;
@@ -1403,6 +1406,15 @@ module tb_regs;
     check_reg(A_CFG + ACTIVE, 32'h3);
     check_reg(A_GUARD + ACTIVE, 32'h0800);
     check_reg(A_STATUS, 32'h0002_0000);
+
+    // Every switch between two list sizes, each applied by its own commit
+    foreach (LIST_WALK[i]) begin
+      write_reg(A_CFG, LIST_WALK[i], 1'b0);
+      write_reg(A_CTRL, COMMIT, 1'b0);
+      strobe(1'b1);
+      expect_eq("list code of the walk", 64'(active.glob.list_code), 64'(LIST_WALK[i]));
+    end
+    check_reg(A_STATUS, 32'h000E_0000);
     check_reg(A_ID + 12'h004, VERSION);
   endtask
 
