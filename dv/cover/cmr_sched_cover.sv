@@ -110,6 +110,26 @@ module cmr_sched_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     opened_r && other_has_jobs && (i_glob.mu != i_ctx_cfg[other_ctx].glob.mu));
 
+  // A deadline loaded after a commit that changed the guard, with the guard of
+  // the slot's own snapshot above or below the new one, and in the cycle in
+  // which the next slot's snapshot is taken
+  logic [GUARD_W-1:0] own_guard;
+
+  assign own_guard = i_ctx_cfg[i_deadline_ctx].glob.deadline_guard;
+
+  cp_deadline_own_guard_above :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_deadline_load && (own_guard > i_glob.deadline_guard));
+
+  cp_deadline_own_guard_below :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_deadline_load && (own_guard < i_glob.deadline_guard));
+
+  cp_deadline_guard_at_snapshot :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_deadline_load && opened_r && (opened_ctx_r != i_deadline_ctx) &&
+    (own_guard != i_glob.deadline_guard));
+
   cp_deadline_mu0 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     deadline_retire && (deadline_mu_r[i_close_token.ctx] == 2'd0));
