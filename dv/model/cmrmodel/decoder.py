@@ -5,7 +5,8 @@ import numpy as np
 from . import construct, rate_recovery, sorter, tracker
 from .construct import NODE_R0, NODE_R1, NODE_REP, NODE_SPC, node_bits
 
-LMAX = 8
+LMAX = 16
+LIST_SIZES = (2, 4, 8, 16)
 LLR_MAX = 127
 PEN_MAX = (1 << 16) - 1
 OFFSET_MAX = (1 << 24) - 1
@@ -74,7 +75,8 @@ def new_state(channel, code, rnti_mask, list_size):
 
 
 def sort_round(state, penalty, offered, node_arrays, trace=None):
-    """One sort. penalty and offered are (LMAX, 2) by slot and choice.
+    """One sort. penalty and offered are (LMAX, 2) by slot and choice, so
+    candidate c = 2 * slot + choice.
 
     Reorders the slot arrays in place and returns (parents, choices) of the
     new slots in rank order.
@@ -208,8 +210,10 @@ def decode(channel, code, rnti_mask, rntis, list_size=8, et_en=0, trace=None):
     slot occupied, alive, mask, metric and info (list of K bits in decoding
     order), plus nodes_run (number of nodes walked).
     """
-    if list_size not in (2, 4, 8):
-        raise ValueError("list size must be 2, 4 or 8")
+    if list_size not in LIST_SIZES:
+        raise ValueError("list size must be 2, 4, 8 or 16")
+    if min(sorter.LMAX, tracker.LMAX) < LMAX:
+        raise RuntimeError(f"the sorter and tracker models must hold {LMAX} path slots")
     state = new_state(channel, code, rnti_mask, list_size)
     nodes_run = 0
     for node in code["nodes"]:
@@ -282,14 +286,14 @@ def decode_job(soft_bits, job, rntis, trace=None):
     """Decode one job from its E channel soft bits (as received, still scrambled).
 
     job: dict with a (payload size), e (108 x AL), c_init, rnti_mask,
-    list_size (2, 4 or 8) and et_en. rntis: the eight RNTI register values.
+    list_size (2, 4, 8 or 16) and et_en. rntis: the eight RNTI register values.
     Returns the record fields status, rnti_index, rnti, metric and payload,
     with the core report, the code tables and the channel LLRs beside them.
     """
     code = construct.construct(job["a"], job["e"])
     channel = rate_recovery.recover(soft_bits, job["c_init"], code["k"], job["e"], code["n"])
     report = decode(channel, code, job["rnti_mask"], rntis,
-                    job.get("list_size", LMAX), job.get("et_en", 0), trace)
+                    job.get("list_size", 8), job.get("et_en", 0), trace)
     result = select_output(report, code, rntis)
     result.update(report=report, code=code, channel=channel)
     return result

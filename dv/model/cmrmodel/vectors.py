@@ -28,14 +28,14 @@ crc_init.hex (1 line, 6 digits)
     Syndrome of the 24 leading ones.
 
 job.hex (7 lines)
-    a (2 digits), k (2), e (3), n_log (1), list code (1: 1 = 2, 2 = 4, 3 = 8
-    paths), et_en (1), RNTI mask (2).
+    a (2 digits), k (2), e (3), n_log (1), list code (1: 1 = 2, 2 = 4, 3 = 8,
+    4 = 16 paths), et_en (1), RNTI mask (2).
 
 rnti.hex (8 lines, 4 digits)
     RNTI register values 0 to 7.
 
-core_expect.hex (43 lines)
-    aborted (1 digit), early_term (1), offset (6), then for each slot 0 to 7:
+core_expect.hex (83 lines)
+    aborted (1 digit), early_term (1), offset (6), then for each slot 0 to 15:
     occupied (1), alive (1), mask (2), metric (3) and info (41 digits, bit k
     = information bit k, 164 bits).
 
@@ -45,27 +45,27 @@ record_expect.hex (5 lines)
     a DCI), payload (35 digits, 140 bits, payload bit a_i in bit 139 - i,
     0 without a DCI).
 
-sorter.hex, one record of 27 lines per decision
-    list code (1 digit), occupied (2 digits, bit s = slot s), cand_valid
-    (4 digits, bit c = candidate c), metric of slots 0 to 7 (3 digits each),
-    penalty of candidates 0 to 15 (4 digits each).
+sorter.hex, one record of 51 lines per decision
+    list code (1 digit), occupied (4 digits, bit s = slot s), cand_valid
+    (8 digits, bit c = candidate c), metric of slots 0 to 15 (3 digits each),
+    penalty of candidates 0 to 31 (4 digits each).
 
-sorter_expect.hex, one record of 18 lines per decision
-    surv_valid (2 digits, bit r = survivor r present), candidate of
-    survivors 0 to 7 (1 digit each), metric of survivors 0 to 7 (3 digits
+sorter_expect.hex, one record of 34 lines per decision
+    surv_valid (4 digits, bit r = survivor r present), candidate of
+    survivors 0 to 15 (2 digits each), metric of survivors 0 to 15 (3 digits
     each), best metric (5 digits). Absent survivors are written as 0 and
     are not defined by the sorter, so a testbench compares only present ones.
 
 tracker_start.hex (11 lines)
     crc_init (6 digits), RNTI mask (2), a (2), then RNTI 0 to 7 (4 digits).
 
-tracker_events.hex, one record of 19 lines per event
-    parent of new slots 0 to 7 (1 digit each), occupied (2 digits), k0 (2),
-    nbits (2), then the bits of new slots 0 to 7 (8 digits each, bit j =
+tracker_events.hex, one record of 35 lines per event
+    parent of new slots 0 to 15 (1 digit each), occupied (4 digits), k0 (2),
+    nbits (2), then the bits of new slots 0 to 15 (8 digits each, bit j =
     information bit k0 + j).
 
-tracker_expect.hex, one record of 10 lines per event
-    alive (2 digits, bit s = slot s), mask of slots 0 to 7 (2 digits each),
+tracker_expect.hex, one record of 18 lines per event
+    alive (4 digits, bit s = slot s), mask of slots 0 to 15 (2 digits each),
     any_alive (1 digit).
 
 soft.hex (E lines, 2 digits)
@@ -87,7 +87,7 @@ from .tables import N_MAX
 K_MAX = 164
 A_MAX = 140
 NODE_MAX = 256
-LIST_CODE = {2: 1, 4: 2, 8: 3}
+LIST_CODE = {2: 1, 4: 2, 8: 3, 16: 4}
 
 
 def hex_line(value, digits):
@@ -165,14 +165,14 @@ def write_sorter_cases(folder, sorts):
     inputs = []
     expect = []
     for sort in sorts:
-        inputs += [hex_line(LIST_CODE[sort["list_size"]], 1), hex_line(pack_bits(sort["occupied"]), 2),
-                   hex_line(pack_bits(sort["cand_valid"]), 4)]
+        inputs += [hex_line(LIST_CODE[sort["list_size"]], 1), hex_line(pack_bits(sort["occupied"]), 4),
+                   hex_line(pack_bits(sort["cand_valid"]), 8)]
         inputs += [hex_line(v, 3) for v in sort["metric"]]
         inputs += [hex_line(v, 4) for v in sort["penalty"]]
         count = len(sort["survivors"])
-        expect.append(hex_line((1 << count) - 1, 2))
-        expect += [hex_line(v, 1) for v in list(sort["survivors"]) + [0] * (8 - count)]
-        expect += [hex_line(v, 3) for v in list(sort["new_metrics"]) + [0] * (8 - count)]
+        expect.append(hex_line((1 << count) - 1, 4))
+        expect += [hex_line(v, 2) for v in list(sort["survivors"]) + [0] * (decoder.LMAX - count)]
+        expect += [hex_line(v, 3) for v in list(sort["new_metrics"]) + [0] * (decoder.LMAX - count)]
         expect.append(hex_line(sort["best"], 5))
     folder = Path(folder)
     folder.mkdir(parents=True, exist_ok=True)
@@ -192,9 +192,9 @@ def write_tracker_case(folder, code, rnti_mask, rntis, trace):
     for entry in trace:
         events += [hex_line(p, 1) for p in entry["parents"]]
         nbits = len(entry["bits"][0])
-        events += [hex_line(pack_bits(entry["occupied"]), 2), hex_line(entry["k0"], 2), hex_line(nbits, 2)]
+        events += [hex_line(pack_bits(entry["occupied"]), 4), hex_line(entry["k0"], 2), hex_line(nbits, 2)]
         events += [hex_line(pack_bits(row), 8) for row in entry["bits"]]
-        expect.append(hex_line(pack_bits(entry["alive"]), 2))
+        expect.append(hex_line(pack_bits(entry["alive"]), 4))
         expect += [hex_line(m, 2) for m in entry["mask"]]
         expect.append(hex_line(entry["any_alive"], 1))
     (folder / "tracker_start.hex").write_text("".join(line + "\n" for line in start))

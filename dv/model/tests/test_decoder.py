@@ -6,7 +6,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
-from cmrmodel import channel, construct, crc, decoder, encode, scramble  # noqa: E402
+from cmrmodel import bler, channel, construct, crc, decoder, encode, float_scl, scramble  # noqa: E402
 from cmrmodel.construct import NODE_R1, NODE_SPC  # noqa: E402
 
 RNTIS = [0x4601, 0x1234, 0xFFFF, 0x0000, 0xABCD, 0x0001, 0x8000, 0x7777]
@@ -38,7 +38,7 @@ def test_node_functions_examples():
 def test_rate1_worked_example():
     state, code = _node_state([5, -3, 0, -3], 4, 0)
     decoder.run_node(state, (NODE_R1, 2, 0, 0), code)
-    assert list(state["occupied"]) == [1, 1, 1, 1, 0, 0, 0, 0]
+    assert list(state["occupied"]) == [1] * 4 + [0] * (decoder.LMAX - 4)
     assert list(state["metric"][:4]) == [0, 0, 3, 3] and state["offset"] == 0
     betas = [list(row) for row in decoder.transform(state["u"][:4])]
     assert betas == [[0, 1, 0, 1], [0, 1, 1, 1], [0, 1, 0, 0], [0, 1, 1, 0]]
@@ -153,7 +153,7 @@ def test_two_rntis_pass_on_different_paths():
         soft = np.where(scramble.prbs(C_INIT, e) == 1, -soft, soft)
         result = decoder.decode_job(soft, _job(a, e, mask=0b11), rntis)
         report = result["report"]
-        live = [s for s in range(8) if report["occupied"][s] and report["alive"][s]]
+        live = [s for s in range(decoder.LMAX) if report["occupied"][s] and report["alive"][s]]
         masks = {report["mask"][s] for s in live}
         assert masks == {0b01, 0b10}, (bit, masks)
         best = min(report["metric"][s] for s in live)
@@ -192,7 +192,7 @@ def test_all_paths_killed_by_first_crc_bit():
         off = decoder.decode_job(soft, _job(a, e, mask=0x01, et_en=0), RNTIS)
         assert on["status"] == "NO_DCI" and _record(on) == _record(off)
         assert on["report"]["early_term"] == 1 and off["report"]["early_term"] == 0
-        assert on["report"]["occupied"] == [0] * 8 and on["report"]["offset"] == 0
+        assert on["report"]["occupied"] == [0] * decoder.LMAX and on["report"]["offset"] == 0
         assert off["report"]["nodes_run"] == len(code["nodes"])
         assert not any(off["report"]["alive"])
         return
@@ -235,3 +235,183 @@ def test_metric_matches_path_recomputation():
         assert result["metric"] == decoder.path_metric(result["channel"], code, u), trial
         checked += 1
     assert checked >= 20
+
+
+# List size 16
+
+
+def _flipped(alpha, positions):
+    beta = (np.array(alpha) < 0).astype(int)
+    beta[list(positions)] ^= 1
+    return list(beta)
+
+
+def test_rate1_sixteen_paths_fifteen_rounds():
+    # every magnitude 1, so p_t = t and each flip costs 1
+    alpha = [1, -1, 1, 1, -1, 1, -1, -1, 1, 1, 1, -1, 1, -1, 1, 1]
+    state, code = _node_state(alpha, 16, 0)
+    sorts = []
+    decoder.run_node(state, (NODE_R1, 4, 0, 0), code, sorts)
+    assert len(sorts) == 15
+    # the empty flip set and the 15 single flips of p_0 to p_14 have metric 0 or 1,
+    # and the newest single flip always ranks first among them (c = 1)
+    assert list(state["occupied"]) == [1] * 16
+    assert list(state["metric"]) == [0] + [1] * 15 and state["offset"] == 0
+    betas = [list(row) for row in decoder.transform(state["u"])]
+    assert betas[0] == _flipped(alpha, [])
+    for slot in range(1, 16):
+        assert betas[slot] == _flipped(alpha, [15 - slot]), slot
+
+
+def test_parity_sixteen_paths_fifteen_rounds():
+    # alpha[0] = 0 is the parity position (m_0 = 0), gamma = 0, every other magnitude 1
+    alpha = [0, -1, 1, 1, -1, 1, -1, -1, 1, 1, 1, -1, 1, -1, 1, 1]
+    assert sum(a < 0 for a in alpha) % 2 == 0
+    state, code = _node_state(alpha, 16, 7)
+    sorts = []
+    decoder.run_node(state, (NODE_SPC, 4, 0, 0), code, sorts)
+    assert len(sorts) == 15
+    assert list(state["metric"]) == [0] + [1] * 15 and state["offset"] == 7
+    betas = [list(row) for row in decoder.transform(state["u"])]
+    assert betas[0] == _flipped(alpha, [])
+    for slot in range(1, 16):
+        assert betas[slot] == _flipped(alpha, [16 - slot, 0]), slot
+        assert sum(betas[slot]) % 2 == 0
+
+
+def test_parity_sixteen_paths_odd_parity():
+    # gamma = 1: p_0 is inverted before round 1, whose choice 0 then costs m_0 = 2
+    alpha = [3, -2, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18]
+    state, code = _node_state(alpha, 16, 0)
+    sorts = []
+    decoder.run_node(state, (NODE_SPC, 4, 0, 0), code, sorts)
+    assert len(sorts) == 15
+    assert sorts[0]["penalty"][:2] == [2, 3] and sorts[0]["best"] == 2
+    # round 2 flips p_2 (position 2): choice 1 costs m_2 - m_0 on slot 0, whose p_0 was
+    # inverted for the parity, and m_2 + m_0 on slot 1, whose p_0 was put back
+    assert sorts[1]["penalty"][:4] == [0, 3, 0, 7]
+    betas = [list(row) for row in decoder.transform(state["u"])]
+    assert betas[0] == _flipped(alpha, [1]) and state["metric"][0] == 0
+    assert all(sum(row) % 2 == 0 for row in betas)
+
+
+def test_round_counts_at_sixteen():
+    expected = {NODE_R1: {0: 1, 1: 2, 2: 4, 3: 8, 4: 15, 5: 15},
+                NODE_SPC: {2: 3, 3: 7, 4: 15, 5: 15}}
+    generator = np.random.default_rng(16)
+    for kind, counts in expected.items():
+        for size_log, rounds in counts.items():
+            alpha = generator.integers(-127, 128, 1 << size_log)
+            state, code = _node_state(alpha, 16, 0)
+            sorts = []
+            decoder.run_node(state, (kind, size_log, 0, 0), code, sorts)
+            assert len(sorts) == rounds, (kind, size_log)
+            assert state["occupied"].sum() == min(16, 1 << rounds)
+
+
+def _full_list(metrics):
+    code = {"n": 4, "n_log": 2, "k": 4, "crc_init": 0}
+    state = decoder.new_state(np.zeros(4), code, 1, 16)
+    state["occupied"][:] = 1
+    state["metric"][:] = metrics
+    return state
+
+
+def test_ties_across_slots_eight_to_fifteen():
+    offered = np.ones((16, 2), dtype=np.int64)
+
+    # all 32 candidates at one metric: the 16 lowest indices survive
+    state = _full_list([5] * 16)
+    parents, choices = decoder.sort_round(state, np.zeros((16, 2)), offered, {})
+    assert parents == [c // 2 for c in range(16)] and choices == [0, 1] * 8
+    assert list(state["metric"]) == [0] * 16 and state["offset"] == 5
+
+    # slots 8 to 15 keep at 0, then slots 0 to 7 keeping tie with slots 8 to 15
+    # flipping at 3, and the lower candidate index wins each tie
+    state = _full_list([3] * 8 + [0] * 8)
+    penalty = np.array([[0, 3]] * 16)
+    trace = []
+    parents, choices = decoder.sort_round(state, penalty, offered, {}, trace)
+    assert trace[0]["survivors"] == list(range(16, 32, 2)) + list(range(0, 16, 2))
+    assert parents == list(range(8, 16)) + list(range(8))
+    assert list(state["metric"]) == [0] * 8 + [3] * 8
+
+    # the last place: slot 8 and slot 15 keeping tie at 30, and slot 8 (c = 16) takes it
+    state = _full_list([0] * 8 + [30] + [50] * 6 + [30])
+    penalty = np.array([[0, 20]] * 7 + [[0, 40]] + [[0, 99]] * 8)
+    trace = []
+    parents, _ = decoder.sort_round(state, penalty, offered, {}, trace)
+    assert trace[0]["survivors"] == list(range(0, 16, 2)) + list(range(1, 15, 2)) + [16]
+    assert parents == list(range(8)) + list(range(7)) + [8]
+    assert list(state["metric"]) == [0] * 8 + [20] * 7 + [30]
+
+
+def test_all_paths_killed_at_sixteen():
+    # a wrong CRC bit on a noise-free frame: some of the 16 paths pass the first CRC
+    # row by flipping a bit, so the list dies a few nodes later, well before the end
+    a, e = 40, 864
+    code = construct.construct(a, e)
+    node_index, row = _first_crc_node(code)
+    generator = channel.rng("first_crc_bit_l16")
+    for attempt in range(100):
+        payload = generator.integers(0, 2, a)
+        c = crc.dci_attach(payload, RNTIS[0])
+        c[a + row] ^= 1
+        x = encode.polar_transform(encode.place(encode.interleave(c), code))
+        sent = scramble.scramble_bits(encode.bit_select(encode.subblock_interleave(x), code["k"], e), C_INIT)
+        soft = channel.noiseless(sent, 31)
+        on = decoder.decode_job(soft, _job(a, e, mask=0x01, list_size=16, et_en=1), RNTIS)
+        if not node_index < on["report"]["nodes_run"] < len(code["nodes"]):
+            continue
+        off = decoder.decode_job(soft, _job(a, e, mask=0x01, list_size=16, et_en=0), RNTIS)
+        assert on["status"] == "NO_DCI" and _record(on) == _record(off)
+        assert on["report"]["early_term"] == 1 and off["report"]["early_term"] == 0
+        assert on["report"]["occupied"] == [0] * 16 and on["report"]["offset"] == 0
+        assert off["report"]["nodes_run"] == len(code["nodes"])
+        assert sum(off["report"]["occupied"]) == 16 and not any(off["report"]["alive"])
+        return
+    raise AssertionError("no payload in 100 where every path dies before the last node")
+
+
+def test_round_trip_at_sixteen():
+    generator = channel.rng("round_trip_l16")
+    count = 0
+    for al in (1, 2, 4, 8, 16):
+        sizes = sorted({12, 13, 140, 108 * al - 24} | set(range(16, 140, 9)))
+        for a in sizes:
+            if 12 <= a <= 140 and a + 24 <= 108 * al:
+                result = _round_trip(a, 108 * al, generator, 16, et_en=count % 2)
+                assert sum(result["report"]["occupied"]) >= 9, (a, al)
+                count += 1
+    assert count >= 60
+
+
+def test_sixteen_against_float_baseline_noise_free():
+    generator = channel.rng("float_l16")
+    for a, al, amplitude in ((12, 1, 4), (40, 4, 3), (40, 8, 2), (84, 8, 2), (140, 16, 1), (64, 2, 5)):
+        e = 108 * al
+        payload = generator.integers(0, 2, a)
+        sent = encode.job_bits(payload, RNTIS[4], e, C_INIT)
+        soft = channel.noiseless(sent, amplitude)
+        fixed = decoder.decode_job(soft, _job(a, e, 0x10, 16), RNTIS)
+        assert fixed["status"] == "DCI" and np.array_equal(fixed["payload"], payload), (a, al)
+        assert fixed["metric"] == 0 and fixed["slot"] == 0
+        # the float baseline on the same channel LLRs, recovered in every rate-matching mode
+        code = fixed["code"]
+        floating, index = float_scl.decode_dci(fixed["channel"][:code["n"]].astype(float), code,
+                                               [RNTIS[4]], 16)
+        assert index == 0 and np.array_equal(floating, payload), (a, al)
+
+
+def test_sixteen_not_worse_than_eight():
+    count = 150
+    errors = {8: 0, 16: 0}
+    worse = 0
+    for payload, llr in bler.realizations(8, -8.6, count, name="l16_against_l8"):
+        ok = {size: bler.fixed_frame_ok(payload, llr, 8, size) for size in errors}
+        for size in errors:
+            errors[size] += not ok[size]
+        worse += ok[8] and not ok[16]
+    # the sample must be noisy enough to tell the list sizes apart
+    assert errors[8] >= 10, errors
+    assert errors[16] <= errors[8] and worse <= 2, (errors, worse)

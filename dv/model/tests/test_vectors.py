@@ -41,7 +41,7 @@ def test_core_case_files():
     first = int(_lines("nodes.hex")[0], 16)
     kind, size_log, start, k0 = result["code"]["nodes"][0]
     assert (first >> 21, (first >> 17) & 15, (first >> 8) & 511, first & 255) == (kind, size_log, start, k0)
-    assert len(_lines("core_expect.hex")) == 43
+    assert len(_lines("core_expect.hex")) == 3 + 5 * 16
     record = _lines("record_expect.hex")
     assert record[0] == "0" and int(record[1], 16) == 2
     bits = int(record[4], 16)
@@ -50,11 +50,11 @@ def test_core_case_files():
 
     vectors.write_sorter_cases(BUILD / "sorter", [s for entry in result["trace"] for s in entry["sorts"]])
     sorts = int((BUILD / "sorter" / "count.hex").read_text(), 16)
-    assert len((BUILD / "sorter" / "sorter.hex").read_text().split()) == 27 * sorts
-    assert len((BUILD / "sorter" / "sorter_expect.hex").read_text().split()) == 18 * sorts
+    assert len((BUILD / "sorter" / "sorter.hex").read_text().split()) == 51 * sorts
+    assert len((BUILD / "sorter" / "sorter_expect.hex").read_text().split()) == 34 * sorts
 
     vectors.write_tracker_case(BUILD / "tracker", result["code"], job["rnti_mask"], RNTIS, result["trace"])
     events = int((BUILD / "tracker" / "count.hex").read_text(), 16)
     assert events == count
-    assert len((BUILD / "tracker" / "tracker_events.hex").read_text().split()) == 19 * events
-    assert len((BUILD / "tracker" / "tracker_expect.hex").read_text().split()) == 10 * events
+    assert len((BUILD / "tracker" / "tracker_events.hex").read_text().split()) == 35 * events
+    assert len((BUILD / "tracker" / "tracker_expect.hex").read_text().split()) == 18 * events
