@@ -5,6 +5,7 @@ import numpy as np
 from . import crc
 
 LIST_SIZE = 8
+LIST_SIZES = (1, 2, 4, 8, 16)
 
 
 def _f(a, b):
@@ -62,6 +63,8 @@ def decode(llr, frozen, list_size=LIST_SIZE, values=None):
     Frozen bits are decided as 0, or as values[i] when values is given.
     Returns (u, metric): u is paths x N, best path first.
     """
+    if list_size not in LIST_SIZES:
+        raise ValueError(f"list size must be one of {LIST_SIZES}")
     llr = np.asarray(llr, dtype=float)
     frozen = np.asarray(frozen, dtype=int)
     if values is None:

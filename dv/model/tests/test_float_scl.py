@@ -58,3 +58,31 @@ def test_list_keeps_noise_free_frame():
         bits = encode.encode_dci(payload, RNTI, e, code)["x"]
         decoded, index = float_scl.decode_dci(1.0 - 2.0 * bits, code, [0x1111, RNTI])
         assert index == 1 and np.array_equal(decoded, payload)
+
+
+def test_list_of_sixteen_against_eight():
+    errors = {8: 0, 16: 0}
+    worse = 0
+    for payload, sent, recovered, e in _frames("float_scl16", 120):
+        code = construct.construct(len(payload), e)
+        ok = {}
+        for size in errors:
+            decoded, _ = float_scl.decode_dci(recovered, code, [RNTI], size)
+            ok[size] = decoded is not None and np.array_equal(decoded, payload)
+            errors[size] += not ok[size]
+        worse += ok[8] and not ok[16]
+    assert errors[8] >= 5, errors
+    assert errors[16] <= errors[8] and worse <= 1, (errors, worse)
+
+
+def test_list_of_sixteen_keeps_sixteen_paths():
+    generator = channel.rng("float_sixteen")
+    a, e = 40, 864
+    payload = generator.integers(0, 2, a)
+    code = construct.construct(a, e)
+    bits = encode.encode_dci(payload, RNTI, e, code)["x"]
+    u, metric = float_scl.decode(2.0 - 4.0 * bits, code["frozen"], 16)
+    assert u.shape == (16, code["n"]) and metric[0] == 0.0
+    assert list(metric) == sorted(metric) and metric[1] > 0.0
+    decoded, index = float_scl.decode_dci(2.0 - 4.0 * bits, code, [RNTI], 16)
+    assert index == 0 and np.array_equal(decoded, payload)
