@@ -404,3 +404,23 @@ def test_pbch_record_layout():
     assert (summary[1] >> 32) & 7 == 3
     assert records.unpack(summary)["PBCHS"] == 3
     assert records.summary_record(7, 3, jobs=4) == records.summary_record(7, 3, jobs=4, pbchs=0)
+
+
+def test_list_of_sixteen():
+    generator = channel.rng("pbch_l16")
+    for trial in range(6):
+        lmax = trial % 3
+        payload = random_payload(generator)
+        n_id = int(generator.integers(0, 1008))
+        v = int(generator.integers(0, 8))
+        mask = SFN_AND_HALF_FRAME if trial % 2 else 0
+        clean = channel.noiseless(pbch.encode(payload, n_id, lmax, v), 12)
+        result = pbch.decode(clean, n_id, lmax, v, mask, payload, list_size=16)
+        assert result.found and result.payload == payload and result.metric == 0, trial
+        assert sum(result.report["occupied"]) == 16
+        # noisy: records equal with early termination on and off
+        soft = noisy_soft(payload, n_id, lmax, v, -4.0, generator)
+        plain = pbch.decode(soft, n_id, lmax, v, mask, payload, list_size=16)
+        early = pbch.decode(soft, n_id, lmax, v, mask, payload, list_size=16, et_en=1)
+        assert (plain.found, plain.payload, plain.metric) == \
+            (early.found, early.payload, early.metric), trial
