@@ -262,8 +262,9 @@ def info_word(bits):
 
 
 def select_output(report, code, rntis):
-    """Result unit: the best live path, its RNTI index, metric and payload."""
-    live = [s for s in range(LMAX) if report["occupied"][s] and report["alive"][s]]
+    """Result unit: the best live path, its RNTI index, metric and payload.
+    The report may hold fewer than LMAX slots (a unit testbench's own)."""
+    live = [s for s in range(len(report["occupied"])) if report["occupied"][s] and report["alive"][s]]
     if report["aborted"] or not live:
         return {"status": "NO_DCI", "rnti_index": NO_RNTI, "rnti": 0, "metric": 0,
                 "payload": None, "slot": None}
