@@ -6,7 +6,10 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-SUITES = {"dci": ("dv/bler/bler_full", "al8,al16"), "pbch": ("dv/bler/bler_pbch", "pbch,pbch_known")}
+# Each part: its suite, the script that judges its records and the points
+SUITES = {"dci": ("dv/bler/bler_full", ["dv/model/perf.py", "bler-check"], "al8,al16"),
+          "pbch": ("dv/bler/bler_pbch", ["dv/model/perf.py", "bler-check"], "pbch,pbch_known"),
+          "dci16": ("dv/bler/bler_l16", ["dv/bler/bler_l16/bler_l16.py", "check"], "al8_l16,al16_l16")}
 COUNT = 5000
 BATCHES = 10
 
@@ -17,7 +20,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=7200)
     parser.add_argument("--only", choices=sorted(SUITES), action="append",
-                        help="run the DCI or the PBCH points alone")
+                        help="run the DCI points at L = 8, the PBCH points or the DCI points "
+                        "at L = 16 alone")
     parser.add_argument("--check-only", action="store_true",
                         help="judge the records of an earlier run")
     args = parser.parse_args()
@@ -25,16 +29,16 @@ def main():
 
     failed = 0
     for name in args.only or sorted(SUITES):
-        suite, points = SUITES[name]
+        suite, judge, points = SUITES[name]
         simulated = 0
         if not args.check_only:
             simulated = subprocess.call([python, "scripts/run_tests.py", "--sim", args.sim,
                                          "--suite", suite, "--jobs", str(args.jobs),
                                          "--timeout", str(args.timeout)], cwd=ROOT)
         out = os.path.join(ROOT, "build", "tests", os.path.basename(suite))
-        judged = subprocess.call([python, "dv/model/perf.py", "bler-check", "--out", out,
-                                  "--count", str(COUNT), "--batches", str(BATCHES),
-                                  "--points", points, "--processes", str(args.jobs)], cwd=ROOT)
+        judged = subprocess.call([python] + judge + [
+            "--out", out, "--count", str(COUNT), "--batches", str(BATCHES),
+            "--points", points, "--processes", str(args.jobs)], cwd=ROOT)
         if simulated:
             print(f"error-rate run of {suite} failed: a batch did not pass against the "
                   "fixed-point model")
