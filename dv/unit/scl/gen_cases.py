@@ -4,6 +4,7 @@
 Usage: gen_cases.py BUILD_FOLDER
 """
 
+import hashlib
 import sys
 from pathlib import Path
 
@@ -13,23 +14,77 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 try:
-    from cmrmodel import channel, construct, decoder, encode, pbch, rate_recovery
+    from cmrmodel import channel, construct, cycles, decoder, encode, pbch, rate_recovery
 except ImportError as error:
     sys.exit(f"gen_cases.py: reference model cmrmodel not importable ({error})")
 
-LMAX = 8
+SLOTS = 16
+NUM_RNTI = 8
 NMAX = 512
-LIST_CODE = {2: 1, 4: 2, 8: 3}
+LIST_CODE = {2: 1, 4: 2, 8: 3, 16: 4}
 RNTIS = [0x4601, 0xFFFF, 0x1234, 0xBEEF, 0x0001, 0x8000, 0x5A5A, 0xC3C3]
 # 0x4601 and the same value with one bit inverted (bits 7, 11, 13, 14, 15)
 TIE_RNTIS = [0x4601, 0x4681, 0x4E01, 0x6601, 0x0601, 0xC601, 0x1234, 0xBEEF]
 
-# Core cycle budgets for N = 512, L = 8, early termination off
-BUDGET = {64: 650, 164: 800}
-PBCH_BUDGET = 650
+# Core cycle budgets for N = 512 by list size and K, early termination off
+BUDGET = {8: {64: 650, 164: 800}, 16: {64: 1000, 164: 1400}}
+PBCH_BUDGET = {8: 650, 16: 1000}
 
 # Known payload bits: the ten SFN bits and the half-frame bit
 PBCH_SFN_HALF_FRAME = sum(1 << i for i in pbch.SFN_BITS + (pbch.HALF_FRAME,))
+
+REFERENCE = Path(__file__).resolve().with_name("release_1_1_cycles.txt")
+
+
+def job_digest(lines):
+    """Digest of a case's inputs, as release_cycles.py takes it."""
+    return hashlib.sha1("\n".join(lines).encode()).hexdigest()[:16]
+
+
+def reference_cycles():
+    """Release 1.1 cycle counts: ({digest: cycles}, {(case file, index): digest})."""
+    if not REFERENCE.is_file():
+        sys.exit(f"gen_cases.py: no release 1.1 cycle table {REFERENCE}")
+    by_digest = {}
+    by_case = {}
+    for line in REFERENCE.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        words = line.split()
+        if len(words) != 12:
+            sys.exit(f"gen_cases.py: unparsed line of the cycle table: {line}")
+        case_file, index, cycles, digest = words[1], int(words[2]), int(words[10]), words[11]
+        if by_digest.setdefault(digest, cycles) != cycles:
+            sys.exit(f"gen_cases.py: cycle table gives job {digest} two counts")
+        if by_case.setdefault((case_file, index), digest) != digest:
+            sys.exit(f"gen_cases.py: cycle table gives {case_file} case {index} two jobs")
+    return by_digest, by_case
+
+
+def padded(values, fill=0):
+    values = list(values)
+    if len(values) > SLOTS:
+        sys.exit(f"gen_cases.py: model report of {len(values)} slots")
+    return values + [fill] * (SLOTS - len(values))
+
+
+def report_lines(report, k):
+    occupied = sum(int(v) << s for s, v in enumerate(report["occupied"]))
+    lines = [f"exp {report['aborted']} {report['early_term']} {report['offset']} {occupied}",
+             f"slots {SLOTS}"]
+    alive = padded(report["alive"])
+    mask = padded(report["mask"])
+    metric = padded(report["metric"])
+    info = padded(report["info"], [0] * k)
+    for s in range(SLOTS):
+        lines.append(f"slot {alive[s]} {mask[s]} {metric[s]} {decoder.info_word(info[s]):x}")
+    return lines
+
+
+def aborted_report(k):
+    return {"aborted": 1, "early_term": 0, "offset": 0, "occupied": [0] * SLOTS,
+            "alive": [0] * SLOTS, "mask": [0] * SLOTS, "metric": [0] * SLOTS,
+            "info": [[0] * k] * SLOTS}
 
 
 def job_channel(gen, a, al, rnti, snr_db, noise_only, c_init, tie_rnti=None):
@@ -40,6 +95,7 @@ def job_channel(gen, a, al, rnti, snr_db, noise_only, c_init, tie_rnti=None):
     """
     e = 108 * al
     code = construct.construct(a, e)
+    payload = None
     if noise_only:
         llr = gen.normal(0.0, 1.0, e) * 4.0
     else:
@@ -55,38 +111,46 @@ def job_channel(gen, a, al, rnti, snr_db, noise_only, c_init, tie_rnti=None):
             llr = channel.qpsk_awgn_llr(bits, snr_db, gen)
     soft = channel.quantize(llr)
     buffer = rate_recovery.recover(soft, c_init, code["k"], e, code["n"])
-    return code, buffer
+    return code, buffer, payload
 
 
-def case_lines(gen, spec):
-    a = spec["a"]
-    al = spec["al"]
-    list_size = spec.get("list_size", 8)
-    et_en = spec.get("et_en", 0)
-    rnti_index = spec.get("rnti_index", 0)
-    rnti_mask = spec.get("rnti_mask", 0x0F)
-    rntis = spec.get("rntis", RNTIS)
+def dci_job(gen, spec):
+    """Draw one PDCCH job: its tables and channel buffer."""
+    rntis = list(spec.get("rntis", RNTIS))
     tie_index = spec.get("tie_index")
+    rnti_index = spec.get("rnti_index", 0)
     c_init = int(gen.integers(0, 1 << 31))
-    code, buffer = job_channel(gen, a, al, rntis[rnti_index], spec.get("snr"),
-                               spec.get("noise_only", False), c_init,
-                               None if tie_index is None else rntis[tie_index])
+    code, buffer, payload = job_channel(gen, spec["a"], spec["al"], rntis[rnti_index],
+                                        spec.get("snr"), spec.get("noise_only", False), c_init,
+                                        None if tie_index is None else rntis[tie_index])
     buffer = np.array(buffer, dtype=np.int64)
     if spec.get("minus128"):
         # the buffer may hold -128, which the core reads as -127
         pick = np.flatnonzero(buffer[: code["n"]] == -127)
         buffer[pick[: len(pick) // 2]] = -128
-    model_channel = np.maximum(buffer, -127)
+    return {"pbch": False, "spec": spec, "code": code, "buffer": buffer, "rntis": rntis,
+            "payload": payload}
+
+
+def dci_case(job, **override):
+    """One case of a drawn PDCCH job, at the spec's list size unless overridden."""
+    spec = dict(job["spec"], **override)
+    code = dict(job["code"], crc_init=int(job["code"]["crc_init"]) ^ spec.get("crc_init_xor", 0))
+    buffer = job["buffer"]
+    rntis = job["rntis"]
+    list_size = spec.get("list_size", 8)
+    et_en = spec.get("et_en", 0)
+    rnti_mask = spec.get("rnti_mask", 0x0F)
     abort_after = spec.get("abort_after", -1)
+    model_channel = np.maximum(buffer, -127)
+    trace = spec.get("trace")
     if abort_after >= 0:
-        report = {"aborted": 1, "early_term": 0, "offset": 0, "occupied": [0] * LMAX,
-                  "alive": [0] * LMAX, "mask": [0] * LMAX, "metric": [0] * LMAX,
-                  "info": [[0] * code["k"]] * LMAX}
+        report = aborted_report(code["k"])
     else:
-        report = decoder.decode(model_channel, code, rnti_mask, rntis, list_size, et_en)
-    budget = BUDGET.get(code["k"], 0) if (code["n"] == 512 and list_size == 8 and not et_en) else 0
-    lines = [
-        f"case {code['n_log']} {a} {code['k']} {LIST_CODE[list_size]} {et_en} {rnti_mask} "
+        report = decoder.decode(model_channel, code, rnti_mask, rntis, list_size, et_en, trace)
+    budget = BUDGET.get(list_size, {}).get(code["k"], 0) if code["n"] == 512 and not et_en else 0
+    head = [
+        f"case {code['n_log']} {spec['a']} {code['k']} {LIST_CODE[list_size]} {et_en} {rnti_mask} "
         f"{abort_after} {budget if spec.get('budget') else 0} 0 {code['k']}",
         "rnti " + " ".join(str(r) for r in rntis),
         "llr " + " ".join(str(int(v)) for v in buffer[: code["n"]]),
@@ -94,16 +158,13 @@ def case_lines(gen, spec):
         f"nodes {len(code['nodes'])}",
     ]
     for kind, size_log, start, k0 in code["nodes"]:
-        lines.append(f"{kind} {size_log} {start} {k0}")
-    lines.append(f"crc_init {int(code['crc_init'])}")
+        head.append(f"{kind} {size_log} {start} {k0}")
+    head.append(f"crc_init {int(code['crc_init'])}")
     for k in range(code["k"]):
-        lines.append(f"tab {int(code['pi'][k])} {int(code['crc_col'][k])}")
-    occupied = sum(int(v) << s for s, v in enumerate(report["occupied"]))
-    lines.append(f"exp {report['aborted']} {report['early_term']} {report['offset']} {occupied}")
-    for s in range(LMAX):
-        info = decoder.info_word(report["info"][s])
-        lines.append(f"slot {report['alive'][s]} {report['mask'][s]} {report['metric'][s]} {info:x}")
-    return lines
+        head.append(f"tab {int(code['pi'][k])} {int(code['crc_col'][k])}")
+    return {"head": head, "report": report_lines(report, code["k"]), "model": report,
+            "code": code, "rntis": rntis, "list_size": list_size, "et_en": et_en,
+            "abort_after": abort_after}
 
 
 def sfn_payload_bits(sfn):
@@ -112,30 +173,39 @@ def sfn_payload_bits(sfn):
     return bits | sum(((sfn >> (27 - i)) & 1) << i for i in range(24, 28))
 
 
-def pbch_case_lines(gen, spec):
-    """One PBCH job: payload, channel, flip pattern and tables from the model.
+def pbch_job(gen, spec):
+    """Draw one PBCH job: cell, payload and the soft bits as received.
 
     The RNTI registers hold nonzero values, which a PBCH job must ignore.
     """
-    n_id = spec.get("n_id", int(gen.integers(0, pbch.N_ID_MAX + 1)))
-    lmax = spec.get("lmax", int(gen.integers(0, 3)))
-    v = spec.get("v", int(gen.integers(0, 8)))
-    payload = spec.get("payload", int(gen.integers(0, 1 << 32)))
-    mask = spec.get("mask", 0)
-    kval = (payload ^ spec.get("wrong", 0)) & mask
-    list_size = spec.get("list_size", 8)
-    et_en = spec.get("et_en", 0)
+    job = {"pbch": True, "spec": spec}
+    job["n_id"] = spec.get("n_id", int(gen.integers(0, pbch.N_ID_MAX + 1)))
+    job["lmax"] = spec.get("lmax", int(gen.integers(0, 3)))
+    job["v"] = spec.get("v", int(gen.integers(0, 8)))
+    job["payload"] = spec.get("payload", int(gen.integers(0, 1 << 32)))
     snr = spec.get("snr")
     if spec.get("noise_only"):
         llr = gen.normal(0.0, 1.0, pbch.E) * 4.0
     else:
-        bits = pbch.encode(payload, n_id, lmax, v)
+        bits = pbch.encode(job["payload"], job["n_id"], job["lmax"], job["v"])
         if snr is None:
             llr = np.where(np.asarray(bits) == 1, -8.0, 8.0)
         else:
             llr = channel.qpsk_awgn_llr(bits, snr, gen)
-    soft = channel.quantize(llr)
-    result = pbch.decode(soft, n_id, lmax, v, mask, kval, list_size, et_en)
+    job["soft"] = channel.quantize(llr)
+    return job
+
+
+def pbch_case(job, **override):
+    """One case of a drawn PBCH job: flip pattern and tables from the model."""
+    spec = dict(job["spec"], **override)
+    payload = job["payload"]
+    mask = spec.get("mask", 0)
+    kval = (payload ^ spec.get("wrong", 0)) & mask
+    list_size = spec.get("list_size", 8)
+    et_en = spec.get("et_en", 0)
+    result = pbch.decode(job["soft"], job["n_id"], job["lmax"], job["v"], mask, kval, list_size,
+                         et_en)
     tabs = result.tabs
     if spec.get("need_one_chips"):
         buf = tabs["pbch_buf"]
@@ -144,7 +214,8 @@ def pbch_case_lines(gen, spec):
         if not chip_ones or buf["known_bits"] == 0:
             sys.exit("gen_cases.py: PBCH case lacks a known bit under a chip of 1")
     if spec.get("must_find") and not (result.found and result.payload == payload):
-        sys.exit(f"gen_cases.py: model misses a clean PBCH payload {payload:08x}")
+        sys.exit(f"gen_cases.py: model misses a clean PBCH payload {payload:08x} "
+                 f"at L = {list_size}")
     report = result.report
     buffer = np.array(result.channel, dtype=np.int64)
     if spec.get("minus128"):
@@ -156,10 +227,10 @@ def pbch_case_lines(gen, spec):
         buffer[pick] = -128
         model_channel = np.maximum(buffer, -127)
         report = decoder.decode(np.where(flips == 1, -model_channel, model_channel), tabs, 0x01,
-                                [0] * LMAX, list_size, et_en)
+                                [0] * NUM_RNTI, list_size, et_en)
     flip = sum(int(b) << x for x, b in enumerate(tabs["flip"]))
-    budget = PBCH_BUDGET if spec.get("budget") else 0
-    lines = [
+    budget = PBCH_BUDGET[list_size] if spec.get("budget") else 0
+    head = [
         f"case {pbch.N_LOG} {pbch.A} {pbch.K} {LIST_CODE[list_size]} {et_en} 1 -1 {budget} 1 "
         f"{tabs['k']}",
         "rnti " + " ".join(str(r) for r in RNTIS),
@@ -168,17 +239,21 @@ def pbch_case_lines(gen, spec):
         f"nodes {len(tabs['nodes'])}",
     ]
     for kind, size_log, start, k0 in tabs["nodes"]:
-        lines.append(f"{kind} {size_log} {start} {k0}")
-    lines.append(f"crc_init {int(tabs['crc_init'])}")
+        head.append(f"{kind} {size_log} {start} {k0}")
+    head.append(f"crc_init {int(tabs['crc_init'])}")
     for k in range(tabs["k"]):
-        lines.append(f"tab {int(tabs['pi'][k])} {int(tabs['crc_col'][k])}")
-    occupied = sum(int(value) << slot for slot, value in enumerate(report["occupied"]))
-    lines.append(f"exp {report['aborted']} {report['early_term']} {report['offset']} {occupied}")
-    for slot in range(LMAX):
-        info = decoder.info_word(report["info"][slot])
-        lines.append(f"slot {report['alive'][slot]} {report['mask'][slot]} "
-                     f"{report['metric'][slot]} {info:x}")
-    return lines
+        head.append(f"tab {int(tabs['pi'][k])} {int(tabs['crc_col'][k])}")
+    return {"head": head, "report": report_lines(report, tabs["k"]), "model": report,
+            "code": tabs, "list_size": list_size, "et_en": et_en, "abort_after": -1,
+            "result": result}
+
+
+def draw(gen, spec):
+    return pbch_job(gen, spec) if spec.get("pbch") else dci_job(gen, spec)
+
+
+def case_of(job, **override):
+    return pbch_case(job, **override) if job["pbch"] else dci_case(job, **override)
 
 
 def pbch_suite():
@@ -215,22 +290,20 @@ def pbch_suite():
     tests["pbch_budget"] = [dict(lmax=lmax, mask=mask, snr=snr, list_size=8, budget=True)
                             for lmax, mask, snr in [(1, 0, None), (1, sfn, None), (2, 0, -8.0),
                                                     (0, sfn, -8.0), (2, 0xFFFFFFFF, None)]]
-    return tests
+    return {name: [dict(spec, pbch=True) for spec in specs] for name, specs in tests.items()}
 
 
-def mixed_cases(gen):
+def mixed_specs():
     """PDCCH and PBCH jobs in turn, so that each runs beside the other's buffer."""
-    lines = []
-    count = 0
+    specs = []
     for index in range(6):
         if index % 2:
-            lines += pbch_case_lines(gen, dict(mask=PBCH_SFN_HALF_FRAME, snr=-7.0,
-                                               list_size=[2, 4, 8][index // 2]))
+            specs.append(dict(pbch=True, mask=PBCH_SFN_HALF_FRAME, snr=-7.0,
+                              list_size=[2, 4, 8][index // 2]))
         else:
-            lines += case_lines(gen, dict(a=40, al=8, snr=1.0, rnti_index=index % 4,
-                                          list_size=[8, 4, 2][index // 2]))
-        count += 1
-    return count, lines
+            specs.append(dict(a=40, al=8, snr=1.0, rnti_index=index % 4,
+                              list_size=[8, 4, 2][index // 2]))
+    return specs
 
 
 def suite():
@@ -293,25 +366,239 @@ def suite():
     return tests
 
 
+
+def release_tests():
+    """Case file name -> (generator name, specs) of the tests that release 1.1 had."""
+    tests = {name: (f"scl-unit-{name}", specs) for name, specs in suite().items()}
+    tests.update({name: (f"scl-unit-{name}", specs) for name, specs in pbch_suite().items()})
+    tests["pbch_mixed"] = ("scl-unit-pbch-mixed", mixed_specs())
+    return tests
+
+
+def l16_tests():
+    """Case file name -> specs of the cases at list size 16 drawn from specs alone."""
+    sfn = PBCH_SFN_HALF_FRAME
+    tests = {}
+    pick = channel.rng("scl-unit-l16-random-specs")
+    tests["l16_random"] = []
+    for _ in range(16):
+        al = int(pick.choice([1, 2, 4, 8, 16]))
+        a_max = min(140, 108 * al - 24)
+        tests["l16_random"].append(dict(a=int(pick.integers(12, a_max + 1)), al=al,
+                                        snr=float(pick.uniform(-2.0, 6.0)), list_size=16,
+                                        et_en=int(pick.integers(0, 2)),
+                                        rnti_index=int(pick.integers(0, 8)),
+                                        rnti_mask=int(pick.integers(1, 256)),
+                                        noise_only=bool(pick.random() < 0.2)))
+    tests["l16_budget"] = [dict(a=a, al=al, snr=snr, list_size=16, budget=True)
+                           for a, al, snr in [(40, 16, None), (140, 16, None), (40, 8, 1.0),
+                                              (140, 8, 3.0), (40, 4, 2.0), (140, 4, 6.0)]]
+    tests["l16_small_n"] = [dict(a=a, al=al, snr=snr, rnti_index=1, list_size=16)
+                            for a, al, snr in [(12, 1, 4.0), (20, 1, 3.0), (40, 2, 2.0),
+                                               (60, 2, 6.0), (30, 4, 1.0), (84, 1, 8.0)]]
+    tests["l16_et"] = [dict(a=a, al=al, noise_only=True, et_en=et, list_size=16)
+                       for a, al in [(40, 8), (140, 16)] for et in (1, 0)]
+    tests["l16_et"] += [dict(a=40, al=8, snr=1.0, et_en=1, list_size=16),
+                        dict(a=140, al=16, snr=3.0, et_en=1, list_size=16)]
+    tests["l16_two_rnti"] = [dict(a=40, al=8, rntis=TIE_RNTIS, rnti_index=0, tie_index=t,
+                                  rnti_mask=(1 << t) | 1, et_en=et, list_size=16)
+                             for t, et in [(1, 1), (2, 0), (3, 0), (5, 1)]]
+    tests["l16_pbch"] = [dict(pbch=True, lmax=lmax, mask=mask, snr=snr, et_en=et,
+                              list_size=16, must_find=snr is None and mask != 0xFFFFFFFF)
+                         for lmax, mask, snr, et in [(0, 0, None, 0), (1, 0, -6.0, 0),
+                                                     (2, sfn, None, 0), (1, sfn, -8.0, 1),
+                                                     (0, sfn, -10.0, 0), (2, 0xFFFFFFFF, None, 0),
+                                                     (1, 0xFFFFFFFF, -7.0, 1)]]
+    tests["l16_pbch"] += [dict(pbch=True, noise_only=True, et_en=et, mask=mask, list_size=16)
+                          for et, mask in [(1, 0), (0, sfn)]]
+    tests["l16_pbch"] += [dict(pbch=True, snr=None, et_en=1, mask=sfn, wrong=1 << 24,
+                               list_size=16),
+                          dict(pbch=True, mask=sfn, snr=None, list_size=16, minus128=True)]
+    sfn8 = sfn_payload_bits(8)
+    tests["l16_pbch"] += [dict(pbch=True, n_id=2, lmax=1, v=v, mask=sfn, list_size=16, snr=snr,
+                               payload=(payload & ~sfn) | sfn8, need_one_chips=True,
+                               must_find=snr is None)
+                          for v, snr, payload in [(3, None, 0x00A5C3F0), (6, -8.0, 0x00FFFF00)]]
+    tests["l16_pbch_budget"] = [dict(pbch=True, lmax=lmax, mask=mask, snr=snr, list_size=16,
+                                     budget=True)
+                                for lmax, mask, snr in [(1, 0, None), (1, sfn, None),
+                                                        (2, 0, -8.0), (0, sfn, -8.0),
+                                                        (2, 0xFFFFFFFF, None)]]
+    # List sizes in turn, so that no state of a larger list leaks into a smaller one
+    tests["l16_switch"] = [dict(a=40, al=8, snr=1.0, rnti_index=i % 4, list_size=ls)
+                           for i, ls in enumerate([16, 2, 16, 8, 4, 16])]
+    tests["l16_switch"] += [dict(pbch=True, mask=sfn, snr=-7.0, list_size=ls) for ls in (16, 8)]
+    tests["l16_switch"] += [dict(a=140, al=16, snr=3.0, list_size=16, minus128=True)]
+    # Jobs that the testbench runs again, aborted in each cycle of a window before the end
+    tests["l16_abort_tail"] = [dict(a=40, al=8, snr=2.0, list_size=16),
+                               dict(a=140, al=16, snr=3.0, list_size=16),
+                               dict(pbch=True, mask=sfn, snr=None, list_size=16)]
+    return tests
+
+
+def l16_abort_cases(job, table):
+    """Aborts of release 1.1's whole abort job at L = 16, at fixed cycles and at cycles
+    placed from the job's own count (release 1.1's count at L = 8 and the cycle rule),
+    then the job whole."""
+    base = dci_case(job)
+    base_cycles = table.get(job_digest(base["head"]))
+    if base_cycles is None:
+        sys.exit("gen_cases.py: the abort job is not in the release 1.1 cycle table")
+    total = base_cycles + cycles.extra_cycles(base["code"]["nodes"], base["code"]["n_log"])
+    cases = [dci_case(job, list_size=16, abort_after=t)
+             for t in (0, 3, 37, 250, total // 2, total - 60, total - 24, total - 12, total - 6)]
+    return cases + [dci_case(job, list_size=16)]
+
+
+def crc_kill_cases():
+    """Clean jobs with crc_init inverted in the row of the first CRC bit, kept when the
+    model kills every one of the 16 paths at the node of that bit, with et on and off."""
+    gen = channel.rng("scl-unit-l16-first-crc")
+    cases = []
+    for a, al in [(140, 2), (140, 8), (64, 16), (140, 16)]:
+        for _ in range(8):
+            job = dci_job(gen, dict(a=a, al=al, snr=None, list_size=16))
+            code = job["code"]
+            first = min(k for k in range(code["k"]) if code["pi"][k] >= a)
+            row = int(code["pi"][first]) - a
+            if row >= 8:
+                sys.exit("gen_cases.py: first CRC bit in an RNTI row")
+            trace = []
+            case = dci_case(job, crc_init_xor=1 << row, trace=trace)
+            if all_killed_at(trace, case["code"], first, row):
+                cases += [case, dci_case(job, crc_init_xor=1 << row, et_en=1)]
+                break
+        else:
+            sys.exit(f"gen_cases.py: no first-CRC kill job at A = {a}, AL {al}")
+    return cases
+
+
+def all_killed_at(trace, code, first, row):
+    """True when all 16 slots are occupied at the node that decides the first CRC bit,
+    every one of them has that row wrong, and none is alive after that node."""
+    info = np.zeros((SLOTS, code["k"]), dtype=np.int64)
+    for event in (t for t in trace if "node" in t):
+        parents = padded(event["parents"])
+        bits = padded(event["bits"], [])
+        info = info[parents]
+        for slot in range(SLOTS):
+            info[slot, event["k0"]:event["k0"] + len(bits[slot])] = bits[slot]
+        count = len(event["bits"][0]) if event["bits"] else 0
+        if event["k0"] <= first < event["k0"] + count:
+            occupied = padded(event["occupied"])
+            if sum(occupied) != SLOTS or any(event["alive"]):
+                return False
+            for slot in range(SLOTS):
+                syndrome = int(code["crc_init"])
+                for k in range(first + 1):
+                    if info[slot, k]:
+                        syndrome ^= int(code["crc_col"][k])
+                if not (syndrome >> row) & 1:
+                    return False
+            return True
+    return False
+
+
+def high_winner_cases():
+    """Noisy jobs kept when the model's winner (best live path) sits in slots 8 to 15."""
+    gen = channel.rng("scl-unit-l16-high-winner")
+    cases = []
+    for a, al, snr in [(40, 1, 1.0), (40, 1, 1.0), (100, 2, 1.5)]:
+        for _ in range(80):
+            job = dci_job(gen, dict(a=a, al=al, snr=snr, list_size=16, rnti_mask=0x01))
+            case = dci_case(job)
+            winner = decoder.select_output(case["model"], case["code"], case["rntis"])["slot"]
+            if winner is not None and winner >= 8:
+                cases.append(case)
+                break
+        else:
+            sys.exit(f"gen_cases.py: no job with its winner in slots 8 to 15 at A = {a}")
+    return cases
+
+
+def rule_cases(release_jobs):
+    """Every release 1.1 job that is not aborted, at L = 8 and then at L = 16 with early
+    termination off, the second checked against the first by the cycle rule."""
+    cases = []
+    for job in release_jobs:
+        if job["spec"].get("abort_after", -1) >= 0:
+            continue
+        base = case_of(job, list_size=8, et_en=0)
+        large = case_of(job, list_size=16, et_en=0)
+        code = base["code"]
+        large["pair"] = (len(cases), cycles.extra_cycles(code["nodes"], code["n_log"]))
+        cases += [base, large]
+    return cases
+
+
+def drawn_cases(name, specs):
+    """Cases of a test's specs, drawn in turn from the test's own generator."""
+    gen = channel.rng(f"scl-unit-{name}")
+    return [case_of(draw(gen, spec)) for spec in specs]
+
+
+def write_cases(folder, name, cases, table):
+    lines = [f"cases {len(cases)}"]
+    digests = []
+    for case in cases:
+        digest = job_digest(case["head"])
+        digests.append(digest)
+        pair, delta = case.get("pair", (-1, 0))
+        lines += case["head"] + case["report"]
+        lines.append(f"cycles {table.get(digest, -1)} {pair} {delta}")
+    (folder / f"scl_{name}.txt").write_text("\n".join(lines) + "\n")
+    return digests
+
+
+def model_takes(list_size):
+    """True when the reference model decodes at this list size."""
+    code = construct.construct(12, 108)
+    try:
+        decoder.decode(np.zeros(code["n"], dtype=np.int64), code, 1, RNTIS, list_size)
+    except ValueError:
+        return False
+    return True
+
+
+def write_unavailable(folder, name, reason):
+    """A case file that fails its test with the reason, where cases cannot be made."""
+    (folder / f"scl_{name}.txt").write_text(f"unavailable {reason}\n")
+    print(f"gen_cases.py: scl_{name}.txt not made: {reason}", file=sys.stderr)
+
+
 def main(argv):
     if len(argv) != 2:
         sys.exit(__doc__)
     folder = Path(argv[1])
     folder.mkdir(parents=True, exist_ok=True)
-    for name, specs in suite().items():
-        gen = channel.rng(f"scl-unit-{name}")
-        lines = [f"cases {len(specs)}"]
-        for spec in specs:
-            lines += case_lines(gen, spec)
-        (folder / f"scl_{name}.txt").write_text("\n".join(lines) + "\n")
-    for name, specs in pbch_suite().items():
-        gen = channel.rng(f"scl-unit-{name}")
-        lines = [f"cases {len(specs)}"]
-        for spec in specs:
-            lines += pbch_case_lines(gen, spec)
-        (folder / f"scl_{name}.txt").write_text("\n".join(lines) + "\n")
-    count, lines = mixed_cases(channel.rng("scl-unit-pbch-mixed"))
-    (folder / "scl_pbch_mixed.txt").write_text("\n".join([f"cases {count}"] + lines) + "\n")
+    table, table_jobs = reference_cycles()
+
+    # Release 1.1's cases, every job the same as at the release
+    release_jobs = {}
+    written = {}
+    for name, (generator, specs) in release_tests().items():
+        gen = channel.rng(generator)
+        jobs = [draw(gen, spec) for spec in specs]
+        release_jobs[name] = jobs
+        written[name] = write_cases(folder, name, [case_of(job) for job in jobs], table)
+    for (name, index), digest in table_jobs.items():
+        if index >= len(written.get(name, [])) or written[name][index] != digest:
+            sys.exit(f"gen_cases.py: {name} case {index} is not release 1.1's job")
+
+    # Cases at L = 16, which fail their tests while the model refuses that list size
+    later = {name: (lambda name=name, specs=specs: drawn_cases(name, specs))
+             for name, specs in l16_tests().items()}
+    later["l16_abort"] = lambda: l16_abort_cases(release_jobs["abort"][-1], table)
+    later["l16_first_crc"] = crc_kill_cases
+    later["l16_high_winner"] = high_winner_cases
+    later["cycle_rule"] = lambda: rule_cases([job for jobs in release_jobs.values()
+                                              for job in jobs])
+    takes_16 = model_takes(16)
+    for name, make in later.items():
+        if takes_16:
+            write_cases(folder, name, make(), table)
+        else:
+            write_unavailable(folder, name, "the reference model refuses list size 16")
 
 
 if __name__ == "__main__":

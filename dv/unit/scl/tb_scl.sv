@@ -112,6 +112,9 @@ module tb_scl;
     int early_term;
     int offset;
     int occupied;
+    int ref_cycles;
+    int pair;
+    int delta;
     int alive[LMAX];
     int mask[LMAX];
     int metric[LMAX];
@@ -194,14 +197,43 @@ module tb_scl;
     c.early_term = read_int();
     c.offset = read_int();
     c.occupied = read_int();
+    if (c.occupied >= (1 << LMAX)) fail($sformatf("case occupies slots past %0d", LMAX - 1));
     for (int s = 0; s < LMAX; s++) begin
-      expect_word("slot");
-      c.alive[s] = read_int();
-      c.mask[s] = read_int();
-      c.metric[s] = read_int();
-      code = $fscanf(fd, "%h", c.info[s]);
-      if (code != 1) fail("case file: info expected");
+      c.alive[s]  = 0;
+      c.mask[s]   = 0;
+      c.metric[s] = 0;
+      c.info[s]   = '0;
     end
+
+    // Slots past the core's own must be empty
+    expect_word("slots");
+    count = read_int();
+    for (int s = 0; s < count; s++) begin
+      int alive;
+      int mask;
+      int metric;
+      logic [K_MAX-1:0] info;
+      expect_word("slot");
+      alive  = read_int();
+      mask   = read_int();
+      metric = read_int();
+      code   = $fscanf(fd, "%h", info);
+      if (code != 1) fail("case file: info expected");
+      if (s < LMAX) begin
+        c.alive[s]  = alive;
+        c.mask[s]   = mask;
+        c.metric[s] = metric;
+        c.info[s]   = info;
+      end else if (alive != 0 || mask != 0 || metric != 0 || info != '0) begin
+        fail($sformatf("case reports slot %0d, the core has %0d", s, LMAX));
+      end
+    end
+
+    // Release 1.1's count of the same job, and the cycle rule against an earlier case
+    expect_word("cycles");
+    c.ref_cycles = read_int();
+    c.pair = read_int();
+    c.delta = read_int();
   endtask
 
   task automatic check(input int index, input case_t c, input core_res_t r);
@@ -301,6 +333,7 @@ module tb_scl;
 
   initial begin
     int cases;
+    int case_cycles[];
     case_t c;
     core_res_t r;
     int waited;
@@ -335,8 +368,19 @@ module tb_scl;
     path = $sformatf("%s/scl_%s.txt", build, test_name);
     fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open %s", path));
-    expect_word("cases");
+    // A test whose cases could not be made fails with the generator's reason
+    begin
+      string word;
+      string reason;
+      if ($fscanf(fd, "%s", word) != 1) fail("case file: empty");
+      if (word == "unavailable") begin
+        void'($fgets(reason, fd));
+        fail($sformatf("no cases:%s", reason));
+      end
+      if (word != "cases") fail($sformatf("case file: expected 'cases', read '%s'", word));
+    end
     cases = read_int();
+    case_cycles = new[cases];
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -385,9 +429,26 @@ module tb_scl;
           "CYCLES test=%s case=%0d N=%0d K=%0d L=%0d et=%0d pbch=%0d early=%0b aborted=%0b cycles=%0d",
           test_name, index, 1 << c.n_log, c.k, list_size(list_code_e'(c.list_code)), c.et_en,
           c.pbch, r.early_term, r.aborted, r.cycles);
-      if (c.budget != 0 && r.cycles > CYC_W'(c.budget))
-        fail($sformatf("%s case %0d: %0d cycles, budget %0d", test_name, index, r.cycles, c.budget
-             ));
+      case_cycles[index] = int'(r.cycles);
+      if (c.budget != 0) begin
+        $display("BUDGET test=%s case=%0d K=%0d L=%0d pbch=%0d cycles=%0d budget=%0d", test_name,
+                 index, c.k, list_size(list_code_e'(c.list_code)), c.pbch, r.cycles, c.budget);
+        if (r.cycles > CYC_W'(c.budget))
+          fail($sformatf(
+               "%s case %0d: %0d cycles, budget %0d", test_name, index, r.cycles, c.budget));
+      end
+      if (c.ref_cycles >= 0 && int'(r.cycles) != c.ref_cycles)
+        fail($sformatf(
+             "%s case %0d: %0d cycles, release 1.1 took %0d", test_name, index, r.cycles,
+             c.ref_cycles));
+      if (c.pair >= 0) begin
+        $display("RULE test=%s case=%0d base=%0d cycles=%0d base_cycles=%0d expected_extra=%0d",
+                 test_name, index, c.pair, r.cycles, case_cycles[c.pair], c.delta);
+        if (c.pair >= index || int'(r.cycles) != case_cycles[c.pair] + c.delta)
+          fail($sformatf(
+               "%s case %0d: %0d cycles, case %0d took %0d and the cycle rule adds %0d",
+               test_name, index, r.cycles, c.pair, case_cycles[c.pair], c.delta));
+      end
 
       // The same job again, aborted at each cycle of a window before its end
       if (tail_hi > 0) begin
