@@ -550,14 +550,14 @@ def write_cases(folder, name, cases, table):
     return digests
 
 
-def model_takes(list_size):
-    """True when the reference model decodes at this list size."""
+def model_refusal(list_size):
+    """Why the reference model does not decode at this list size, or None."""
     code = construct.construct(12, 108)
     try:
         decoder.decode(np.zeros(code["n"], dtype=np.int64), code, 1, RNTIS, list_size)
-    except ValueError:
-        return False
-    return True
+    except (ValueError, RuntimeError) as error:
+        return f"the reference model refuses list size {list_size} ({error})"
+    return None
 
 
 def write_unavailable(folder, name, reason):
@@ -593,12 +593,12 @@ def main(argv):
     later["l16_high_winner"] = high_winner_cases
     later["cycle_rule"] = lambda: rule_cases([job for jobs in release_jobs.values()
                                               for job in jobs])
-    takes_16 = model_takes(16)
+    refusal = model_refusal(16)
     for name, make in later.items():
-        if takes_16:
+        if refusal is None:
             write_cases(folder, name, make(), table)
         else:
-            write_unavailable(folder, name, "the reference model refuses list size 16")
+            write_unavailable(folder, name, refusal)
 
 
 if __name__ == "__main__":
