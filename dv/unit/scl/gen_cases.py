@@ -91,7 +91,8 @@ def job_channel(gen, a, al, rnti, snr_db, noise_only, c_init, tie_rnti=None):
     """Channel LLR buffer of one job through the model's own rate recovery.
 
     With tie_rnti, the soft bits are erased wherever the codeword differs from
-    that of the same payload under tie_rnti, so that both codewords tie.
+    that of the same payload under tie_rnti, so that both codewords tie, on a
+    noisy channel too.
     """
     e = 108 * al
     code = construct.construct(a, e)
@@ -104,7 +105,11 @@ def job_channel(gen, a, al, rnti, snr_db, noise_only, c_init, tie_rnti=None):
         if tie_rnti is not None:
             other = encode.job_bits(payload, tie_rnti, e, c_init)
             bits = np.asarray(bits)
-            llr = np.where(bits == np.asarray(other), np.where(bits == 1, -8.0, 8.0), 0.0)
+            if snr_db is None:
+                llr = np.where(bits == 1, -8.0, 8.0)
+            else:
+                llr = channel.qpsk_awgn_llr(bits, snr_db, gen)
+            llr = np.where(bits == np.asarray(other), llr, 0.0)
         elif snr_db is None:
             llr = np.where(np.asarray(bits) == 1, -8.0, 8.0)
         else:
@@ -516,6 +521,28 @@ def high_winner_cases():
     return cases
 
 
+def upper_tie_cases():
+    """Noisy jobs whose codewords under two RNTIs tie, kept when paths of both RNTIs
+    pass and one of them sits in slots 8 to 15."""
+    gen = channel.rng("scl-unit-l16-upper-tie")
+    pick = channel.rng("scl-unit-l16-upper-tie-specs")
+    cases = []
+    for _ in range(300):
+        tie = int(pick.integers(1, 6))
+        spec = dict(a=int(pick.choice([20, 40])), al=int(pick.choice([1, 2])),
+                    snr=float(pick.uniform(-2.0, 1.5)), rntis=TIE_RNTIS, rnti_index=0,
+                    tie_index=tie, rnti_mask=(1 << tie) | 1, list_size=16)
+        job = dci_job(gen, spec)
+        case = dci_case(job)
+        report = case["model"]
+        live = [s for s in range(len(report["alive"])) if report["alive"][s]]
+        if len({report["mask"][s] for s in live}) >= 2 and max(live) >= 8:
+            cases += [case] if cases else [case, dci_case(job, et_en=1)]
+            if len(cases) == 4:
+                return cases
+    sys.exit("gen_cases.py: too few jobs with two RNTIs passing and one in slots 8 to 15")
+
+
 def rule_cases(release_jobs):
     """Every release 1.1 job that is not aborted, at L = 8 and then at L = 16 with early
     termination off, the second checked against the first by the cycle rule."""
@@ -591,6 +618,7 @@ def main(argv):
     later["l16_abort"] = lambda: l16_abort_cases(release_jobs["abort"][-1], table)
     later["l16_first_crc"] = crc_kill_cases
     later["l16_high_winner"] = high_winner_cases
+    later["l16_upper_tie"] = upper_tie_cases
     later["cycle_rule"] = lambda: rule_cases([job for jobs in release_jobs.values()
                                               for job in jobs])
     refusal = model_refusal(16)
