@@ -16,6 +16,7 @@ from cmrmodel import bler, channel, construct, decoder, encode, pbch, records, s
 
 # Targets of the specification
 LATENCY_LIMIT = 1000
+LATENCY_LIMIT_L16 = 1500
 SLOT_LIMIT = 45000
 ET_LIMIT = 0.60
 BLER_FACTOR = 1.3
@@ -46,6 +47,11 @@ PBCH_TYPE = 3
 PBCH_FOUND = 0
 
 RNTIS = [0x4601, 0xFFFF, 0x1234, 0xBEEF, 0x0042, 0x7A31, 0xC0DE, 0x0101]
+
+# DEADLINE_GUARD that the specification recommends at L = 16 and at L of 8 or less
+GUARD_L16 = 3072
+GUARD_DEFAULT = 2048
+STRESS_LISTS = (2, 4, 8, 16)
 CINITS = [0x2F1E0D, 0x51A3C7]
 NO_TARGET = -1
 
@@ -326,10 +332,13 @@ def full_slot_soft():
 # Latency
 
 
-def latency(processes):
-    writer = PerfWriter("latency", {"seed": 5, "watchdog": 200000})
+def latency(processes, name="latency", seed=5, list_size=8, limit=LATENCY_LIMIT):
+    """One job alone in a full packet, first (CCE 0) or last in it."""
+    writer = PerfWriter(name, {"seed": seed, "watchdog": 200000})
     sizes = (40, 140, 0, 0)
-    config = base_config(sizes=sizes)
+    config = base_config(list_size=list_size, sizes=sizes)
+    if list_size == 16:
+        config["guard"] = GUARD_L16
     for a, al in ((40, 4), (40, 8), (40, 16), (140, 8), (140, 16)):
         for where in ("first", "last"):
             cce = 0 if where == "first" else slots.MAX_CCE - al
@@ -339,9 +348,18 @@ def latency(processes):
             writer.strobe({"gap": 200, "wait": "all", "delay": 4})
             dci = {"cce": cce, "al": al, "size": sizes.index(a), "rnti": 0, "snr": 2.0}
             writer.packet({"packet": {"cces": 96, "content": "random", "dcis": [dci]}})
-            writer.perf.append(f"L a{a}_al{al}_{where} {writer.model.epoch} {writer.model.seq} 0 "
-                               f"{last_beat(cce, al)} {LATENCY_LIMIT}")
+            writer.perf.append(f"L a{a}_al{al}_{where}{suffix(list_size)} {writer.model.epoch} "
+                               f"{writer.model.seq} 0 {last_beat(cce, al)} {limit}")
     return writer
+
+
+def suffix(list_size):
+    """Figure names of L = 8 keep the names of release 1.1."""
+    return "" if list_size == 8 else f"_l{list_size}"
+
+
+def latency_l16(processes):
+    return latency(processes, "latency_l16", 43, 16, LATENCY_LIMIT_L16)
 
 
 def pbch_job_index(writer, pdesc):
@@ -430,6 +448,31 @@ def slot(processes):
     return writer
 
 
+def slot_l16(processes):
+    """40 jobs of N = 512 at L = 16, early termination off: A = 40 against the
+    target, then the same candidates at A = 140, reported."""
+    writer = PerfWriter("slot_l16", {"seed": 47, "watchdog": 400000})
+    layout = [(16, 0, 6), (8, 0, 12), (4, 0, 22)]
+    dcis = [(0, 16), (16, 8), (24, 4)]
+    sizes = (40, 140, 0, 0)
+    for name, size, limit in (("slot_cycles_l16", 0, SLOT_LIMIT),
+                              ("slot_cycles_l16_a140", 1, NO_TARGET)):
+        config = base_config(list_size=16, sizes=sizes)
+        config["guard"] = GUARD_L16
+        config["desc"] = slot_descriptors([(al, first, count, [size])
+                                           for al, first, count in layout])
+        config["desc"] += unused(range(len(config["desc"]), slots.NUM_DESC))
+        writer.config(config)
+        writer.strobe({"gap": 200, "wait": "all", "delay": 4})
+        specs = [{"cce": cce, "al": al, "size": size, "rnti": 0, "snr": 1.0} for cce, al in dcis]
+        writer.packet({"packet": {"cces": 96, "content": "random", "dcis": specs}})
+        jobs = writer.model.last_open.jobs
+        if len(jobs) != slots.MAX_JOBS or any(job.a != sizes[size] for job in jobs):
+            raise ValueError(f"{name}: {len(jobs)} jobs, not 40 of A = {sizes[size]}")
+        writer.perf.append(f"S {name} {writer.model.epoch} {writer.model.seq} {limit}")
+    return writer
+
+
 def pbch_slot(processes):
     """Slots of 4 PBCH and 36 PDCCH jobs, all N = 512, L = 8, early termination
     off. The first has exactly 36 pairs on CCE 0 to 63 and the PBCH blocks on CCE
@@ -483,14 +526,16 @@ def et_descriptors():
     return out
 
 
-def et_runs(name, packets, params, extra=()):
+def et_runs(name, packets, params, extra=(), list_size=8):
     """The same packets under one configuration, early termination off, then after a
     reset on. Both runs start from reset, so every field but CYCLES must agree."""
     writer = PerfWriter(name, params)
     for run, et in enumerate((0, 1)):
         if run:
             writer.reset({"gap": 100, "wait": "all", "length": 8})
-        config = base_config(et=et)
+        config = base_config(list_size=list_size, et=et)
+        if list_size == 16:
+            config["guard"] = GUARD_L16
         config["desc"] = et_descriptors() if not extra else list(extra)
         writer.config(config)
         for soft in packets:
@@ -506,6 +551,18 @@ def et_noise(processes, slot_count=4):
     writer = et_runs("et_noise", packets, {"seed": 9, "watchdog": 2000000})
     writer.perf += [f"E et_ratio 0 1 -1 {ET_LIMIT}", f"E et_ratio_al8 0 1 3 {ET_LIMIT}",
                     f"E et_ratio_al16 0 1 4 {ET_LIMIT}"]
+    return writer
+
+
+def et_noise_l16(processes, slot_count=2):
+    """Noise-only slots at L = 16, early termination off and on: every record but
+    CYCLES identical, and the ratio of decode cycles reported."""
+    generator = channel.rng("perf/et_noise_l16")
+    packets = [noise_soft(generator, slots.MAX_CCE * slots.SB_PER_CCE, -7.0)
+               for _ in range(slot_count)]
+    writer = et_runs("et_noise_l16", packets, {"seed": 53, "watchdog": 2000000}, list_size=16)
+    writer.perf += [f"E et_ratio_l16 0 1 -1 {NO_TARGET}", f"E et_ratio_l16_al8 0 1 3 {NO_TARGET}",
+                    f"E et_ratio_l16_al16 0 1 4 {NO_TARGET}"]
     return writer
 
 
@@ -718,12 +775,16 @@ def random_pbch(generator, whole):
     return fields
 
 
-def random_config(generator, whole, pbch_fields=False):
-    """A full configuration, or a random part of one."""
+def random_config(generator, whole, pbch_fields=False, lists=(2, 4, 8)):
+    """A full configuration, or a random part of one. A list size of 16 comes with
+    the deadline guard that the specification recommends for it, and the others
+    with the reset value."""
     config = {}
     if whole or generator.random() < 0.5:
-        config["cfg"] = {"list": int(generator.choice((2, 4, 8))),
+        config["cfg"] = {"list": int(generator.choice(lists)),
                          "mu": int(generator.integers(0, 4)), "et": int(generator.integers(0, 2))}
+        if len(lists) > 3:
+            config["guard"] = GUARD_L16 if config["cfg"]["list"] == 16 else GUARD_DEFAULT
     if whole or generator.random() < 0.3:
         config["cinit"] = [int(v) for v in generator.integers(0, 1 << 31, 2)]
     if whole or generator.random() < 0.5:
@@ -776,7 +837,7 @@ def stress(name, slot_count, commit_count, abort_count, seed):
     generator = np.random.default_rng(seed)
     writer = PerfWriter(name, {"seed": seed, "backpressure": 20, "gaps": 5,
                                "watchdog": 60000 * (slot_count + 4)})
-    writer.config(random_config(generator, True, pbch_fields=True))
+    writer.config(random_config(generator, True, pbch_fields=True, lists=STRESS_LISTS))
     commit_slots = set(generator.choice(slot_count - 2, commit_count, replace=False).tolist())
     abort_slots = set(generator.choice(np.arange(1, slot_count), abort_count,
                                        replace=False).tolist())
@@ -800,7 +861,8 @@ def stress(name, slot_count, commit_count, abort_count, seed):
             accesses.append((offset, slots.CTRL, slots.CTRL_ABORT))
             aborts[region] += 1
         if index in commit_slots:
-            writes = config_writes(random_config(generator, False, pbch_fields=True))
+            writes = config_writes(random_config(generator, False, pbch_fields=True,
+                                                 lists=STRESS_LISTS))
             accesses += [(8 + 4 * i, address, value) for i, (address, value) in enumerate(writes)]
             if index + 1 not in commit_slots and (generator.random() < 0.15
                                                   or strobe_commits == 0):
@@ -820,6 +882,10 @@ def stress(name, slot_count, commit_count, abort_count, seed):
     if writer.model.generation != commits:
         raise ValueError(f"{name}: {commits} commits written, generation "
                          f"{writer.model.generation}")
+    sizes = [slot.bank.list_size for slot in writer.model.queues if slot.jobs]
+    switches = sorted({(a, b) for a, b in zip(sizes, sizes[1:]) if a != b})
+    log(f"{name}: list sizes {sorted(set(sizes))}, {len(switches)} of the 12 switches "
+        f"between decoded slots: {' '.join(f'{a}>{b}' for a, b in switches)}")
     log(f"{name}: {commits} commits applied ({strobe_commits} written in a strobe cycle), "
         f"{sum(aborts.values())} aborts ({aborts['strobe']} in a strobe cycle, "
         f"{aborts['expansion']} during expansion, {aborts['later']} later)")
@@ -1113,7 +1179,10 @@ def bler_check(out, count, batches, processes, points=POINTS, first=None):
 
 SCENARIOS = {
     "latency": latency,
+    "latency_l16": latency_l16,
     "slot": slot,
+    "slot_l16": slot_l16,
+    "et_noise_l16": et_noise_l16,
     "pbch_latency": pbch_latency,
     "pbch_slot": pbch_slot,
     "et_noise": et_noise,
@@ -1126,7 +1195,7 @@ SCENARIOS = {
     "bler_subset": bler_subset,
 }
 DEFAULT = ["latency", "slot", "pbch_latency", "pbch_slot", "et_noise", "et_first_crc", "et_dci",
-           "et_pbch", "reconfig", "bler_subset"]
+           "et_pbch", "reconfig", "bler_subset", "latency_l16", "slot_l16", "et_noise_l16"]
 
 
 def main(argv=None):

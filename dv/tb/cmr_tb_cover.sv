@@ -4,7 +4,12 @@ module cmr_tb_cover (
     input logic i_rst_n,
     input logic i_psel,
     input logic i_penable,
+    input logic i_pwrite,
+    input logic [11:0] i_paddr,
+    input logic [31:0] i_pwdata,
     input logic i_pready,
+    input logic i_pslverr,
+    input logic i_slot_strobe,
     input logic i_sb_tvalid,
     input logic i_sb_tready,
     input logic i_sb_first,
@@ -225,6 +230,122 @@ module cmr_tb_cover (
       dci_per_slot[done_slot]   = 0;
       found_per_slot[done_slot] = 0;
     end
+  end
+
+  // List size switches, followed at the ports. The shadow LIST is known from the
+  // accepted CFG writes, and because shadow writes are refused while a commit is
+  // pending, the shadow LIST at the strobe that applies a commit is the LIST of
+  // the new generation. The first record of a generation comes from the slot of
+  // that strobe, which gives each generation its list size. A switch is counted
+  // when a decoded record (job or PBCH, DCI/FOUND or NO_DCI/NOT_FOUND) has another
+  // list size than the decoded record before it.
+  localparam logic [11:0] CFG_ADDR = 12'h040;
+  localparam logic [2:0] LIST_RESET = 3'd3;
+
+  logic [2:0] shadow_list = LIST_RESET;
+  logic [2:0] strobe_list[SLOTS_KEPT];
+  logic [2:0] gen_list[SLOTS_KEPT];
+  logic [15:0] strobes_seen = '0;
+  logic [15:0] latest_gen = '0;
+  logic [2:0] decoded_list = '0;
+  logic list_switch = 1'b0;
+  logic [2:0] switch_from = '0;
+  logic [2:0] switch_to = '0;
+  int unsigned hits_list_switch[5][5];
+
+  initial
+    for (int f = 0; f < 5; f++) for (int t = 0; t < 5; t++) hits_list_switch[f][t] = 0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_list <= LIST_RESET;
+      strobes_seen <= '0;
+    end else begin
+      if (i_psel && i_penable && i_pready && i_pwrite && !i_pslverr && i_paddr == CFG_ADDR)
+        shadow_list <= i_pwdata[2:0];
+      if (i_slot_strobe) begin
+        strobe_list[strobes_seen[5:0]] <= shadow_list;
+        strobes_seen <= strobes_seen + 16'd1;
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    logic [2:0] record_list;
+    list_switch <= 1'b0;
+    if (!i_rst_n) begin
+      latest_gen = '0;
+      gen_list[0] = LIST_RESET;
+      decoded_list = '0;
+    end else if (record_done && !(done_beat0[63:60] == 4'd2 && done_beat0[57])) begin
+      if (done_beat0[39:24] != latest_gen) begin
+        latest_gen = done_beat0[39:24];
+        gen_list[latest_gen[5:0]] = strobe_list[done_slot];
+      end
+      record_list = gen_list[latest_gen[5:0]];
+      if ((done_beat0[63:60] == 4'd1 || done_beat0[63:60] == 4'd3) && done_beat0[59:58] <= 2'd1)
+      begin
+        if (decoded_list != '0 && decoded_list != record_list) begin
+          list_switch <= 1'b1;
+          switch_from <= decoded_list;
+          switch_to   <= record_list;
+          if (decoded_list <= 3'd4 && record_list <= 3'd4)
+            hits_list_switch[decoded_list][record_list]++;
+        end
+        decoded_list = record_list;
+      end
+    end
+  end
+
+  cp_top_list_2_to_4 :
+  cover property (@(posedge i_clk) list_switch && switch_from == 3'd1 && switch_to == 3'd2);
+
+  cp_top_list_2_to_8 :
+  cover property (@(posedge i_clk) list_switch && switch_from == 3'd1 && switch_to == 3'd3);
+
+  cp_top_list_2_to_16 :
+  cover property (@(posedge i_clk) list_switch && switch_from == 3'd1 && switch_to == 3'd4);
+
+  cp_top_list_4_to_2 :
+  cover property (@(posedge i_clk) list_switch && switch_from == 3'd2 && switch_to == 3'd1);
+
+  cp_top_list_4_to_8 :
+  cover property (@(posedge i_clk) list_switch && switch_from == 3'd2 && switch_to == 3'd3);
+
+  cp_top_list_4_to_16 :
+  cover property (@(posedge i_clk) list_switch && switch_from == 3'd2 && switch_to == 3'd4);
+
+  cp_top_list_8_to_2 :
+  cover property (@(posedge i_clk) list_switch && switch_from == 3'd3 && switch_to == 3'd1);
+
+  cp_top_list_8_to_4 :
+  cover property (@(posedge i_clk) list_switch && switch_from == 3'd3 && switch_to == 3'd2);
+
+  cp_top_list_8_to_16 :
+  cover property (@(posedge i_clk) list_switch && switch_from == 3'd3 && switch_to == 3'd4);
+
+  cp_top_list_16_to_2 :
+  cover property (@(posedge i_clk) list_switch && switch_from == 3'd4 && switch_to == 3'd1);
+
+  cp_top_list_16_to_4 :
+  cover property (@(posedge i_clk) list_switch && switch_from == 3'd4 && switch_to == 3'd2);
+
+  cp_top_list_16_to_8 :
+  cover property (@(posedge i_clk) list_switch && switch_from == 3'd4 && switch_to == 3'd3);
+
+  function automatic int list_switches_seen();
+    int seen = 0;
+    for (int f = 1; f <= 4; f++) for (int t = 1; t <= 4; t++) if (f != t && hits_list_switch[f][t] > 0) seen++;
+    return seen;
+  endfunction
+
+  final begin
+    string text = "";
+    for (int f = 1; f <= 4; f++)
+    for (int t = 1; t <= 4; t++)
+    if (f != t) text = {text, $sformatf(" %0d>%0d %0d", 1 << f, 1 << t, hits_list_switch[f][t])};
+    $display("List cover: %0d of 12 switches followed by a decoded record:%s",
+             list_switches_seen(), text);
   end
 
   final

@@ -142,7 +142,12 @@ module tb_top;
       .i_rst_n          (rst_n),
       .i_psel           (psel),
       .i_penable        (penable),
+      .i_pwrite         (pwrite),
+      .i_paddr          (paddr),
+      .i_pwdata         (pwdata),
       .i_pready         (pready),
+      .i_pslverr        (pslverr),
+      .i_slot_strobe    (slot_strobe),
       .i_sb_tvalid      (sb_tvalid),
       .i_sb_tready      (sb_tready),
       .i_sb_first       (sb_tuser[0]),
@@ -198,6 +203,13 @@ module tb_top;
   bit queue_alt_seen[MAX_QUEUES];
   bit queue_alt2_seen[MAX_QUEUES];
   int queue_status_count[MAX_QUEUES][4];
+
+  // Bounds on the number of job records of one status in a slot queue
+  int bound_queue[MAX_QUEUES];
+  int bound_status[MAX_QUEUES];
+  int bound_min[MAX_QUEUES];
+  int bound_max[MAX_QUEUES];
+  int bound_count = 0;
   int queue_dci_count[MAX_QUEUES];
   int queue_found_count[MAX_QUEUES];
   int queue_count = 0;
@@ -266,6 +278,14 @@ module tb_top;
   longint unsigned expiry_offset[MAX_STARTS];
   int expiry_count = 0;
 
+  // Start windows: bounds on the read starts of a slot's jobs that the scenario
+  // derives from the specified cycle counts, in job order from their strobe on
+  int window_anchor[MAX_STARTS];
+  longint unsigned window_low[MAX_STARTS];
+  longint unsigned window_high[MAX_STARTS];
+  int window_count = 0;
+  int window_next = 0;
+
   task automatic load_starts();
     int file;
     string line;
@@ -276,6 +296,14 @@ module tb_top;
     forever begin
       next_line(file, line);
       if (line == "") break;
+      if (line[0] == "W") begin
+        if (window_count == MAX_STARTS) fail("starts.txt: more windows than the player holds");
+        if ($sscanf(line, "W %d %d %d", window_anchor[window_count], window_low[window_count],
+                    window_high[window_count]) != 3)
+          fail({"starts.txt: cannot parse ", line});
+        window_count++;
+        continue;
+      end
       if ($sscanf(line, "%s %d %d", kind, anchor, offset) != 3)
         fail({"starts.txt: cannot parse ", line});
       if (start_count == MAX_STARTS || due_count == MAX_STARTS || expiry_count == MAX_STARTS)
@@ -324,7 +352,22 @@ module tb_top;
   end
 
   always @(posedge clk) begin
-    if (rst_n && read_start && (start_count > 0 || verbose)) begin
+    if (rst_n && read_start && window_next < window_count &&
+        control_count > window_anchor[window_next] &&
+        control_epoch[window_anchor[window_next]] == epoch) begin
+      longint unsigned since;
+      since = cycle + 1 - control_time[window_anchor[window_next]];
+      if (since < window_low[window_next] || since > window_high[window_next])
+        fail($sformatf(
+             "soft-bit read start %0d cycles after control event %0d, outside its window of %0d to %0d",
+             since,
+             window_anchor[window_next],
+             window_low[window_next],
+             window_high[window_next]
+             ));
+      window_next++;
+    end
+    if (rst_n && read_start && (start_count > 0 || window_count > 0 || verbose)) begin
       longint unsigned now;
       now = cycle + 1;
       $display("%0d: soft-bit read start %0d, %0d cycles after the latest strobe", now,
@@ -373,6 +416,9 @@ module tb_top;
         "watchdog": watchdog = value;
         "drain": drain = int'(value);
         "covers": covers_required = int'(value);
+        "disagreements":
+        fail($sformatf("the model disagrees with %0d outcomes that the scenario states (see gen.log)",
+                       value));
         default: fail({"params.txt: unknown key ", key});
       endcase
     end
@@ -441,6 +487,12 @@ module tb_top;
           end
           record_count++;
         end
+      end else if (kind == "C") begin
+        if (bound_count == MAX_QUEUES) fail("expect.txt: more count bounds than the player holds");
+        if ($sscanf(line, "C %d %d %d %d", bound_queue[bound_count], bound_status[bound_count],
+                    bound_min[bound_count], bound_max[bound_count]) != 4)
+          fail({"expect.txt: bad count bound ", line});
+        bound_count++;
       end else if (kind == "G") begin
         // A third number asks that every record of the group reports part of the total.
         // The two forms are read apart, because Verilator's $sscanf gives no count
@@ -1061,6 +1113,21 @@ module tb_top;
            ));
     if (start_next != start_count)
       fail($sformatf("%0d of %0d listed soft-bit read starts seen", start_next, start_count));
+    if (window_next != window_count)
+      fail($sformatf("%0d of %0d soft-bit read starts with a window seen", window_next,
+                     window_count));
+    for (int c = 0; c < bound_count; c++) begin
+      if (queue_status_count[bound_queue[c]][bound_status[c]] < bound_min[c] ||
+          queue_status_count[bound_queue[c]][bound_status[c]] > bound_max[c])
+        fail($sformatf(
+             "slot queue %0d: %0d records of status %0d, expected %0d to %0d",
+             bound_queue[c],
+             queue_status_count[bound_queue[c]][bound_status[c]],
+             bound_status[c],
+             bound_min[c],
+             bound_max[c]
+             ));
+    end
     if ((covers_required & 8) && cover_points.hits_expiry_before_start == 0)
       fail("no deadline expiry one cycle before a listed read start");
     if ((covers_required & 16) && cover_points.hits_expiry_at_start == 0)
@@ -1092,6 +1159,8 @@ module tb_top;
       fail("no PBCH record with INCOMPLETE set");
     if ((covers_required & 16384) && cover_points.hits_incomplete_dci == 0)
       fail("no DCI record with INCOMPLETE set");
+    if ((covers_required & 32768) && cover_points.list_switches_seen() != 12)
+      fail($sformatf("%0d of the 12 list size switches seen", cover_points.list_switches_seen()));
     $display("TEST PASSED");
     $finish;
   end

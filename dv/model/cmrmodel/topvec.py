@@ -13,7 +13,7 @@ import sys
 
 import numpy as np
 
-from . import channel, decoder, encode, records, scramble, slots
+from . import channel, construct, decoder, encode, records, scramble, slots
 
 ASAP = -2
 WAIT_CYCLES = 1 << 30
@@ -39,12 +39,15 @@ DECODE = DecodeCache()
 # Configuration writes
 
 
+LIST_CODE = {2: 1, 4: 2, 8: 3, 16: 4}
+
+
 def config_writes(config):
     """Shadow register writes of a scenario configuration, in address order."""
     writes = []
     if "cfg" in config:
         cfg = config["cfg"]
-        code = {2: 1, 4: 2, 8: 3}[cfg.get("list", 8)]
+        code = LIST_CODE[cfg.get("list", 8)]
         writes.append((slots.CFG, code | cfg.get("mu", 0) << 4 | cfg.get("et", 0) << 8))
     if "guard" in config:
         writes.append((slots.DEADLINE_GUARD, config["guard"]))
@@ -177,9 +180,15 @@ def dci_soft_bits(bank, spec, name):
         check_crc_against_py3gpp(payload, rnti, encoded["c"])
     if "invert" in spec:
         bits = inverted_bits(encoded, spec["invert"], e)
+    if spec.get("crc_flip"):
+        bits = crc_flipped_bits(encoded, e)
+        if "first_crc_list" in spec:
+            check_first_crc_kills(bank, spec, name, a, e, bits)
     plain = bits
     bits = scramble.scramble_bits(bits, bank.cinits[spec.get("seed", 0)])
-    if "snr" in spec:
+    if "pick" in spec:
+        soft = picked_noise(bank, spec, name, a, e, bits)
+    elif "snr" in spec:
         llr = channel.qpsk_awgn_llr(bits, spec["snr"], channel.rng(f"{name}/noise"))
         soft = channel.quantize(llr)
     else:
@@ -188,6 +197,66 @@ def dci_soft_bits(bank, spec, name):
         other = encode.encode_dci(payload, bank.rntis[spec["tie_rnti"]], e)["e_bits"]
         soft = np.where(plain == other, soft, 0)
     return soft, payload
+
+
+def crc_flipped_bits(encoded, e):
+    """Rate-matched bits of the DCI with its first CRC bit (row 0) inverted."""
+    code = encoded["code"]
+    c = np.array(encoded["c"], dtype=int, copy=True)
+    c[code["a"]] ^= 1
+    x = encode.polar_transform(encode.place(encode.interleave(c), code))
+    return encode.bit_select(encode.subblock_interleave(x), code["k"], e)
+
+
+def first_crc_node(code):
+    """Index of the first node of the walk that decides a CRC bit."""
+    for index, (kind, size_log, start, k0) in enumerate(code["nodes"]):
+        count = construct.node_bits(kind, size_log)
+        if any(code["pi"][k] >= code["a"] for k in range(k0, k0 + count)):
+            return index
+    raise ValueError("no CRC bit in the node list")
+
+
+def check_first_crc_kills(bank, spec, name, a, e, bits):
+    """The model must kill every path at the node of the first CRC bit, at the
+    list size "first_crc_list" with early termination on."""
+    seed = spec.get("seed", 0)
+    soft = channel.noiseless(scramble.scramble_bits(bits, bank.cinits[seed]),
+                             spec.get("amplitude", channel.CH_MAX))
+    job = {"a": a, "e": e, "c_init": bank.cinits[seed], "rnti_mask": 1 << spec.get("rnti", 0),
+           "list_size": spec["first_crc_list"], "et_en": 1}
+    trace = []
+    result = decoder.decode_job(soft, job, bank.rntis, trace)
+    alive = [entry["any_alive"] for entry in trace]
+    if 0 not in alive or alive.index(0) != first_crc_node(result["code"]):
+        raise ValueError(f"{name}: the paths do not all die at the first CRC bit")
+
+
+PICK_TRIES = 200
+
+
+def model_record(result):
+    payload = result["payload"]
+    return (result["status"], result["rnti_index"], result["metric"],
+            None if payload is None else tuple(int(bit) for bit in payload))
+
+
+def picked_noise(bank, spec, name, a, e, bits):
+    """Soft bits of the first noise realization at "snr" whose model record at list
+    size "pick" differs from the record at each list size of "differs_from", so
+    that a job decoded under another slot's list size shows in its record."""
+    rnti = spec.get("rnti", 0)
+    job = {"a": a, "e": e, "c_init": bank.cinits[spec.get("seed", 0)], "rnti_mask": 1 << rnti,
+           "et_en": 0}
+    for attempt in range(PICK_TRIES):
+        llr = channel.qpsk_awgn_llr(bits, spec["snr"], channel.rng(f"{name}/noise{attempt}"))
+        soft = channel.quantize(llr)
+        wanted = model_record(DECODE(soft, dict(job, list_size=spec["pick"]), bank.rntis))
+        if all(model_record(DECODE(soft, dict(job, list_size=other), bank.rntis)) != wanted
+               for other in spec["differs_from"]):
+            return soft
+    raise ValueError(f"{name}: no realization in {PICK_TRIES} decodes differently at list "
+                     f"size {spec['pick']} than at {spec['differs_from']}")
 
 
 def packet_soft_bits(bank, spec, name, sent=None, blocks=None):
@@ -376,8 +445,8 @@ def pbch_lines(sent, n_ids=()):
 
 def legalize(address, value):
     """A register value with its fields moved into their legal ranges."""
-    if address == slots.CFG and value & 0x3 == 0:
-        value |= 0x1
+    if address == slots.CFG and not slots.legal_value(address, value):
+        value = (value & ~0x7) | 0x1
     elif slots.DCI_SIZE0 <= address < slots.DCI_SIZE0 + 4 * slots.NUM_SIZE:
         size = value & 0xFF
         if size and not slots.A_MIN <= size <= slots.A_MAX:
@@ -400,6 +469,10 @@ def legalize(address, value):
 # Scenario expansion
 
 
+def windows_of(slot):
+    return getattr(slot, "windows", None)
+
+
 class Writer:
     def __init__(self, name, scenario):
         self.name = name
@@ -420,6 +493,7 @@ class Writer:
         self.blocks = []
         self.checked = []
         self.expiries = []
+        self.disagreements = []
 
     # control events
 
@@ -468,20 +542,67 @@ class Writer:
         # A slot with start cycles needs the strobe that loads its deadline timed from
         # its own strobe, or the expiry would not be known to the cycle.
         closing = latest if latest is not None and latest.seq == self.model.seq else None
+        timed = closing is not None and (closing.starts is not None or windows_of(closing))
         opened_at = self.model.open_cycle
         cycle = self.control("S", spec)
-        if closing is not None and closing.starts is not None and cycle - opened_at >= WAIT_CYCLES:
+        if timed and cycle - opened_at >= WAIT_CYCLES:
             raise ValueError(f"slot {closing.seq}: the next strobe waits, so its expiry is unknown")
         opened, _ = self.model.strobe(cycle, spec.get("busy"), spec.get("starts"))
         if opened and "starts" in spec:
             self.model.last_open.start_anchor = self.control_index
+        if opened and "start_windows" in spec:
+            self.open_windows(self.model.last_open, spec["start_windows"])
+        if opened and "retire_count" in spec:
+            self.model.last_open.retire_bounds = tuple(spec["retire_count"])
         if closing is not None and closing.starts is not None:
             self.expiries.append((self.control_index, closing.deadline_offset))
+        if closing is not None and windows_of(closing):
+            self.settle_windows(closing, cycle - opened_at)
+        if "retired" in spec:
+            retired = sorted(closing.deadline_jobs or []) if closing is not None else []
+            if retired != sorted(spec["retired"]):
+                # The test fails in the testbench, the other cases still run
+                self.disagreements.append(
+                    f"strobe {self.model.seq}: the model retires jobs {retired} of the slot "
+                    f"before, the scenario states {sorted(spec['retired'])}")
+                print(f"{self.name}: {self.disagreements[-1]}")
         if "expect" in spec and spec["expect"] != ("open" if opened else "drop"):
             raise ValueError(f"strobe {self.model.seq} would be "
                              f"{'opened' if opened else 'dropped'}")
         self.release_held()
         self.flush_continuations()
+
+    def open_windows(self, slot, windows):
+        """Cycles after its strobe within which each job of the slot begins to read
+        its soft bits. They are bounds that the scenario derives, with a margin,
+        from the cycle counts of the decoding specification, and the testbench
+        checks every read start of the slot against them."""
+        if len(windows) != len(slot.jobs):
+            raise ValueError(f"slot {slot.seq}: {len(windows)} start windows for "
+                             f"{len(slot.jobs)} jobs")
+        slot.windows = [tuple(window) for window in windows]
+        slot.window_anchor = self.control_index
+
+    def settle_windows(self, slot, since_open):
+        """With start windows, the deadline loaded for the slot retires an exact set of
+        jobs: those whose window lies at or past the expiry. A window across the
+        expiry leaves the outcome to the design's speed, which the scenario must
+        avoid."""
+        expiry = since_open + slot.deadline_offset
+        retired = set()
+        for job, (low, high) in zip(slot.jobs, slot.windows):
+            if low >= expiry:
+                retired.add(job.index)
+            elif high >= expiry:
+                raise ValueError(f"slot {slot.seq}: job {job.index} starts {low} to {high} "
+                                 f"cycles after its strobe, across the expiry at {expiry}")
+            elif retired:
+                raise ValueError(f"slot {slot.seq}: job {job.index} starts before the expiry "
+                                 "but after a retired job")
+        slot.deadline_jobs = retired
+        slot.deadline_all = False
+        if slot.flexible == "deadline":
+            slot.flexible = ""
 
     def reset(self, spec):
         self.control("X", spec)
@@ -525,10 +646,14 @@ class Writer:
     def apb_event(self, event):
         op = event["apb"]
         if op == "config":
-            for address, value in config_writes(event["config"]):
-                self.apb_write(event, address, value, expect=0)
+            writes = config_writes(event["config"])
             if event.get("commit", True):
-                self.apb_write(event, slots.CTRL, slots.CTRL_COMMIT, expect=0)
+                writes.append((slots.CTRL, slots.CTRL_COMMIT))
+            at = self.at(event)
+            for index, (address, value) in enumerate(writes):
+                # A timed configuration is written back to back from its cycle on
+                timed = {"at": at + 2 * index} if at >= 0 else event
+                self.apb_write(timed, address, value, expect=0)
         elif op in ("commit", "cancel", "abort"):
             value = {"commit": slots.CTRL_COMMIT, "cancel": slots.CTRL_CANCEL,
                      "abort": slots.CTRL_ABORT}[op]
@@ -633,6 +758,9 @@ class Writer:
 
         # illegal field values leave the register as it was
         illegal = [(slots.CFG, 0x130), (slots.CFG, 0)]
+        list_edges = [(slots.CFG, value) for value in (0x134, 0x135, 0x136, 0x137)]
+        illegal += [(address, value) for address, value in list_edges
+                    if not slots.legal_value(address, value)]
         illegal += [(slots.DCI_SIZE0 + 4 * i, size) for i, size in
                     enumerate((1, 11, 141, 255))]
         illegal += [(slots.DESC0 + 4 * i, slots.desc_word(al_code=code)) for i, code in
@@ -648,11 +776,15 @@ class Writer:
             self.apb_read(asap, address, model.shadow.image[address])
 
         # legal edge values
-        for address, value in [(slots.DCI_SIZE0, 12), (slots.DCI_SIZE0 + 4, 140),
-                               (slots.DESC0 + 4 * 5, slots.desc_word(cce=95, al_code=4)),
-                               (slots.CFG, 0x131), (slots.CFG, 0x3),
-                               (slots.PBCH_CFG, slots.pbch_cfg_word(1007, 2)),
-                               (slots.PBCH_DESC0 + 4, slots.pbch_desc_word(0, 88, 7))]:
+        legal_lists = [(address, value) for address, value in list_edges
+                       if slots.legal_value(address, value)
+                       and value & slots.BANK_FIELDS[address] == value]
+        edges = ([(slots.DCI_SIZE0, 12), (slots.DCI_SIZE0 + 4, 140),
+                  (slots.DESC0 + 4 * 5, slots.desc_word(cce=95, al_code=4))]
+                 + legal_lists + [(slots.CFG, 0x131), (slots.CFG, 0x3),
+                                  (slots.PBCH_CFG, slots.pbch_cfg_word(1007, 2)),
+                                  (slots.PBCH_DESC0 + 4, slots.pbch_desc_word(0, 88, 7))])
+        for address, value in edges:
             self.apb_write(asap, address, value, expect=0)
             self.apb_read(asap, address, value)
 
@@ -858,6 +990,7 @@ class Writer:
         for qid, slot in enumerate(self.model.queues):
             out = self.model.slot_records(slot)
             lines.append(f"Q {qid} {slot.epoch} {len(out)}")
+            bounds = getattr(slot, "retire_bounds", None)
             for record in out:
                 flags = (int(record.optional) | int(record.job) << 1 | int(record.summary) << 2)
                 alt = record.alt or []
@@ -869,6 +1002,8 @@ class Writer:
                 for beat in alt + alt2:
                     mask = records.WORD_MASK
                     lines.append(f"{beat:016x} {mask:016x}")
+            if bounds is not None:
+                lines.append(f"C {qid} {records.DEADLINE} {bounds[0]} {bounds[1]}")
             if slot.group >= 0:
                 groups[slot.group] = groups.get(slot.group, 0) + slot.beats
             entry = slot.overrun or {}
@@ -901,6 +1036,16 @@ class Writer:
                     lines.append(f"S {slot.start_anchor} {start}")
             lines += [f"D {slot.start_anchor} {start}" for start in slot.starts]
         lines += [f"X {anchor} {offset}" for anchor, offset in self.expiries]
+        for slot in self.model.queues:
+            if not windows_of(slot):
+                continue
+            if slot.flexible or slot.aborted or slot.lost or slot.deadline_all:
+                raise ValueError(f"slot {slot.seq}: start windows are given, but its records "
+                                 "are not exact")
+            retired = slot.deadline_jobs or set()
+            lines += [f"W {slot.window_anchor} {low} {high}"
+                      for job, (low, high) in zip(slot.jobs, slot.windows)
+                      if job.index not in retired]
         return lines
 
     def write(self, folder):
@@ -915,6 +1060,8 @@ class Writer:
         ]
         if "covers" in scenario:
             params.append(f"covers {scenario['covers']}")
+        if self.disagreements:
+            params.append(f"disagreements {len(self.disagreements)}")
         files = {"params.txt": params, "ctrl.txt": self.ctrl, "apb.txt": self.apb,
                  "sb.txt": self.stream, "sink.txt": self.sink, "expect.txt": self.expected(),
                  "dci.txt": dci_lines(self.sent), "starts.txt": self.start_lines(),
