@@ -419,6 +419,8 @@ module cmr_tb_invariants (
       if (kind == "Q") begin
         if ($sscanf(line, "Q %d %d %d", q, epoch_of_queue, count) != 3)
           fail({"expect.txt: cannot parse ", line});
+      end else if (kind == "C") begin
+        continue;
       end else if (kind == "R") begin
         if ($sscanf(line, "R %d %d %d %d %d", flags, group, beats, alt, alt2) != 5)
           fail({"expect.txt: cannot parse ", line});
@@ -827,18 +829,25 @@ module cmr_tb_invariants (
     check_against_sent(slot, payload, size, rnti, job);
   endfunction
 
-  // A job can only be retired by the deadline once its slot is past it
+  // A job can only be retired by the deadline once its slot is past it. The slot
+  // time comes from the bank after the strobe that loads the deadline and the
+  // guard from the slot's own snapshot, and where the history leaves either
+  // open the earliest expiry is taken.
   function automatic void check_deadline(input int slot);
     longint unsigned earliest;
     longint unsigned expiry;
     longint value;
+    logic [15:0] guard;
     if (slot + 1 >= strobe_count)
       fail($sformatf("DEADLINE record of slot %0d before the strobe that loads its deadline", slot
            ));
+    replay(slot, 1);
+    guard = '0;
+    for (int i = 0; i < found_count; i++) if (found[i].guard > guard) guard = found[i].guard;
     replay(slot + 1, 0);
     earliest = 0;
     for (int i = 0; i < found_count; i++) begin
-      value  = longint'(found[i].cycles_per_ms >> found[i].cfg[5:4]) - longint'(found[i].guard);
+      value  = longint'(found[i].cycles_per_ms >> found[i].cfg[5:4]) - longint'(guard);
       expiry = strobe_cycle[slot+1] + 2 + (value < 1 ? 0 : value);
       if (i == 0 || expiry < earliest) earliest = expiry;
     end
