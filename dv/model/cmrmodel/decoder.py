@@ -212,8 +212,8 @@ def decode(channel, code, rnti_mask, rntis, list_size=8, et_en=0, trace=None):
     """
     if list_size not in LIST_SIZES:
         raise ValueError("list size must be 2, 4, 8 or 16")
-    if list_size > min(sorter.LMAX, tracker.LMAX):
-        raise RuntimeError(f"the sorter and tracker models hold fewer than {list_size} path slots")
+    if list_size > tracker.LMAX:
+        raise RuntimeError(f"the tracker model holds fewer than {list_size} path slots")
     state = new_state(channel, code, rnti_mask, list_size)
     nodes_run = 0
     for node in code["nodes"]:
