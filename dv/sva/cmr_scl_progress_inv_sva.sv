@@ -22,12 +22,14 @@ module cmr_scl_progress_inv_sva
     input logic  [           3:0] i_parent,
     input logic  [           4:0] i_beat,
     input logic                   i_gap,
+    input logic                   i_half,
     input node_t                  i_node_r,
     input logic  [NODE_IDX_W-1:0] i_nodes_left,
     input logic  [           1:0] i_fetch_age,
 
     // Beat pipeline
     input logic i_step_valid,
+    input logic i_step_half,
     input logic i_step_capture,
     input logic i_step_last,
     input logic i_capture,
@@ -142,16 +144,17 @@ module cmr_scl_progress_inv_sva
                    (i_parent > i_node_r.size_log) && (i_parent <= 4'(i_job_r.n_log)) &&
                    (AGE_W'(i_beat) < step_cycles(
       i_parent
-  )) && (!i_gap || ((i_beat == '0) && (i_parent == 4'd4))) && (track.age + walk_left(
-      i_parent, i_beat, i_gap, i_node_r
-  ) == walk_cycles(
-      i_node_r, i_job_r.n_log
+  )) && (!i_gap || ((i_beat == '0) && (i_parent == 4'd4) && !i_half)) &&
+                   (!i_half || (i_job_r.list_code == LIST_16)) && (track.age + walk_left_list(
+      i_parent, i_beat, i_gap, i_half, i_node_r, i_job_r.list_code
+  ) == walk_cycles_list(
+      i_node_r, i_job_r.n_log, i_job_r.list_code
   )));
   a_walk_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (track.phase == P_NODE) && (i_state == S_NODE) |->
-                   (track.age >= walk_cycles(
-      i_node_r, i_job_r.n_log
+                   (track.age >= walk_cycles_list(
+      i_node_r, i_job_r.n_log, i_job_r.list_code
   )));
 
   // The node pipeline, quiet between nodes
@@ -176,7 +179,8 @@ module cmr_scl_progress_inv_sva
   )) && (i_last_round == ((i_round + 1'b1) == i_rounds)));
   a_node_capture :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase == P_NODE) |->
-                   ((i_step_valid && i_step_capture && i_step_last) == (after_walk == 0)) &&
+                   ((i_step_valid && i_step_capture && i_step_last &&
+                     (i_step_half == (i_job_r.list_code == LIST_16))) == (after_walk == 0)) &&
                    ((i_capture && i_capture_last) == (after_walk == 1)));
   a_node_flip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase == P_NODE) && flip_node |->
@@ -266,10 +270,12 @@ bind cmr_scl_core cmr_scl_progress_inv_sva u_progress_inv_sva (
     .i_parent               (u_ctrl.parent_r),
     .i_beat                 (u_ctrl.beat_r),
     .i_gap                  (u_ctrl.gap_r),
+    .i_half                 (u_ctrl.half_r),
     .i_node_r               (u_ctrl.node_r),
     .i_nodes_left           (u_ctrl.nodes_left_r),
     .i_fetch_age            (u_ctrl.fetch_age_r),
     .i_step_valid           (step_b_r.valid),
+    .i_step_half            (step_b_r.half),
     .i_step_capture         (step_b_r.capture),
     .i_step_last            (step_b_r.last),
     .i_capture              (capture_r),

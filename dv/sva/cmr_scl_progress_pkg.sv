@@ -104,6 +104,53 @@ package cmr_scl_progress_pkg;
     return (nbits <= 6'd8) ? AGE_W'(1) : AGE_W'((7'(nbits) + 7'd7) >> 3);
   endfunction
 
+  // The same walks at any list size. At L = 16 every beat is issued twice, half
+  // 0 and then half 1, so a step of b beats takes 2b cycles, and the bubble
+  // after a two-beat step stays one cycle.
+  function automatic logic [AGE_W-1:0] beat_cycles(list_code_e list_code);
+    return (list_code == LIST_16) ? AGE_W'(2) : AGE_W'(1);
+  endfunction
+
+  function automatic logic [AGE_W-1:0] walk_cycles_list(node_t node, n_log_t n_log,
+                                                        list_code_e list_code);
+    int unsigned top;
+    logic [AGE_W-1:0] total;
+    top = n_log;
+    for (int t = NLOG_MAX - 1; t >= 0; t--) begin
+      if (node.start[t]) top = t + 1;
+    end
+    total = '0;
+    for (int stage = 1; stage <= NLOG_MAX; stage++) begin
+      if ((stage <= top) && (stage > node.size_log)) begin
+        total = total + beat_cycles(list_code) * step_cycles(stage);
+        if ((step_cycles(stage) == AGE_W'(2)) && (stage - 1 > node.size_log)) begin
+          total = total + 1'b1;
+        end
+      end
+    end
+    return total;
+  endfunction
+
+  // Walk cycles still to come. With half set, half 0 of the current beat has
+  // been issued and its half 1 comes next.
+  function automatic logic [AGE_W-1:0] walk_left_list(logic [3:0] parent, logic [4:0] beat,
+                                                      logic gap, logic half, node_t node,
+                                                      list_code_e list_code);
+    logic [AGE_W-1:0] total;
+    total = AGE_W'(gap) + beat_cycles(list_code) * (step_cycles(parent) - AGE_W'(beat)) -
+        AGE_W'(half);
+    if ((step_cycles(parent) == AGE_W'(2)) && (parent - 1 > node.size_log)) total = total + 1'b1;
+    for (int stage = 1; stage <= NLOG_MAX; stage++) begin
+      if ((stage < parent) && (stage > node.size_log)) begin
+        total = total + beat_cycles(list_code) * step_cycles(stage);
+        if ((step_cycles(stage) == AGE_W'(2)) && (stage - 1 > node.size_log)) begin
+          total = total + 1'b1;
+        end
+      end
+    end
+    return total;
+  endfunction
+
   // Sorter rounds of a node
   function automatic logic [AGE_W-1:0] node_rounds(node_t node, list_code_e list_code);
     int unsigned size;
@@ -124,9 +171,10 @@ package cmr_scl_progress_pkg;
   function automatic logic [AGE_W-1:0] node_period(node_t node, n_log_t n_log,
                                                    list_code_e list_code);
     if ((node.kind == NODE_R1) || (node.kind == NODE_SPC)) begin
-      return walk_cycles(node, n_log) + AGE_W'(4) + AGE_W'(2) * node_rounds(node, list_code);
+      return walk_cycles_list(node, n_log, list_code) + AGE_W'(4) +
+          AGE_W'(2) * node_rounds(node, list_code);
     end
-    return walk_cycles(node, n_log) + AGE_W'(5);
+    return walk_cycles_list(node, n_log, list_code) + AGE_W'(5);
   endfunction
 
   // Tracker chunks of eight information bits for the node's event

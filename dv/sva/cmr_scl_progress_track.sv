@@ -145,7 +145,8 @@ module cmr_scl_progress_track
     o_track.check_prev = since_prev == AGE_W'(6) + event_chunks_prev_r;
   end
 
-  assign o_after_walk = int'(age_r) - int'(walk_cycles(i_node_r, i_job_r.n_log));
+  assign o_after_walk = int'(age_r) - int'(walk_cycles_list(i_node_r, i_job_r.n_log,
+                                                           i_job_r.list_code));
   assign o_job_age = job_age_r;
   assign o_job_budget = job_budget_r;
 
