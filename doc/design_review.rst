@@ -230,3 +230,82 @@ design work. Its rows continue the numbering of the first review.
        PDCCH pairs and never a PBCH job.
      - sched: pbch_expand (list final at 99 cycles after the strobe); top:
        pbch_full_list (order, skips, expansion time); perf: pbch_latency (a CSS DCI's latency with four PBCH jobs in the slot)
+
+List size 16
+------------
+
+The plan for list size 16 was reviewed in the same way by one reviewer working
+concrete cases through it. Its recount of the L = 16 budgets (about 700 cycles
+for (512, 64), 1,080 for (512, 164) and 28,000 for a slot of 40 jobs at A = 40)
+held against the targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 18
+     - Slot k runs at L = 16 and reaches its deadline with two jobs started.
+       At strobe k+1 firmware commits L = 8 with the L = 8 guard, and slot k's
+       deadline is loaded with the new guard, so its L = 16 jobs finish about
+       1,200 cycles after strobe k+2, which finds the context busy and drops
+       slot k+2. The switch from 8 to 16 retires jobs that would have finished.
+     - high
+     - Slot k's deadline uses the DEADLINE_GUARD of slot k's own snapshot, with
+       CYCLES_PER_MS and MU of the bank in force from strobe k+1.
+     - top: deadline_guard_down, deadline_guard_up (no overrun, every record
+       checked); sched: deadline_switch_16_to_8, deadline_switch_8_to_16 and
+       their late forms
+   * - 19
+     - One 8-LLR word per bank and address makes an L = 8 f step at stage 8
+       read two words of the same bank per beat, about 32 cycles instead of
+       17, which breaks the identical L = 8 cycle counts and the latency
+       target.
+     - high
+     - Release 1.1's two RAMs (lower and upper half of each stage vector) keep
+       their organization and gain a second tile set for slots 8 to 15. At
+       L = 16 a beat is read once and the held read data serves the second
+       half.
+     - scl: cycle_rule (core cycles at L of 8 or less equal to release 1.1's
+       recorded counts on the same jobs) and budget
+   * - 20
+     - Every sort fed from the PEs waits one cycle for the second half's
+       candidates, which the plan did not count.
+     - low
+     - The cycle rule counts one extra cycle for every beat at L = 16, the
+       beat that feeds a sort included, and two cycles for every extra round.
+     - scl: cycle_rule (cycles at L = 16 against the model's count from the
+       node list)
+   * - 21
+     - The 32-to-16 sorter's second stage with a 31-input count, compaction
+       and a 12-bit subtract in series takes about 2.45 to 2.7 ns against
+       2.5 ns.
+     - medium
+     - The best candidate is the row of the compare matrix that wins all its
+       comparisons, and its metric is subtracted in parallel with the rank
+       count, before compaction.
+     - synthesis of the sorter (doc/synthesis.rst), sorter proof
+       sorter_select at L = 16, sorter: directed_l16, ties_l16, random_l16,
+       sparse_l16
+   * - 22
+     - The rule "move partial sums behind pointers if the copy more than
+       doubles per slot" cannot decide, because the copy grows 1.9 to 2.1
+       times, while each parent select fans out to about 675 multiplexers
+       inside the two-cycle decision loop.
+     - medium
+     - Decided on the cells of the copy logic (at most 100,000) and the slack
+       of the path from the sorter through the select fan-out into the flops
+       at 2.5 ns.
+     - synthesis of the SCL core at L = 16 (doc/synthesis.rst)
+   * - 23
+     - Numerology 3, 36 PDCCH jobs of A = 140 and four PBCH jobs at L = 16:
+       PBCH jobs come last and, at the core budget, are retired at the
+       deadline slot after slot.
+     - low
+     - PBCH jobs stay last. The interface specification states the load under
+       which all four PBCH jobs still finish at each list size.
+     - top: heavy_l16 (retirement order and records against the model)
