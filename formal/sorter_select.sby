@@ -1,20 +1,27 @@
+# Path sorter selection at 16 slots and 32 candidates, every list code free.
+# The metrics are narrowed to 3 bits, the penalties to 5 and the sums to 6
+# (the sorter's METRIC_W, PENALTY_W and SUM_W), so that saturation is reached
+# with small values. The stage tasks are checked in every state (k-induction,
+# depth 1), the pipeline task with both stages assumed (k-induction, depth 2).
 [tasks]
-list2
-list4
-list8
+stage1
+stage2
+pipeline
 
 [options]
 mode prove
-depth 3
+stage1: depth 1
+stage2: depth 1
+pipeline: depth 2
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-list2: read_slang -D SYNTHESIS cmr_pkg.sv cmr_path_sorter.sv sorter_select.sv --top cmr_sorter_formal -G LIST=2
-list4: read_slang -D SYNTHESIS cmr_pkg.sv cmr_path_sorter.sv sorter_select.sv --top cmr_sorter_formal -G LIST=4
-list8: read_slang -D SYNTHESIS cmr_pkg.sv cmr_path_sorter.sv sorter_select.sv --top cmr_sorter_formal -G LIST=8
-prep -top cmr_sorter_formal
+stage1: read_slang -D SYNTHESIS -D SORTER_CHECK_STAGE1 cmr_pkg.sv cmr_path_sorter.sv sorter_select.sv --top cmr_sorter_formal -G METRIC_W=3 -G PENALTY_W=5 -G SUM_W=6
+stage2: read_slang -D SYNTHESIS -D SORTER_CHECK_STAGE2 cmr_pkg.sv cmr_path_sorter.sv sorter_select.sv --top cmr_sorter_formal -G METRIC_W=3 -G PENALTY_W=5 -G SUM_W=6
+pipeline: read_slang -D SYNTHESIS -D SORTER_CHECK_PIPELINE cmr_pkg.sv cmr_path_sorter.sv sorter_select.sv --top cmr_sorter_formal -G METRIC_W=3 -G PENALTY_W=5 -G SUM_W=6
+prep -flatten -top cmr_sorter_formal
 
 [files]
 rtl/common/cmr_pkg.sv
