@@ -413,4 +413,41 @@ module cmr_fv_result
   f_code_release :
   assert property (@(posedge i_clk) !i_rst_n || !cc_release || (decode_owed_r != '0));
 
+  // Path pick: exactly one occupied, live slot is taken when there is one, and
+  // no live slot has a smaller metric, or the same metric and a lower index
+  logic [LMAX-1:0] pick_live;
+  logic [LMAX-1:0] pick_win;
+  logic [LMAX-1:0] pick_best;
+  logic [LMAX-1:0] pick_fields;
+
+  assign pick_live = i_core_occupied & i_core_alive;
+  assign pick_win  = u_result.u_extract.win;
+
+  always_comb begin
+    for (int w = 0; w < LMAX; w++) begin
+      pick_best[w] = pick_live[w];
+      for (int t = 0; t < LMAX; t++) begin
+        if (pick_live[t] && ((i_core_metric[t] < i_core_metric[w]) ||
+                             ((i_core_metric[t] == i_core_metric[w]) && (t < w)))) begin
+          pick_best[w] = 1'b0;
+        end
+      end
+      pick_fields[w] = (u_result.u_extract.win_metric == i_core_metric[w]) &&
+          (u_result.u_extract.win_mask == i_core_mask[w]) &&
+          (u_result.u_extract.win_info == i_core_info[w]);
+    end
+  end
+
+  f_pick_one :
+  assert property (@(posedge i_clk) !core_take || ((pick_win & (pick_win - 1'b1)) == '0));
+
+  f_pick_found :
+  assert property (@(posedge i_clk) !core_take || ((pick_win != '0) == (pick_live != '0)));
+
+  f_pick_best :
+  assert property (@(posedge i_clk) !core_take || ((pick_win & ~pick_best) == '0));
+
+  f_pick_fields :
+  assert property (@(posedge i_clk) !core_take || ((pick_win & ~pick_fields) == '0));
+
 endmodule
