@@ -24,6 +24,7 @@ module cmr_fv_sched
     input logic [NUM_SEED-1:0] i_cinit,
     input logic [3:0] i_cycles_per_ms,
     input logic [1:0] i_guard,
+    input logic [2:0] i_list_code,
     input logic [NUM_PBCH-1:0] i_pbch_valid,
     input logic [1:0] i_pbch_nid,
 
@@ -92,7 +93,7 @@ module cmr_fv_sched
     for (int s = 0; s < NUM_SEED; s++) begin
       bank_any.cinit[s] = CINIT_W'(i_cinit[s]);
     end
-    bank_any.glob.list_code = LIST_8;
+    bank_any.glob.list_code = list_code_e'(i_list_code);
     bank_any.glob.cycles_per_ms = CPMS_W'(i_cycles_per_ms);
     bank_any.glob.deadline_guard = GUARD_W'(i_guard);
     for (int i = 0; i < NUM_PBCH; i++) begin
@@ -207,6 +208,7 @@ module cmr_fv_sched
   logic [1:0] open_r;
   logic [1:0] live_r;
   logic [1:0][1:0] gen_of_r;
+  list_code_e [1:0] list_of_r;
   logic [1:0] aborted_r;
   logic [1:0] dropped_r;
   logic [1:0] closed_r;
@@ -325,6 +327,7 @@ module cmr_fv_sched
         open_r[open_ctx] <= 1'b1;
         live_r[open_ctx] <= 1'b0;
         gen_of_r[open_ctx] <= gen_count_r + 2'(apply);
+        list_of_r[open_ctx] <= apply ? bank_any.glob.list_code : bank_r.glob.list_code;
         aborted_r[open_ctx] <= 1'b0;
         dropped_r[open_ctx] <= 1'b0;
         closed_r[open_ctx] <= 1'b0;
@@ -545,6 +548,25 @@ module cmr_fv_sched
   f_cc_held :
   assert property (@(posedge i_clk) !i_rst_n || (cc_held_r <= 3'd2));
 
+  // Every token of a slot carries the list size of the bank that the slot
+  // opened with. The two token properties run only in the bounded task, because
+  // the unbounded one did not end within 20 minutes with them.
+  f_snapshot_list_0 :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !live_r[0] || (ctx_cfg[0].glob.list_code == list_of_r[0]));
+
+  f_snapshot_list_1 :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !live_r[1] || (ctx_cfg[1].glob.list_code == list_of_r[1]));
+
+  f_prep_list :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !prep_start || (prep_job.list_code == list_of_r[prep_job.ctx]));
+
+  f_core_list :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !core_start || (core_job.list_code == list_of_r[core_job.ctx]));
+
   // Deadline: a job prepared in cycle t reads its soft bits from t + 1, which
   // must be before the expiry, and DEADLINE retirements come only after it
   f_prep_deadline :
@@ -554,5 +576,21 @@ module cmr_fv_sched
   assert property (@(posedge i_clk)
     !push_job || (pushed.kind != CLOSE_RETIRE) || (pushed.status != ST_DEADLINE) ||
     dl_expired[pushed.job.ctx]);
+
+  // The slot is past its deadline exactly from the cycle that the rule gives,
+  // with the guard of its own snapshot and the slot time after the next strobe
+  f_deadline_exact :
+  assert property (@(posedge i_clk) !i_rst_n || (u_sched.u_slots.o_expired == dl_expired));
+
+  // Lemmas for the induction: the counters of both contexts agree
+  for (genvar c = 0; c < 2; c++) begin : g_deadline
+    f_deadline_armed :
+    assert property (@(posedge i_clk)
+      !i_rst_n || (u_sched.u_slots.dl_armed_r[c] == u_deadline.armed_r[c]));
+
+    f_deadline_count :
+    assert property (@(posedge i_clk)
+      !i_rst_n || (u_sched.u_slots.dl_cnt_r[c] == CPMS_W'(u_deadline.left_r[c])));
+  end
 
 endmodule
