@@ -4,7 +4,9 @@
 // each one to get its rank and places rank r in survivor slot r. In parallel with the
 // count it takes the best candidate straight from the compare matrix and subtracts
 // its metric from every candidate, so that stored metrics stay within 12 bits. Each slot
-// also brings a tag, which its survivors carry out beside their candidate index.
+// also brings a tag, which its survivors carry out beside their candidate index,
+// and survivor r's candidate also leaves as a one-hot word, the compaction's own
+// select, so that the next round can pick the survivor's penalty without a decode.
 module cmr_path_sorter
   import cmr_pkg::*;
 #(
@@ -27,6 +29,7 @@ module cmr_path_sorter
     output logic       [  LMAX-1:0][   CAND_W-1:0] o_surv_cand,
     output logic       [  LMAX-1:0][ METRIC_W-1:0] o_surv_metric,
     output logic       [  LMAX-1:0][   SLOT_W-1:0] o_surv_tag,
+    output logic       [  LMAX-1:0][ 2*LMAX-1:0] o_surv_take,
     output logic       [ SUM_W-1:0]                o_best_metric
 );
 
@@ -103,6 +106,7 @@ module cmr_path_sorter
   logic [LMAX-1:0][CAND_W-1:0] surv_cand_r;
   logic [LMAX-1:0][METRIC_W-1:0] surv_metric_r;
   logic [LMAX-1:0][SLOT_W-1:0] surv_tag_r;
+  logic [LMAX-1:0][NUM_CAND-1:0] surv_take_r;
   cmet_t best_r;
 
   // Slots inside the list size
@@ -236,6 +240,7 @@ module cmr_path_sorter
       surv_cand_r <= surv_cand_nxt;
       surv_metric_r <= surv_metric_nxt;
       surv_tag_r <= surv_tag_nxt;
+      surv_take_r <= take;
       best_r <= best;
     end
   end
@@ -245,6 +250,7 @@ module cmr_path_sorter
   assign o_surv_cand = surv_cand_r;
   assign o_surv_metric = surv_metric_r;
   assign o_surv_tag = surv_tag_r;
+  assign o_surv_take = surv_take_r;
   assign o_best_metric = best_r;
 
   // Parameter check: sums must be exact

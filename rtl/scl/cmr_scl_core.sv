@@ -97,6 +97,7 @@ module cmr_scl_core
   logic [LMAX-1:0][CAND_W-1:0] surv_cand;
   logic [LMAX-1:0][PM_W-1:0] surv_metric;
   slot_map_t surv_origin;
+  logic [LMAX-1:0][2*LMAX-1:0] surv_take;
   logic [CMET_W-1:0] best_metric;
 
   // Tracker
@@ -256,6 +257,7 @@ module cmr_scl_core
       .i_surv_cand    (surv_cand),
       .i_surv_metric  (surv_metric),
       .i_surv_origin  (surv_origin),
+      .i_surv_take    (surv_take),
       .o_done         (node_done),
       .o_origin       (node_origin),
       .o_beta         (node_beta),
@@ -277,6 +279,7 @@ module cmr_scl_core
       .o_surv_cand  (surv_cand),
       .o_surv_metric(surv_metric),
       .o_surv_tag   (surv_origin),
+      .o_surv_take  (surv_take),
       .o_best_metric(best_metric)
   );
 

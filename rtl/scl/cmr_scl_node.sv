@@ -41,6 +41,7 @@ module cmr_scl_node
     input  logic      [  LMAX-1:0][CAND_W-1:0] i_surv_cand,
     input  logic      [  LMAX-1:0][  PM_W-1:0] i_surv_metric,
     input  slot_map_t                          i_surv_origin,
+    input  logic      [  LMAX-1:0][2*LMAX-1:0] i_surv_take,
 
     // Node end
     output logic       o_done,
@@ -370,6 +371,19 @@ module cmr_scl_node
     end
   end
 
+  // Next-round penalty of each survivor. The sorter's one-hot select picks it,
+  // because decoding the candidate index here put a 16-way fan-out on the
+  // round loop from the sorter's output back into its compare matrix.
+  logic [LMAX-1:0][PEN_W-1:0] take_pen;
+  always_comb begin
+    for (int r = 0; r < LMAX; r++) begin
+      take_pen[r] = '0;
+      for (int c = 0; c < 2 * LMAX; c++) begin
+        if (i_surv_take[r][c]) take_pen[r] = take_pen[r] | next_pen_r[c/2][c%2];
+      end
+    end
+  end
+
   // Round issue. The sorter carries each slot's origin to its survivors, so
   // that the origin of a new slot never waits for a lookup by parent index.
   always_comb begin
@@ -403,7 +417,7 @@ module cmr_scl_node
         o_sort_occupied[r] = i_surv_valid[r];
         o_cand_valid[2*r] = i_surv_valid[r];
         o_cand_valid[2*r+1] = i_surv_valid[r];
-        if (i_surv_valid[r]) o_penalty[2*r+1] = next_pen_r[parent[r]][choice[r]];
+        if (i_surv_valid[r]) o_penalty[2*r+1] = take_pen[r];
       end
     end
   end
@@ -494,6 +508,17 @@ module cmr_scl_node
     end
   end
 
+  // One-hot select of each survivor against its candidate index
+  logic chk_take_ok;
+  always_comb begin
+    chk_take_ok = 1'b1;
+    for (int r = 0; r < LMAX; r++) begin
+      if (i_surv_take[r] != (i_surv_valid[r] ? ((2 * LMAX)'(1) << i_surv_cand[r]) : '0)) begin
+        chk_take_ok = 1'b0;
+      end
+    end
+  end
+
   a_rounds_two_cycles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_sort_valid |=> !o_sort_valid);
@@ -505,6 +530,9 @@ module cmr_scl_node
   a_survivor_origin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (busy_r && i_surv_ready) |-> chk_origin_ok);
+  a_survivor_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (busy_r && i_surv_ready) |-> chk_take_ok);
   a_rounds_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       busy_r |-> (rounds_r != '0) && (32'(rounds_r) < ROUND_MAX));
