@@ -1,0 +1,1 @@
+-f dv/perf/tb.f
