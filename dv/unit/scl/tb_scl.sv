@@ -434,20 +434,30 @@ module tb_scl;
         $display("BUDGET test=%s case=%0d K=%0d L=%0d pbch=%0d cycles=%0d budget=%0d", test_name,
                  index, c.k, list_size(list_code_e'(c.list_code)), c.pbch, r.cycles, c.budget);
         if (r.cycles > CYC_W'(c.budget))
-          fail($sformatf(
-               "%s case %0d: %0d cycles, budget %0d", test_name, index, r.cycles, c.budget));
+          fail($sformatf("%s case %0d: %0d cycles, budget %0d", test_name, index, r.cycles, c.budget
+               ));
       end
       if (c.ref_cycles >= 0 && int'(r.cycles) != c.ref_cycles)
         fail($sformatf(
-             "%s case %0d: %0d cycles, release 1.1 took %0d", test_name, index, r.cycles,
-             c.ref_cycles));
+             "%s case %0d: %0d cycles, release 1.1 took %0d",
+             test_name,
+             index,
+             r.cycles,
+             c.ref_cycles
+             ));
       if (c.pair >= 0) begin
         $display("RULE test=%s case=%0d base=%0d cycles=%0d base_cycles=%0d expected_extra=%0d",
                  test_name, index, c.pair, r.cycles, case_cycles[c.pair], c.delta);
         if (c.pair >= index || int'(r.cycles) != case_cycles[c.pair] + c.delta)
           fail($sformatf(
                "%s case %0d: %0d cycles, case %0d took %0d and the cycle rule adds %0d",
-               test_name, index, r.cycles, c.pair, case_cycles[c.pair], c.delta));
+               test_name,
+               index,
+               r.cycles,
+               c.pair,
+               case_cycles[c.pair],
+               c.delta
+               ));
       end
 
       // The same job again, aborted at each cycle of a window before its end
