@@ -1,8 +1,8 @@
 # Path sorter selection at 16 slots and 32 candidates, every list code free.
 # The metrics are narrowed to 3 bits, the penalties to 5 and the sums to 6
 # (the sorter's METRIC_W, PENALTY_W and SUM_W), so that saturation is reached
-# with small values. The stage tasks are checked in every state (k-induction,
-# depth 1), the pipeline task with both stages assumed (k-induction, depth 2).
+# with small values. Every task is a k-induction of depth 2. The stage tasks
+# hold in every state, and the pipeline task assumes both of them.
 [tasks]
 stage1
 stage2
@@ -10,9 +10,7 @@ pipeline
 
 [options]
 mode prove
-stage1: depth 1
-stage2: depth 1
-pipeline: depth 2
+depth 2
 
 [engines]
 smtbmc bitwuzla
