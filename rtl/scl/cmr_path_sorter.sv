@@ -347,6 +347,13 @@ module cmr_path_sorter
   a_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> chk_tag_ok);
 
+  // One best candidate from the compare matrix, and one when any competes
+  a_best_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> $onehot0(is_best));
+  a_best_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s1_valid_r && (s1_compete_r != '0) |-> (is_best != '0));
+
   // Normalization
   a_best_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
