@@ -261,6 +261,67 @@ endpoints from ``i_paddr`` into the shadow bank, before its decode was
 registered) and, in a single-thread run inside ``make pnr-gate``, -40.9 ps
 (30 endpoints in the path sorter, before the change above).
 
+List size 16
+~~~~~~~~~~~~
+
+Release 1.2 gives the SCL core 16 path slots on the same PEs. The unit runs
+below were measured with ``make synth`` and two or three threads on the RTL of
+release 1.2 as it was integrated. The core alone (``make synth
+TOP=cmr_scl_core SYNTH_F=rtl/scl/scl.f``) first missed 2.5 ns by 151.6 ps on
+165 endpoints, all on the round loop from the sorter's survivor index
+(``surv_cand_r``) through the node unit's choice of each survivor's next
+penalty, a 32-way selection decoded from the index with 30 to 38 loads per net,
+and back through the metric add into the compare matrix (``s1_ahead_r``). The
+sorter now also gives each survivor's candidate as a one-hot word, which is the
+compaction's own select registered, and the node unit picks the penalty with
+it. The second run meets the clock:
+
+===================== ======== ===== ======= ======= ====== ======= =========
+Top                   Estimate Speed Netlist Failing Area   Cells   Registers
+                      slack    spare WNS     ends
+===================== ======== ===== ======= ======= ====== ======= =========
+``cmr_scl_core``      9        953   139.3   0       81,201 580,733 52,159
+``cmr_path_sorter``   14       --    62.2    0       3,290  24,823  2,017
+===================== ======== ===== ======= ======= ====== ======= =========
+
+The core grows from 32,234 to 81,201 um\ :sup:`2` (48 LLR RAM macros, 3,956
+um\ :sup:`2`, against 24). Its worst paths are the channel address from the
+controller's node count to ``o_llr_addr1`` (+139.3 ps) and the sorter's second
+stage into ``surv_metric_r`` (+142.8 ps). The sorter alone has its worst path in
+stage 1, from ``i_metric`` through the 17-bit sum and the compare into
+``s1_ahead_r`` (+62.2 ps). Its stage 2 is worst from ``s1_ahead_r`` through
+the best-candidate select and the normalization into ``surv_metric_r``, at
++108.8 ps netlist and +62.9 ps estimate. The best candidate is the competing row
+of the compare matrix that no other candidate goes before, and its metric is
+subtracted from every candidate beside the rank count, before compaction. The
+eight-slot sorter of release 1.1 gave +79.2 ps and 7,614 cells with the same
+script.
+
+The partial sums and information bits are copied from the parent at every node
+end through 16-to-1 selections. The design keeps them in flops while the copy
+logic stays within 100,000 cells and the path from the sorter through the
+parent selects into the flops meets 2.5 ns. We measured the copy by
+synthesizing each unit alone and again with every origin tied to its own slot
+(``syn/copy``, ``make synth TOP=cmr_scl_psum_no_copy
+SYNTH_F=syn/copy/copy.f``), which drops exactly the selection:
+
+===================== ============ =============== ===========
+Unit                  Cells alone  Origins tied    Copy logic
+===================== ============ =============== ===========
+``cmr_scl_psum``      125,010      49,410          75,600
+``cmr_scl_info``      40,639       20,310          20,329
+Total                                              95,929
+===================== ============ =============== ===========
+
+Both units keep their 8,176 and 3,710 to 3,838 registers either way. In the
+core run above the worst path into the partial-sum flops has +323.8 ps of
+netlist slack and starts at the controller's node register, so every path
+from the sorter's survivor registers through the parent selects into these
+flops has at least that slack. The worst path into the information bits has
++513.5 ps. Both figures are under their limits, so the partial sums stay in
+flops. The copy is within 5 % of its limit, and a change that widens it must
+measure it again.
+
 What was not run
 ----------------
 
