@@ -22,7 +22,7 @@ module m1_env
   logic [NLOG_MAX:0] size;
   logic [NLOG_MAX:0] next;
   logic legal;
-  logic [LMAX-1:0][LANES-1:0] beta;
+  logic [GROUPS-1:0][LANES-1:0] beta;
 
   // Legal node: aligned to its size and inside the code
   assign size = (NLOG_MAX + 1)'(1) << i_node_stage;
