@@ -4,15 +4,18 @@ Cormorant-SCL is a 5G NR downlink control channel (PDCCH) blind decoder in
 SystemVerilog, which also decodes the broadcast channel (PBCH) of its cell. One instance serves one cell. It takes the demapped soft bits of
 each slot on a 64-bit AXI4-Stream, expands the candidate descriptors written by
 firmware into decode jobs, and runs CRC-aided successive-cancellation list polar
-decoding (list size 2, 4 or 8, mother codes up to 512 bits) on every job. DCIs
+decoding (list size 2, 4, 8 or 16, mother codes up to 512 bits) on every job. DCIs
 found under the configured RNTIs are posted as records on a 64-bit result
 stream with backpressure, together with one summary per slot. Up to four
 SS/PBCH blocks per slot are decoded as jobs of the same pipeline, with
 known-bit aiding from the SFN and half-frame bits that the host predicts.
 
-The VERSION register reads 0x00010001 (release 1.1, release 1.0 with the
-broadcast channel path). Its known issues, among them the missed
-early-termination target, are listed in `doc/known_issues.rst`.
+The VERSION register reads 0x00010002 (release 1.2, release 1.1 with list size
+16; release 1.1 added the broadcast channel path to release 1.0). Release 1.2
+is built, simulated and synthesized, but its layout sign-off (`make pnr`) has
+not been run: the layout figures below are those of release 1.1. Its known
+issues, among them the missed early-termination target, are listed in
+`doc/known_issues.rst`.
 
 ```
              APB4                                  slot strobe
@@ -56,10 +59,13 @@ early-termination target, are listed in `doc/known_issues.rst`.
 - Per-job descrambling, repetition combining, puncturing and shortening, and
   the NR code construction with pre-freezing, a node list of rate-0, rate-1,
   repetition and parity nodes, and the distributed-CRC tables.
-- SCL core with list size 2, 4 or 8, 64 PEs, lazy copy of the LLR memory in
-  SRAM macros, path sorter (2L to L, two stages, deterministic ties, metric
-  normalization) and CRC tracker (per-path syndrome, RNTI hypotheses, early
-  termination with bit-identical records).
+- SCL core with list size 2, 4, 8 or 16 (the list size of each slot's
+  snapshot), 64 PEs that the two halves of a 16-path list take in alternate
+  cycles, lazy copy of the LLR memory in SRAM macros, path sorter (2L to L, up
+  to 16 of 32, two stages, deterministic ties, metric normalization) and CRC
+  tracker (per-path syndrome, RNTI hypotheses, early termination with
+  bit-identical records). At L of 8 or less every record and cycle count is that
+  of release 1.1.
 - Job records and slot summaries, including separate overrun summaries for runs
   of dropped slots, and abort with a status on every job. A record says when
   the job's soft bits were not all written because its packet ended early, and
@@ -93,9 +99,10 @@ SymbiYosys proofs of `formal/`) and `make mutants` (the 42 rows of the mutant
 table). It runs `lint`, `elab` and `formal` beside `test`, `coverage` and
 `mutants`. `.ci/run` installs the packages and calls `make ci`.
 
-Outside CI, `make bler` runs the error-rate comparison, `make perf-full` the
+Outside CI, `make bler` runs the error-rate comparison (at L = 8, for PBCH, and
+at L = 16), `make perf-full` the
 full reconfiguration stress, `make synth` the synthesis of the instance or of
-a unit, and `make pnr` the release sign-off: synthesis, layout with
+a unit, and `make pnr` the release sign-off, last run on release 1.1: synthesis, layout with
 OpenROAD-flow-scripts on ASAP7, the equivalence proof of each routed netlist,
 and the synthesized instance in the simulator. All its blocks come from one
 `syn/config.mk` and `syn/cmr_top.sdc`. It lays out the whole instance
