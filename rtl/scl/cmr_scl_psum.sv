@@ -32,10 +32,9 @@ module cmr_scl_psum
   ps_row_t [LMAX-1:0] ps_nxt;
   ps_row_t [LMAX-1:0] own;
   ps_row_t [LMAX-1:0] spread;
-  node_beta_t pattern;
   logic [LMAX-1:0][LANES-1:0] lanes;
   logic [PS_STAGES-1:0] store;
-  logic [PS_STAGES-1:1] above;
+  logic [PS_STAGES-1:0] above;
   logic [STAGE_W-1:0] child_stage;
 
   // g-step lanes of every slot, then the half's eight
@@ -62,53 +61,47 @@ module cmr_scl_psum
         if (chain && !i_node_start[t]) store[t] = 1'b1;
         chain = chain && i_node_start[t];
       end
+      above[t] = t > int'(i_node_stage);
     end
-    for (int t = 1; t < PS_STAGES; t++) above[t] = t > int'(i_node_stage);
   end
 
   // Row each slot hands to a child: its own left siblings folded from the
   // node's stage up (the fold with zero node bits) on the stored level, and
   // its own row elsewhere
-  for (genvar p = 0; p < LMAX; p++) begin : g_source
-    for (genvar t = 0; t < PS_STAGES; t++) begin : g_level
-      localparam int unsigned SIZE = 1 << t;
-      logic [SIZE-1:0] folded;
-
-      if (t == 0) begin : g_base
-        assign folded = '0;
-      end else begin : g_up
-        localparam int unsigned HALF = SIZE / 2;
-        assign folded = above[t] ?
-            {g_level[t-1].folded, ps_r[p][t-1][HALF-1:0] ^ g_level[t-1].folded} : '0;
+  always_comb begin
+    for (int p = 0; p < LMAX; p++) begin
+      ps_row_t folded;
+      folded = '0;
+      own[p] = '0;
+      for (int t = 1; t < PS_STAGES; t++) begin
+        for (int j = 0; j < (1 << t); j++) begin
+          if (j < (1 << (t - 1))) begin
+            folded[t][j] = above[t] && (ps_r[p][t-1][j] ^ folded[t-1][j]);
+          end else begin
+            folded[t][j] = above[t] && folded[t-1][j-(1<<(t-1))];
+          end
+        end
       end
-
-      assign own[p][t] = PS_W'(store[t] ? folded : ps_r[p][t][SIZE-1:0]);
+      for (int t = 0; t < PS_STAGES; t++) begin
+        for (int j = 0; j < (1 << t); j++) own[p][t][j] = store[t] ? folded[t][j] : ps_r[p][t][j];
+      end
     end
   end
 
-  // Node bits repeated over the stored level. Bit j takes node bit j mod
-  // 2^stage, which repeats every 32 bits, so one 32-bit pattern serves all levels.
-  for (genvar q = 0; q < LMAX; q++) begin : g_slot
-    always_comb begin
-      pattern[q] = '0;
-      for (int j = 0; j < NODE_LLR_MAX; j++) begin
-        for (int s = 0; s < NODE_STAGES; s++) begin
-          if (i_node_stage == STAGE_W'(s)) pattern[q][j] = i_node_beta[q][j%(1<<s)];
+  // Node bits repeated over the stored level, bit j from node bit j mod 2^stage
+  always_comb begin
+    for (int q = 0; q < LMAX; q++) begin
+      spread[q] = '0;
+      for (int t = 0; t < PS_STAGES; t++) begin
+        for (int j = 0; j < (1 << t); j++) begin
+          logic bit_value;
+          bit_value = 1'b0;
+          for (int s = 0; s < NODE_STAGES; s++) begin
+            if ((s <= t) && (i_node_stage == STAGE_W'(s))) bit_value = i_node_beta[q][j%(1<<s)];
+          end
+          spread[q][t][j] = store[t] && bit_value;
         end
       end
-    end
-
-    for (genvar t = 0; t < PS_STAGES; t++) begin : g_level
-      localparam int unsigned SIZE = 1 << t;
-      logic [SIZE-1:0] repeated;
-
-      if (SIZE <= NODE_LLR_MAX) begin : g_part
-        assign repeated = pattern[q][SIZE-1:0];
-      end else begin : g_copies
-        assign repeated = {(SIZE / NODE_LLR_MAX) {pattern[q]}};
-      end
-
-      assign spread[q][t] = PS_W'(store[t] ? repeated : '0);
     end
   end
 
