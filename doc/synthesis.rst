@@ -284,6 +284,16 @@ Top                   Estimate Speed Netlist Failing Area   Cells   Registers
 ``cmr_path_sorter``   14       --    62.2    0       3,290  24,823  2,017
 ===================== ======== ===== ======= ======= ====== ======= =========
 
+The whole instance at L = 16 (``make synth``, three threads, 335 s wall and
+403 s CPU, on the RTL with the one-hot survivor select) meets the clock with a
+netlist worst slack of +47.2 ps and no failing endpoint, an estimate slack of
+0 and 624 ps of speed spare: 785,130 cells, 94,167 registers and
+119,518 um\ :sup:`2` with 90 macros (13,587 um\ :sup:`2`), against 428,987
+cells and 70,241 um\ :sup:`2` for release 1.1. Its worst path is the APB read
+data, from the registered word decode into ``u_regs.prdata_r`` (+47.2 ps),
+followed by the sorter's second stage into ``surv_metric_r`` (+65.7 to
++80.4 ps).
+
 The core grows from 32,234 to 81,201 um\ :sup:`2` (48 LLR RAM macros, 3,956
 um\ :sup:`2`, against 24). Its worst paths are the channel address from the
 controller's node count to ``o_llr_addr1`` (+139.3 ps) and the sorter's second
