@@ -593,7 +593,7 @@ Sorter selection and SCL progress
 
 
 Each proof is a SymbiYosys job in ``formal/`` that runs alone from the
-repository root, for example ``sby -f formal/sorter_select.sby list8``. The
+repository root, for example ``sby -f formal/sorter_select.sby stage2``. The
 open flow takes no implication or sequence operators, so the harnesses state
 every property as an immediate assertion. The same properties are written a second time as concurrent SVA in the
 checkers of ``dv/sva/``, which are bound into the same modules and run in every
@@ -603,14 +603,18 @@ and ``dv/perf``).
 ================= ========================================= ===================== =======================
 Proof             Property                                  Method                Checker in simulation
 ================= ========================================= ===================== =======================
-``sorter_select`` Two cycles after every input the sorter   k-induction, depth 3  ``cmr_path_sorter_sva``
-(``list2``,       gives the candidates of rank 0 to L - 1   (bitwuzla)
-``list4``,        in slots 0 to L - 1, their metrics minus
-``list8``)        the best one saturated to 12 bits, and
-                  the best metric. The rank of a candidate
-                  is the number of competing candidates
-                  that beat it on (metric, candidate
-                  index).
+``sorter_select`` Two cycles after every input the sorter   k-induction, depth 2  ``cmr_path_sorter_sva``
+(``stage1``,      gives the candidates of rank 0 to L - 1   (bitwuzla)
+``stage2``,       in slots 0 to L - 1, their metrics minus
+``pipeline``,     the best one saturated, their tags, zero
+``stage1_full``)  in absent slots, and the best metric, at
+                  16 slots and 32 candidates with the list
+                  code free. Each stage is checked within
+                  its cycle and the pipeline task assumes
+                  both. Metrics are narrowed to 3 bits,
+                  penalties to 5 and sums to 6, and
+                  ``stage1_full`` runs at the package
+                  widths.
 ``progress_core`` Every phase of a job in the SCL core ends k-induction, depth 6  ``cmr_scl_progress_sva``
                   within its bound (below), the nodes start (yices), unbounded    and
                   one after another exactly as listed, and                        ``cmr_scl_progress_inv_sva``
@@ -704,7 +708,14 @@ design. The base case and the induction step run side by side. An earlier run
 on a machine busy with other jobs took 293 s, and in the ``.ci/run`` pinned
 to two CPUs it took 349 s. The proof is unbounded and holds for
 the full-size core with the cuts above: N from 32 to 512, list sizes 2, 4 and
-8, and node lists of 1 to 64 legal nodes. The sum T is a written argument from
+8, and node lists of 1 to 64 legal nodes. Release 1.2's core has 16 path slots,
+and the proof still assumes list sizes 2, 4 and 8 and asserts that no half-1
+beat is issued there: its harness calls the walk budgets of the progress
+package in their form for one issue per beat. The checkers in simulation
+count the walk at every list size (a step of b beats takes 2b cycles at
+L = 16, and the walk position includes the beat's half), and every
+``dv/unit/scl`` test at L = 16 runs them. On the 16-slot core the proof took
+1,236 s of wall time on a busy machine. The sum T is a written argument from
 the proved phase bounds. The proof does not check it as one number, which the
 checker in simulation does, and it does not cover the wait for ``i_res_ready``
 once the result is offered.
@@ -712,8 +723,11 @@ once the result is offered.
 Open points of these proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ``list8`` task of ``sorter_select`` is proved, but it takes far longer
-than ``list2`` and ``list4``, so it does not yet fit a short CI run.
+The second stage of ``sorter_select`` (ranks, compaction and normalization) is
+proved at narrowed widths only. At the package widths it had not ended after
+13 minutes, so the 12-bit normalization at full width rests on
+``dv/unit/sorter`` and the selection checker. ``progress_core`` covers list
+sizes 2, 4 and 8 only (above).
 
 No proof covers the time from ABORT to ABORT_DONE yet. The core's part of it is
 proved by ``progress_core``: an abort seen while nodes are walked stops the job
