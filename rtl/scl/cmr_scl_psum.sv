@@ -32,6 +32,7 @@ module cmr_scl_psum
   ps_row_t [LMAX-1:0] ps_nxt;
   ps_row_t [LMAX-1:0] own;
   ps_row_t [LMAX-1:0] spread;
+  node_beta_t pattern;
   logic [LMAX-1:0][LANES-1:0] lanes;
   logic [PS_STAGES-1:0] store;
   logic [PS_STAGES-1:0] above;
@@ -88,19 +89,19 @@ module cmr_scl_psum
     end
   end
 
-  // Node bits repeated over the stored level, bit j from node bit j mod 2^stage
+  // Node bits repeated over the stored level. Bit j takes node bit j mod
+  // 2^stage, which repeats every 32 bits, so one 32-bit pattern serves all levels.
   always_comb begin
     for (int q = 0; q < LMAX; q++) begin
+      pattern[q] = '0;
+      for (int j = 0; j < NODE_LLR_MAX; j++) begin
+        for (int s = 0; s < NODE_STAGES; s++) begin
+          if (i_node_stage == STAGE_W'(s)) pattern[q][j] = i_node_beta[q][j%(1<<s)];
+        end
+      end
       spread[q] = '0;
       for (int t = 0; t < PS_STAGES; t++) begin
-        for (int j = 0; j < (1 << t); j++) begin
-          logic bit_value;
-          bit_value = 1'b0;
-          for (int s = 0; s < NODE_STAGES; s++) begin
-            if ((s <= t) && (i_node_stage == STAGE_W'(s))) bit_value = i_node_beta[q][j%(1<<s)];
-          end
-          spread[q][t][j] = store[t] && bit_value;
-        end
+        for (int j = 0; j < (1 << t); j++) spread[q][t][j] = store[t] && pattern[q][j%NODE_LLR_MAX];
       end
     end
   end
