@@ -2,8 +2,8 @@ Known issues
 ============
 
 This page lists every missed target, unbuilt step and known weakness of
-release 1.1 (release 1.0 with the broadcast channel path), each with its
-reason. A test or proof that fails and stays in is
+release 1.2 (release 1.1 with list size 16, release 1.1 being release 1.0 with
+the broadcast channel path), each with its reason. A test or proof that fails and stays in is
 also listed in ``dv/known_issues.txt`` with the kind of failure expected,
 which the test and proof runners read, so that CI reports that failure as
 XFAIL and does not fail on it.
@@ -52,6 +52,30 @@ Missed targets
 Not built or not proved
 -----------------------
 
+* Layout of release 1.2. ``make pnr`` was not run on the RTL with 16 path
+  slots, so every layout, hold, equivalence and netlist-simulation figure in
+  the README and on the layout page is release 1.1's. Release 1.2 was
+  synthesized (the instance meets 2.5 ns at the slow corner with +47.2 ps,
+  785,130 cells and 119,518 um\ :sup:`2`, see the synthesis page), but its
+  size against the floorplan of ``syn/config.mk``, its hold at BC and the
+  proofs of its routed units are not known.
+* The SCL progress proof (``progress_core``) covers list sizes 2, 4 and 8
+  only. Its harness uses the walk budgets with one issue per beat and asserts
+  that no half-1 beat is issued. The checkers bound into the core in
+  simulation count the two-half walk of L = 16 and run in every test at that
+  list size, but no proof bounds the progress of an L = 16 job.
+* The path sorter's second stage (ranks, compaction and the 12-bit
+  normalization) is proved at 16 slots with narrowed metric, penalty and sum
+  widths only (3, 5 and 6 bits). At the package widths it had not ended after
+  13 minutes, so there it rests on ``dv/unit/sorter`` and the selection
+  checker. The first stage is proved at full width.
+* That every job token carries its slot's list code is proved by the
+  scheduler proof to a depth of 18 cycles only. With those properties in the
+  unbounded task it did not end within 31 minutes.
+* The refusal of LIST codes 0 and 5 to 7 (PSLVERR, nothing written) is checked
+  in simulation only. A formal version was not proved at depth 3 and was
+  dropped.
+
 * No proof bounds the time from ABORT to ABORT_DONE. The summary of an aborted
   slot waits until its packet has ended (TLAST or the next strobe), as
   specified, so ABORT_DONE has no bound of its own while the soft-bit stream
@@ -75,6 +99,33 @@ Not built or not proved
 
 Weaknesses
 ----------
+
+* The node-end copy of partial sums and information bits is 95,929 cells
+  (75,600 in the partial sums, 20,329 in the information bits, measured with
+  the origins tied as the synthesis page describes), within 5 % of the
+  100,000 cells under which they stay in flops. A form of the partial-sum unit
+  written with generate blocks gave the same function in 170,617 cells, so
+  the figure depends on how the unit is written, and a change to the unit must
+  measure it again.
+* The lower tile sets of the LLR RAMs have no write forwarding. That they are
+  never read in the cycle of their write rests on the assertion
+  ``a_lower_half_written_before_read`` in simulation.
+* At L of 8 or less the core's cycle counts are checked against a table of
+  release 1.1's counts (``dv/unit/scl/release_1_1_cycles.txt``, 172 jobs). The
+  jobs that ``abort_tail`` reruns near their end have no count there, because
+  release 1.1's testbench printed none for them. The cycle rule of L = 16 is
+  checked on release 1.1's jobs only, and the new L = 16 jobs only against the
+  model's records and the budgets.
+* ``l16_first_crc`` kills every path at the first CRC bit by inverting CRC
+  row 0 in the syndrome's start value, a table value the code constructor never
+  gives. ``l16_high_winner`` and ``l16_upper_tie`` pick their jobs by a search
+  of the model over fixed-seed draws, so a model change can pick other jobs.
+* The random banks of the scheduler's unit tests keep DEADLINE_GUARD at 2,048,
+  so only the four directed deadline switch tests, the top-level tests and the
+  proof change the guard at a commit.
+* The result unit picks the path among 16 slots in one cycle. It meets 2.5 ns
+  with +370.4 ps on that path in the unit alone, 240 ps less than at eight
+  slots.
 
 * ``o_pready``, ``o_pslverr``, ``o_irq``, ``o_res_tvalid`` and ``o_sb_tready``
   are gated by ``i_rst_n`` so that they are low in the first cycle of a reset,
