@@ -825,7 +825,12 @@ units to a copy of the tree and runs its suite. These are deliberate test bugs
 and never part of the product. A copy that does not build is reported as such
 and is not counted as killed, and so is a wall-clock time-out.
 
-The table holds 42 rows. Rows 32 to 43 were drawn for the broadcast channel
+The table holds 54 rows. Rows 44 to 55 were drawn for list size 16 with
+``scripts/mutants.py draw --count 12 --seed l16 --changed-since fdce4f8``,
+over the RTL lines that differ from release 1.1 as it landed, before any of
+them was run. Rows 44, 48 and 54 survive their suite: each changes a select
+that runs past its vector or a lint sink, and each has its own equivalence
+proof in ``dv/mutants/eqy``. Rows 32 to 43 were drawn for the broadcast channel
 path with ``scripts/mutants.py draw --count 12 --seed pbch --changed-since
 aaf2ba4``, which takes only the RTL lines that differ from release 1.0, and
 the earlier rows stay. ``make mutants`` kills 38 of them. Rows 1 and 3
