@@ -8,7 +8,7 @@
 // synthesized netlist is simulated without the design's packages.
 package cmr_tb_decode_pkg;
 
-  localparam int PATHS = 8;
+  localparam int PATHS = 16;
   localparam int K_LIMIT = 164;
 
   typedef struct packed {
