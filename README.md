@@ -135,14 +135,22 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Latency, last soft bit of the job to last beat of its record, N = 512, L = 8, A = 40, AL 4 / 8 / 16, job first in a full slot | 614 / 565 / 565 cycles | at most 1,000 | `make test` (dv/perf, latency) |
 | The same, job last in the slot | 514 / 514 / 514 cycles | at most 1,000 | `make test` (dv/perf, latency) |
 | The same at A = 140, AL 8 and 16, first / last | 866 / 815 cycles | at most 1,000 | `make test` (dv/perf, latency) |
+| Latency at L = 16, N = 512, A = 40, AL 4 / 8 / 16, job first / last in a full slot | 884 / 835 / 835 and 784 / 784 / 784 cycles | at most 1,500 | `make test` (dv/perf, latency_l16) |
+| The same at L = 16, A = 140, AL 8 and 16, first / last | 1,270 / 1,219 cycles | at most 1,500 | `make test` (dv/perf, latency_l16) |
 | Slot of 40 jobs, N = 512, L = 8, early termination off, last soft bit to summary | 29,919 cycles | at most 45,000 | `make test` (dv/perf, slot) |
+| The same slot at L = 16, A = 40 / A = 140 | 29,743 / 45,551 cycles | at most 45,000 at A = 40, A = 140 reported | `make test` (dv/perf, slot_l16) |
 | Early termination, mean decode cycles on / off, noise-only jobs, A = 40, AL 8 and 16 | 0.940 | at most 0.60, **missed** | `make test` (dv/perf, et_noise) |
 | Early termination on and off, every record field but CYCLES, random slots with real DCIs | identical (cycle ratio 0.936) | identical | `make test` (dv/perf, et_dci) |
+| Early termination at L = 16, every record field but CYCLES on noise-only jobs, and mean decode cycles on / off, A = 40, AL 8 and 16 | identical, 0.947 | identical, ratio reported | `make test` (dv/perf, et_noise_l16) |
 | The same with four PBCH jobs in each slot (no known bits, SFN and half-frame known, partial mask, L_max 64 with a_29 to a_31) and real DCIs | identical (cycle ratio 0.947 over 54 records, 0.962 over the 16 PBCH records) | identical | `make test` (dv/perf, et_pbch) |
 | Block error rate against the floating-point CA-SCL L = 8, A = 40, 5,000 realizations, AL 8 at -7.3 dB / AL 16 at -10.4 dB (baseline 1.10e-2 / 1.16e-2) | 1.07 / 1.05 times (59 / 61 block errors, 1.18e-2 / 1.22e-2) | at most 1.3 times | `make bler JOBS=3`, on the RTL of release 1.1 as it landed, before the sign-off changes (see the known issues), 60 minutes for both halves on a machine at load 22 to 40 on 8 cores |
 | Reconfiguration: 200 commits and 20 aborts under traffic, no record lost, duplicated or under the wrong generation | passed | as stated | `make perf-full` |
 | SCL core cycles, (N, K) = (512, 64) / (512, 164), L = 8, early termination off | 498 / 790 | at most 650 / 800 | `make test` (dv/unit/scl, budget) |
+| SCL core cycles at L = 16, (512, 64) / (512, 164), early termination off | 768 / 1,138 to 1,194 | at most 1,000 / 1,400 | `make test` (dv/unit/scl, l16_budget) |
+| SCL core cycles at L of 8 or less against release 1.1 on the same jobs | identical on all 172 jobs of release 1.1's SCL tests | identical | `make test` (dv/unit/scl, every test, against `dv/unit/scl/release_1_1_cycles.txt`) |
+| SCL core cycles at L = 16 against the cycle rule (L = 8 count + B + 2 dR from the node list) | exact on all 117 jobs | exact | `make test` (dv/unit/scl, cycle_rule) |
 | SCL core cycles on a PBCH job, L = 8, early termination off, no known bits / SFN and half-frame known / all 32 known | 469 / 464 / 303 | within the (512, 64) budget of 650 | `make test` (dv/unit/scl, pbch_budget) |
+| The same at L = 16 | 735 / 732 / 481 | at most 1,000 | `make test` (dv/unit/scl, l16_pbch_budget) |
 | PBCH latency, last soft bit of the block to the record's last beat, L = 8, block first (CCE 0) / last (CCE 88) in a full packet, no known bits | 585 / 487 cycles | at most 1,000 | `make test` (dv/perf, pbch_latency) |
 | The same with the SFN and half-frame bits known | 579 / 481 cycles | at most 1,000 | `make test` (dv/perf, pbch_latency) |
 | DCI latency, CSS AL 8 at CCE 0, in a slot that also holds four PBCH jobs | 517 cycles | at most 1,000 | `make test` (dv/perf, pbch_latency) |
