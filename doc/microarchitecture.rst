@@ -267,6 +267,13 @@ metric of a sort without candidates read zero. The metric, penalty and sum
 widths are parameters of the module only so that the formal proof can run the
 sorter narrower; every build keeps the widths of the package.
 
+The compaction's select for survivor r, one bit per candidate, is registered
+and given out as well (``o_surv_take``). The node unit picks each survivor's
+penalty for the next round with it, an AND-OR over 32 candidates. Decoding the
+5-bit candidate index there instead put a 32-way select with 30 to 38 loads per
+net on the round loop from the sorter's output back into its compare matrix,
+which missed 2.5 ns by 151.6 ps in the core (see the synthesis page).
+
 The tracker keeps per path slot a 24-bit syndrome, an alive flag and an 8-bit
 RNTI hypothesis mask. It is loaded at job start and takes one event per node,
 after the node's last sort: the parent slot of each new slot (composed over the
