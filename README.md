@@ -95,7 +95,7 @@ on `rtl/top/top.f`), `make test` (the reference model's own tests and every
 suite in both simulators, with the Verilator runs built for coverage),
 `make elab` (the synthesis lint of the whole design), `make coverage` (line,
 branch and cover-point coverage of those Verilator runs), `make formal` (the
-SymbiYosys proofs of `formal/`) and `make mutants` (the 42 rows of the mutant
+SymbiYosys proofs of `formal/`) and `make mutants` (the 54 rows of the mutant
 table). It runs `lint`, `elab` and `formal` beside `test`, `coverage` and
 `mutants`. `.ci/run` installs the packages and calls `make ci`.
 
@@ -166,10 +166,12 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Cover points of the test plan hit | 130 of 130 | all | `make coverage` |
 | Formal proofs | 18 of 18 tasks pass (scheduler, expansion, close queue, result unit, FIFO, generations, sorter at L = 2, 4 and 8, tracker, and the SCL progress bound by k-induction at depth 6) | every proof passes | `make formal` |
 | Mutants killed, proved equivalent, waived | 38 / 2 / 2 of 42 (12 rows drawn over the lines of the broadcast channel path) | at most 2 waived | `make mutants` |
-| Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack | +77.0 ps, no failing endpoint (the worst is the SCL core's step register into the LLR memory stages; the APB read data and the expansion's job list, which missed on the RTL as release 1.1 landed, are no longer near the worst); 428,987 cells, 70,241 um² | no negative slack | `make pnr` (synthesis step, the script of `make synth`) |
-| Layout of the whole instance at 2.5 ns, WC and BC corners, timing sign-off of the paths between units | worst setup +577.1 ps (WC), worst hold +6.6 ps (BC), 0 router DRC violations, every net routed, 468,424 cells, 3,493 hold buffers (11,012 after the clock tree alone on release 1.1 as landed); routed netlist not proved (equivalence is signed off unit by unit) | no negative slack, no DRC violation, every net routed | `make pnr` (synthesis and layout steps of `cmr_top`) |
-| Units and SCL sub-units laid out alone, final RTL, each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 14 of 14 routed netlists and the glue proved, 0 router DRC violations, every net routed; hold at BC missed by `cmr_code_constructor` (-5.8 ps, 3,023 endpoints), `cmr_softbit_buf` (-11.1 ps, 1) and `cmr_scl_ctrl` (-2.0 ps, 1), **missed**; 8 of the 14 ran under the first form of the port budgets | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
-| Synthesized instance: one top-level test, and reset from unknown state with every control output known | passed | as stated | `make pnr` (pnr-gate) |
+| Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, release 1.2 | +47.2 ps, no failing endpoint (the worst is the APB read data, then the path sorter's second stage); 785,130 cells, 119,518 um² | no negative slack | `make synth` (three threads) |
+| Synthesis of the SCL core alone at L = 16 and of the node-end copy | +139.3 ps, no failing endpoint; copy logic 95,929 cells, every path into the partial-sum flops at least +323.8 ps | no negative slack; copy at most 100,000 cells and meeting 2.5 ns | `make synth` (`TOP=cmr_scl_core`, and `syn/copy` for the copy) |
+| Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, release 1.1 | +77.0 ps, no failing endpoint (the worst is the SCL core's step register into the LLR memory stages; the APB read data and the expansion's job list, which missed on the RTL as release 1.1 landed, are no longer near the worst); 428,987 cells, 70,241 um² | no negative slack | `make pnr` (synthesis step, the script of `make synth`) |
+| Layout of the whole instance at 2.5 ns, WC and BC corners, timing sign-off of the paths between units, release 1.1 (not run on release 1.2) | worst setup +577.1 ps (WC), worst hold +6.6 ps (BC), 0 router DRC violations, every net routed, 468,424 cells, 3,493 hold buffers (11,012 after the clock tree alone on release 1.1 as landed); routed netlist not proved (equivalence is signed off unit by unit) | no negative slack, no DRC violation, every net routed | `make pnr` (synthesis and layout steps of `cmr_top`) |
+| Units and SCL sub-units laid out alone, release 1.1 (not run on release 1.2), each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 14 of 14 routed netlists and the glue proved, 0 router DRC violations, every net routed; hold at BC missed by `cmr_code_constructor` (-5.8 ps, 3,023 endpoints), `cmr_softbit_buf` (-11.1 ps, 1) and `cmr_scl_ctrl` (-2.0 ps, 1), **missed**; 8 of the 14 ran under the first form of the port budgets | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
+| Synthesized instance: one top-level test, and reset from unknown state with every control output known, release 1.1 (not run on release 1.2) | passed | as stated | `make pnr` (pnr-gate) |
 | CI run (`.ci/run` on a clean clone, empty HOME) | 28.1 min on 8 cores shared with layout runs (load 4 to 28), 450 suite tests and 90 model tests; not measured on two CPUs for this release (45.9 min there for release 1.0, with fewer tests) | about half an hour | `.ci/run` |
 
 The synthesis figures and their variation between runs are in
