@@ -49,8 +49,30 @@ Missed targets
   two CPUs it is expected above the aim, though well inside the 120-minute
   limit of CI.
 
+* Mutant waivers. Five survivors are waived (rows 27, 41, 44, 48 and 54, with
+  their reasons in ``dv/mutants/waivers.tsv``) against at most two. Rows 44,
+  48 and 54 were drawn over the lines changed for list size 16. Rows 44 and 54
+  select past the top of a vector, which the simulators cut off or read as 0,
+  so the suites cannot tell them from the design, while slang refuses the
+  select and the formal front ends read it as x. Row 48 changes a lint sink
+  that drives nothing. Equivalence proofs of rows 44 and 48 did not finish
+  (the partitioning of the core with black-boxed sub-units would take hours,
+  and a merged partition crashed the partitioner), and no proof of row 54's
+  line exists under the x reading. Measured by ``make mutants``.
+* Early termination at L = 16. On noise-only jobs the cycle ratio is 0.947
+  (``make test``, ``dv/perf``, test ``et_noise_l16``), for the same reason as
+  at L = 8. Records are identical with it on and off.
+
 Not built or not proved
 -----------------------
+
+* The full reconfiguration stress (``make perf-full``, ``reconfig_full_a`` and
+  ``reconfig_full_b``) was run over the four list sizes on the release 1.2 RTL
+  before the SCL progress checkers counted the L = 16 walk. Every record
+  matched the model, and both runs failed only on those checkers, which
+  stopped firing once they count the two-half walk. The runs were not repeated
+  after that change, so ``make perf-full`` has no passing run on release 1.2.
+  The short form in ``make test`` (``dv/perf``, test ``reconfig``) passes.
 
 * Layout of release 1.2. ``make pnr`` was not run on the RTL with 16 path
   slots, so every layout, hold, equivalence and netlist-simulation figure in
