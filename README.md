@@ -162,9 +162,9 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Code constructor cycles per job, N = 512 | 108 to 109 | at most 120 | `make test` (dv/unit/code, cycles) |
 | Code constructor cycles per PBCH job, any known mask | 108 to 114 | at most 120 | `make test` (dv/unit/code, pbch_cycles) |
 | Core result to the record's last beat, A = 140 / PBCH | 19 / 12 cycles | at most 40 | `make test` (dv/unit/result, latency and pbch_latency) |
-| Line / branch coverage over `rtl/`, lowest file | 94.6% (1,537 of 1,624) / 97.2% (5,618 of 5,781); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
-| Cover points of the test plan hit | 130 of 130 | all | `make coverage` |
-| Formal proofs | 18 of 18 tasks pass (scheduler, expansion, close queue, result unit, FIFO, generations, sorter at L = 2, 4 and 8, tracker, and the SCL progress bound by k-induction at depth 6) | every proof passes | `make formal` |
+| Line / branch coverage over `rtl/`, lowest file | 94.9% (1,608 of 1,695) / 97.3% (5,762 of 5,920); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
+| Cover points of the test plan hit | 168 of 168 (38 of them for list size 16) | all | `make coverage` |
+| Formal proofs | 20 of 20 tasks pass (scheduler, expansion, close queue, result records and the 16-slot path pick, FIFO, generations, the sorter at 16 slots with its second stage at narrowed widths, tracker, and the SCL progress bound by k-induction at depth 6 for list sizes 2, 4 and 8) | every proof passes | `make formal` |
 | Mutants killed, proved equivalent, waived | 38 / 2 / 2 of 42 (12 rows drawn over the lines of the broadcast channel path) | at most 2 waived | `make mutants` |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, release 1.2 | +47.2 ps, no failing endpoint (the worst is the APB read data, then the path sorter's second stage); 785,130 cells, 119,518 um² | no negative slack | `make synth` (three threads) |
 | Synthesis of the SCL core alone at L = 16 and of the node-end copy | +139.3 ps, no failing endpoint; copy logic 95,929 cells, every path into the partial-sum flops at least +323.8 ps | no negative slack; copy at most 100,000 cells and meeting 2.5 ns | `make synth` (`TOP=cmr_scl_core`, and `syn/copy` for the copy) |
