@@ -41,7 +41,9 @@ Missed targets
   The routed netlist of each is proved. ``make pnr`` fails on these three
   checks. Eight of the fourteen units and sub-units were laid out under the
   first form of the budgets and not run again under the two clocks.
-* CI time on two CPUs. The ``.ci/run`` of the final RTL passed in 28.1 minutes
+* CI time. The ``.ci/run`` of release 1.2 passed in 36.9 minutes on eight
+  cores shared with an error-rate run and synthesis, above the half hour that
+  CI aims at. The ``.ci/run`` of release 1.1 passed in 28.1 minutes
   on eight cores shared with layout runs (load 4 to 28). A run pinned to two
   CPUs was started and stopped after about 35 minutes to free the cores for a
   layout, so this release has no figure on two CPUs. Release 1.0, with fewer

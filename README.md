@@ -165,14 +165,14 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Line / branch coverage over `rtl/`, lowest file | 94.9% (1,608 of 1,695) / 97.3% (5,762 of 5,920); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan hit | 168 of 168 (38 of them for list size 16) | all | `make coverage` |
 | Formal proofs | 20 of 20 tasks pass (scheduler, expansion, close queue, result records and the 16-slot path pick, FIFO, generations, the sorter at 16 slots with its second stage at narrowed widths, tracker, and the SCL progress bound by k-induction at depth 6 for list sizes 2, 4 and 8) | every proof passes | `make formal` |
-| Mutants killed, proved equivalent, waived | 38 / 2 / 2 of 42 (12 rows drawn over the lines of the broadcast channel path) | at most 2 waived | `make mutants` |
+| Mutants killed, proved equivalent, waived | 48 / 1 / 5 of 54 (12 rows drawn over the lines changed for list size 16; rows 44, 48 and 54 waived, see the known issues) | at most 2 waived, **missed** | `make mutants` |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, release 1.2 | +47.2 ps, no failing endpoint (the worst is the APB read data, then the path sorter's second stage); 785,130 cells, 119,518 um² | no negative slack | `make synth` (three threads) |
 | Synthesis of the SCL core alone at L = 16 and of the node-end copy | +139.3 ps, no failing endpoint; copy logic 95,929 cells, every path into the partial-sum flops at least +323.8 ps | no negative slack; copy at most 100,000 cells and meeting 2.5 ns | `make synth` (`TOP=cmr_scl_core`, and `syn/copy` for the copy) |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, release 1.1 | +77.0 ps, no failing endpoint (the worst is the SCL core's step register into the LLR memory stages; the APB read data and the expansion's job list, which missed on the RTL as release 1.1 landed, are no longer near the worst); 428,987 cells, 70,241 um² | no negative slack | `make pnr` (synthesis step, the script of `make synth`) |
 | Layout of the whole instance at 2.5 ns, WC and BC corners, timing sign-off of the paths between units, release 1.1 (not run on release 1.2) | worst setup +577.1 ps (WC), worst hold +6.6 ps (BC), 0 router DRC violations, every net routed, 468,424 cells, 3,493 hold buffers (11,012 after the clock tree alone on release 1.1 as landed); routed netlist not proved (equivalence is signed off unit by unit) | no negative slack, no DRC violation, every net routed | `make pnr` (synthesis and layout steps of `cmr_top`) |
 | Units and SCL sub-units laid out alone, release 1.1 (not run on release 1.2), each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 14 of 14 routed netlists and the glue proved, 0 router DRC violations, every net routed; hold at BC missed by `cmr_code_constructor` (-5.8 ps, 3,023 endpoints), `cmr_softbit_buf` (-11.1 ps, 1) and `cmr_scl_ctrl` (-2.0 ps, 1), **missed**; 8 of the 14 ran under the first form of the port budgets | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
 | Synthesized instance: one top-level test, and reset from unknown state with every control output known, release 1.1 (not run on release 1.2) | passed | as stated | `make pnr` (pnr-gate) |
-| CI run (`.ci/run` on a clean clone, empty HOME) | 28.1 min on 8 cores shared with layout runs (load 4 to 28), 450 suite tests and 90 model tests; not measured on two CPUs for this release (45.9 min there for release 1.0, with fewer tests) | about half an hour | `.ci/run` |
+| CI run (`.ci/run` on a clean clone, empty HOME) | 36.9 min on 8 cores shared with an error-rate run and synthesis, 550 suite tests and 105 model tests; not measured on two CPUs for this release (45.9 min there for release 1.0, with fewer tests) | about half an hour | `.ci/run` |
 
 The synthesis figures and their variation between runs are in
 `doc/synthesis.rst`, the layout figures in `doc/layout.rst`, and the coverage,
