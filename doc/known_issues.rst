@@ -189,10 +189,10 @@ Weaknesses
   start makes them fail until the case files get the new cycles.
 * The cover-point checkers and some proof harnesses read internal signal names
   of the units, so a rename breaks their build.
-* Two survivors of the mutant table (rows 1 and 3) are proved equivalent only
-  under stated conditions: row 1 for node lists that tile the code as the
-  constructor writes them, and row 3 at the level of the core's controller,
-  with a written argument for the rest of the core. Row 27 is waived with its
+* One survivor of the mutant table (row 3) is proved equivalent only under
+  stated conditions, at the level of the core's controller, with a written
+  argument for the rest of the core. Row 1, which survived release 1.1's
+  suites, is killed by the tests of list size 16, and its proof is kept. Row 27 is waived with its
   reason in ``dv/mutants/waivers.tsv``. Row 13's old and new text follow the
   rename of its signal to ``refused_nxt`` when PSLVERR became a register. The
   line, the operator and the fault are the same.

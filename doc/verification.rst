@@ -899,8 +899,10 @@ that runs past its vector or a lint sink, and each has its own equivalence
 proof in ``dv/mutants/eqy``. Rows 32 to 43 were drawn for the broadcast channel
 path with ``scripts/mutants.py draw --count 12 --seed pbch --changed-since
 aaf2ba4``, which takes only the RTL lines that differ from release 1.0, and
-the earlier rows stay. ``make mutants`` kills 38 of them. Rows 1 and 3
-survive their suites and are proved equivalent by eqy under stated conditions
+the earlier rows stay. In the ``.ci/run`` of release 1.2 ``make mutants``
+killed 48 of the 54 rows, row 1 among them, proved row 3 equivalent and waived
+five. On release 1.1 rows 1 and 3
+survived their suites and were proved equivalent by eqy under stated conditions
 (``dv/mutants/eqy``), and rows 27 and 41 are waived with their reasons in
 ``dv/mutants/waivers.tsv``. Row 15 follows its line in the CRC table to the
 stage that the PBCH path inserted, where the same sum is guarded by
