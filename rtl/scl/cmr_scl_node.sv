@@ -372,8 +372,9 @@ module cmr_scl_node
   end
 
   // Next-round penalty of each survivor. The sorter's one-hot select picks it,
-  // because decoding the candidate index here put a 16-way fan-out on the
-  // round loop from the sorter's output back into its compare matrix.
+  // because decoding the 5-bit candidate index here put a 32-way select with
+  // high-fanout decode nets on the round loop from the sorter's output back
+  // into its compare matrix.
   logic [LMAX-1:0][PEN_W-1:0] take_pen;
   always_comb begin
     for (int r = 0; r < LMAX; r++) begin
