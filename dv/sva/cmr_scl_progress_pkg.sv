@@ -59,58 +59,21 @@ package cmr_scl_progress_pkg;
     return (stage <= 4) ? AGE_W'(1) : AGE_W'(1 << (stage - 4));
   endfunction
 
-  // Issue cycles from a node's first beat to its last capture beat. The walk
-  // goes up to the common ancestor (the root for the first node) and steps down
-  // to the node, with one bubble after a two-beat step that is followed by another.
-  function automatic logic [AGE_W-1:0] walk_cycles(node_t node, n_log_t n_log);
-    int unsigned top;
-    logic [AGE_W-1:0] total;
-    top = n_log;
-    for (int t = NLOG_MAX - 1; t >= 0; t--) begin
-      if (node.start[t]) top = t + 1;
-    end
-    total = '0;
-    for (int stage = 1; stage <= NLOG_MAX; stage++) begin
-      if ((stage <= top) && (stage > node.size_log)) begin
-        total = total + step_cycles(stage);
-        if ((step_cycles(stage) == AGE_W'(2)) && (stage - 1 > node.size_log)) begin
-          total = total + 1'b1;
-        end
-      end
-    end
-    return total;
-  endfunction
-
-  // Walk cycles still to come in a step walk: the rest of the current step, a
-  // pending bubble, and the steps below it down to the node
-  function automatic logic [AGE_W-1:0] walk_left(logic [3:0] parent, logic [4:0] beat, logic gap,
-                                                 node_t node);
-    logic [AGE_W-1:0] total;
-    total = AGE_W'(gap) + step_cycles(parent) - AGE_W'(beat);
-    if ((step_cycles(parent) == AGE_W'(2)) && (parent - 1 > node.size_log)) total = total + 1'b1;
-    for (int stage = 1; stage <= NLOG_MAX; stage++) begin
-      if ((stage < parent) && (stage > node.size_log)) begin
-        total = total + step_cycles(stage);
-        if ((step_cycles(stage) == AGE_W'(2)) && (stage - 1 > node.size_log)) begin
-          total = total + 1'b1;
-        end
-      end
-    end
-    return total;
-  endfunction
-
   // Tracker chunks of an event of this many information bits
   function automatic logic [AGE_W-1:0] nbits_chunks(logic [5:0] nbits);
     return (nbits <= 6'd8) ? AGE_W'(1) : AGE_W'((7'(nbits) + 7'd7) >> 3);
   endfunction
 
-  // The same walks at any list size. At L = 16 every beat is issued twice, half
-  // 0 and then half 1, so a step of b beats takes 2b cycles, and the bubble
-  // after a two-beat step stays one cycle.
+  // Issue cycles of the walks. At L = 16 every beat is issued twice, half 0 and
+  // then half 1, so a step of b beats takes 2b cycles, and the bubble after a
+  // two-beat step stays one cycle.
   function automatic logic [AGE_W-1:0] beat_cycles(list_code_e list_code);
     return (list_code == LIST_16) ? AGE_W'(2) : AGE_W'(1);
   endfunction
 
+  // From a node's first beat to its last capture beat. The walk goes up to the
+  // common ancestor (the root for the first node) and steps down to the node,
+  // with one bubble after a two-beat step that is followed by another.
   function automatic logic [AGE_W-1:0] walk_cycles_list(node_t node, n_log_t n_log,
                                                         list_code_e list_code);
     int unsigned top;
@@ -131,8 +94,9 @@ package cmr_scl_progress_pkg;
     return total;
   endfunction
 
-  // Walk cycles still to come. With half set, half 0 of the current beat has
-  // been issued and its half 1 comes next.
+  // Walk cycles still to come in a step walk: the rest of the current step, a
+  // pending bubble, and the steps below it. With half set, half 0 of the
+  // current beat has been issued and its half 1 comes next.
   function automatic logic [AGE_W-1:0] walk_left_list(logic [3:0] parent, logic [4:0] beat,
                                                       logic gap, logic half, node_t node,
                                                       list_code_e list_code);
@@ -149,6 +113,17 @@ package cmr_scl_progress_pkg;
       end
     end
     return total;
+  endfunction
+
+  // The same walks with one issue per beat (L of 8 or less), for the
+  // progress proof
+  function automatic logic [AGE_W-1:0] walk_cycles(node_t node, n_log_t n_log);
+    return walk_cycles_list(node, n_log, LIST_8);
+  endfunction
+
+  function automatic logic [AGE_W-1:0] walk_left(logic [3:0] parent, logic [4:0] beat, logic gap,
+                                                 node_t node);
+    return walk_left_list(parent, beat, gap, 1'b0, node, LIST_8);
   endfunction
 
   // Sorter rounds of a node
