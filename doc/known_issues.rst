@@ -68,14 +68,6 @@ Missed targets
 Not built or not proved
 -----------------------
 
-* The full reconfiguration stress (``make perf-full``, ``reconfig_full_a`` and
-  ``reconfig_full_b``) was run over the four list sizes on the release 1.2 RTL
-  before the SCL progress checkers counted the L = 16 walk. Every record
-  matched the model, and both runs failed only on those checkers, which
-  stopped firing once they count the two-half walk. The runs were not repeated
-  after that change, so ``make perf-full`` has no passing run on release 1.2.
-  The short form in ``make test`` (``dv/perf``, test ``reconfig``) passes.
-
 * Layout of release 1.2. ``make pnr`` was not run on the RTL with 16 path
   slots, so every layout, hold, equivalence and netlist-simulation figure in
   the README and on the layout page is release 1.1's. Release 1.2 was

@@ -145,7 +145,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | The same with four PBCH jobs in each slot (no known bits, SFN and half-frame known, partial mask, L_max 64 with a_29 to a_31) and real DCIs | identical (cycle ratio 0.947 over 54 records, 0.962 over the 16 PBCH records) | identical | `make test` (dv/perf, et_pbch) |
 | Block error rate against the floating-point CA-SCL L = 8, A = 40, 5,000 realizations, AL 8 at -7.3 dB / AL 16 at -10.4 dB (baseline 1.10e-2 / 1.16e-2) | 1.07 / 1.05 times (59 / 61 block errors, 1.18e-2 / 1.22e-2) | at most 1.3 times | `make bler JOBS=3`, on the RTL of release 1.1 as it landed, before the sign-off changes (see the known issues), 60 minutes for both halves on a machine at load 22 to 40 on 8 cores |
 | Block error rate at L = 16 against the floating-point CA-SCL L = 16, A = 40, 5,000 realizations, AL 8 at -7.5 dB / AL 16 at -10.6 dB (baseline 0.84e-2 / 1.08e-2) | 1.02 / 1.06 times (43 / 57 block errors) | at most 1.3 times | `make bler` (its L = 16 part, `dv/bler/run_bler.py --only dci16`, three jobs, 43 minutes including generation), on the release 1.2 RTL before the last changes to the partial-sum unit's form and the proof scripts |
-| Reconfiguration: 200 commits and 20 aborts under traffic, no record lost, duplicated or under the wrong generation | passed | as stated | `make perf-full` |
+| Reconfiguration: 200 commits and 20 aborts under traffic, no record lost, duplicated or under the wrong generation | passed on release 1.2 over list sizes 2, 4, 8 and 16: 4,426 and 4,402 records checked, every one of the 12 list-size switches followed by a decoded record | as stated | `make perf-full` |
 | SCL core cycles, (N, K) = (512, 64) / (512, 164), L = 8, early termination off | 498 / 790 | at most 650 / 800 | `make test` (dv/unit/scl, budget) |
 | SCL core cycles at L = 16, (512, 64) / (512, 164), early termination off | 768 / 1,138 to 1,194 | at most 1,000 / 1,400 | `make test` (dv/unit/scl, l16_budget) |
 | SCL core cycles at L of 8 or less against release 1.1 on the same jobs | identical on all 172 jobs of release 1.1's SCL tests | identical | `make test` (dv/unit/scl, every test, against `dv/unit/scl/release_1_1_cycles.txt`) |
