@@ -96,10 +96,6 @@ Not built or not proved
 * That every job token carries its slot's list code is proved by the
   scheduler proof to a depth of 18 cycles only. With those properties in the
   unbounded task it did not end within 31 minutes.
-* The refusal of LIST codes 0 and 5 to 7 (PSLVERR, nothing written) is checked
-  in simulation only. A formal version was not proved at depth 3 and was
-  dropped.
-
 * No proof bounds the time from ABORT to ABORT_DONE. The summary of an aborted
   slot waits until its packet has ended (TLAST or the next strobe), as
   specified, so ABORT_DONE has no bound of its own while the soft-bit stream

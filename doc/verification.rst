@@ -490,7 +490,10 @@ property-directed reachability engine (``abc pdr``), and join them by contract:
   suite checks against the model.
 * The register proof shows that the active bank and generation change only
   after an accepting strobe, which the scheduler proof assumes of its bank
-  input.
+  input. It also shows that a write of LIST code 0 or 5 to 7 to the shadow CFG
+  word ends with PSLVERR and leaves the shadow bank as it was. The master is
+  free in this proof, so the harness counts a write as completing only in an
+  access phase that follows its own setup phase or wait state, as APB requires.
 
 The sizes are four jobs per list and two descriptors per pass (eight
 expansion cycles) in the scheduler proof, four jobs and one descriptor in its
@@ -609,7 +612,7 @@ instantiates those units.
      - 4 jobs, 2 descriptors
      - unbounded
      - pass
-   * - The active bank and generation change only after an accepting strobe, the generation by one. PREADY is low exactly in each read's wait state, and PSLVERR and read data appear only where a transfer completes
+   * - The active bank and generation change only after an accepting strobe, the generation by one. PREADY is low exactly in each read's wait state, and PSLVERR and read data appear only where a transfer completes. A shadow CFG write of LIST code 0 or 5 to 7 completes with PSLVERR and leaves the shadow bank unchanged
      - register file
      - full size
      - unbounded (3-step induction)

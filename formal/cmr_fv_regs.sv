@@ -1,5 +1,5 @@
 // Proof harness of the active bank, which changes only at an accepting strobe,
-// and of the APB read wait state
+// of the APB read wait state and of the LIST refusal
 module cmr_fv_regs
   import cmr_pkg::*;
 (
@@ -165,5 +165,32 @@ module cmr_fv_regs
 
   f_active_list_legal :
   assert property (@(posedge i_clk) !reset_seen_r || !rst_n_r || list_legal(active.glob.list_code));
+
+  // LIST refusal: a write of code 0 or 5 to 7 to the shadow CFG word completes
+  // with PSLVERR, and the shadow bank is the same after its access phase. We
+  // take the completion only in an access phase that follows its setup phase
+  // or a wait state, as APB has it, and leave the master free otherwise.
+  localparam logic [11:0] CFG_ADDR = 12'h040;
+
+  logic  cfg_write;
+  logic  list_refused;
+  logic  list_refused_r;
+  bank_t shadow_prev_r;
+
+  assign cfg_write = transfer_open && i_rst_n && i_psel && i_penable && i_pwrite && pready &&
+      (i_paddr == CFG_ADDR);
+  assign list_refused = cfg_write && !list_legal(i_pwdata[2:0]);
+
+  always_ff @(posedge i_clk) begin
+    list_refused_r <= list_refused;
+    shadow_prev_r  <= u_regs.shadow_r;
+  end
+
+  f_list_refused :
+  assert property (@(posedge i_clk) !reset_seen_r || !list_refused || pslverr);
+
+  f_list_not_written :
+  assert property (@(posedge i_clk)
+    !reset_seen_r || !list_refused_r || (u_regs.shadow_r == shadow_prev_r));
 
 endmodule
