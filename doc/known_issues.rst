@@ -88,11 +88,6 @@ Not built or not proved
   that no half-1 beat is issued. The checkers bound into the core in
   simulation count the two-half walk of L = 16 and run in every test at that
   list size, but no proof bounds the progress of an L = 16 job.
-* The path sorter's second stage (ranks, compaction and the 12-bit
-  normalization) is proved at 16 slots with narrowed metric, penalty and sum
-  widths only (3, 5 and 6 bits). At the package widths it had not ended after
-  13 minutes, so there it rests on ``dv/unit/sorter`` and the selection
-  checker. The first stage is proved at full width.
 * That every job token carries its slot's list code is proved by the
   scheduler proof to a depth of 18 cycles only. With those properties in the
   unbounded task it did not end within 31 minutes.

@@ -669,27 +669,27 @@ checkers of ``dv/sva/``, which are bound into the same modules and run in every
 simulation that builds them (``dv/unit/sorter``, ``dv/unit/scl``, ``dv/top``
 and ``dv/perf``).
 
-================= ========================================= ===================== =======================
-Proof             Property                                  Method                Checker in simulation
-================= ========================================= ===================== =======================
-``sorter_select`` Two cycles after every input the sorter   k-induction, depth 2  ``cmr_path_sorter_sva``
-(``stage1``,      gives the candidates of rank 0 to L - 1   (bitwuzla)
-``stage2``,       in slots 0 to L - 1, their metrics minus
-``pipeline``,     the best one saturated, their tags, zero
-``stage1_full``)  in absent slots, and the best metric, at
-                  16 slots and 32 candidates with the list
-                  code free. Each stage is checked within
-                  its cycle and the pipeline task assumes
-                  both. Metrics are narrowed to 3 bits,
-                  penalties to 5 and sums to 6, and
-                  ``stage1_full`` runs at the package
-                  widths.
-``progress_core`` Every phase of a job in the SCL core ends k-induction, depth 6  ``cmr_scl_progress_sva``
-                  within its bound (below), the nodes start (yices), unbounded    and
-                  one after another exactly as listed, and                        ``cmr_scl_progress_inv_sva``
-                  an abort stops the job in the cycle it is
-                  seen.
-================= ========================================= ===================== =======================
+=================== ========================================= ===================== =======================
+Proof               Property                                  Method                Checker in simulation
+=================== ========================================= ===================== =======================
+``sorter_select``   Two cycles after every input the sorter   k-induction, depth 2  ``cmr_path_sorter_sva``
+(``stage1``,        gives the candidates of rank 0 to L - 1   (bitwuzla)
+``stage2``,         in slots 0 to L - 1, their metrics minus
+``pipeline``,       the best one saturated, their tags, zero
+``stage1_full``,    in absent slots, and the best metric, at
+``norm_full``,      16 slots and 32 candidates with the list
+``stage2_full``,    code free. Each stage is checked within
+``pipeline_full``)  its cycle and the pipeline tasks assume
+                    both. The first three tasks narrow
+                    metrics to 3 bits, penalties to 5 and
+                    sums to 6, and the ``_full`` tasks run at
+                    the package widths.
+``progress_core``   Every phase of a job in the SCL core ends k-induction, depth 6  ``cmr_scl_progress_sva``
+                    within its bound (below), the nodes start (yices), unbounded    and
+                    one after another exactly as listed, and                        ``cmr_scl_progress_inv_sva``
+                    an abort stops the job in the cycle it is
+                    seen.
+=================== ========================================= ===================== =======================
 
 The sorter harness checks the stage-1 registers against the candidate sums and
 their order, and then the survivors against a ranking of those registers. It
@@ -697,6 +697,15 @@ gathers the survivor of rank r with an OR over the candidates of that rank,
 because in a strict total order exactly one candidate holds each rank below the
 number of competing candidates. The solver therefore never has to prove that
 counting argument.
+
+At the package widths the second stage did not end within 13 minutes as one
+task, so we split off its 17-bit normalization. ``norm_full`` proves that each
+candidate's 12-bit metric is its sum minus the sorter's best metric, saturated
+at 4,095 (and at 4,095 when the sum is below the best), with the best metric
+cut to a free value, so the lemma holds whatever the ranking gives.
+``stage2_full`` assumes the lemma and proves the ranks, the compaction, the
+tags and the best metric. The checker in simulation asserts the same lemma
+(``a_sort_norm``) in every cycle in which the second stage holds valid data.
 
 Progress bound of the SCL core
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -792,11 +801,7 @@ once the result is offered.
 Open points of these proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The second stage of ``sorter_select`` (ranks, compaction and normalization) is
-proved at narrowed widths only. At the package widths it had not ended after
-13 minutes, so the 12-bit normalization at full width rests on
-``dv/unit/sorter`` and the selection checker. ``progress_core`` covers list
-sizes 2, 4 and 8 only (above).
+``progress_core`` covers list sizes 2, 4 and 8 only (above).
 
 No proof covers the time from ABORT to ABORT_DONE yet. The core's part of it is
 proved by ``progress_core``: an abort seen while nodes are walked stops the job

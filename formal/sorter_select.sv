@@ -1,14 +1,15 @@
 // Formal harness of the path sorter: survivors against a selection by counting
 
-// Checks, bound into the sorter. The proof has three tasks. The logic of each
-// stage is checked within its cycle, in every state, against the expected
-// values computed from the same stage inputs: stage 1 from the sorter's inputs,
-// stage 2 from the stage-1 registers. The pipeline task assumes both and checks
-// the stage-1 registers and the outputs against the expected values registered
-// beside them. Chained, the checks give the survivors two cycles after the
-// inputs as the selection below computes them from those inputs. Checked
-// within one cycle, the solver compares two circuits over the same signals,
-// which keeps 32 candidates within its reach.
+// Checks, bound into the sorter. The logic of each stage is checked within its
+// cycle, in every state, against the expected values computed from the same
+// stage inputs: stage 1 from the sorter's inputs, stage 2 from the stage-1
+// registers. The pipeline task assumes both and checks the stage-1 registers
+// and the outputs against the expected values registered beside them. Chained,
+// the checks give the survivors two cycles after the inputs as the selection
+// below computes them from those inputs. Checked within one cycle, the solver
+// compares two circuits over the same signals, which keeps 32 candidates
+// within its reach. At the package widths the normalization of stage 2 is a
+// lemma of its own task, which the stage-2 task then assumes.
 module cmr_sorter_formal_check
   import cmr_pkg::*;
 #(
@@ -42,6 +43,7 @@ module cmr_sorter_formal_check
     input logic       [  LMAX-1:0][ METRIC_W-1:0] i_surv_metric_nxt,
     input logic       [  LMAX-1:0][   SLOT_W-1:0] i_surv_tag_nxt,
     input logic       [ SUM_W-1:0]                i_best_nxt,
+    input logic       [2*LMAX-1:0][ METRIC_W-1:0] i_norm,
     input logic                                   i_out_valid,
     input logic       [  LMAX-1:0]                i_surv_valid,
     input logic       [  LMAX-1:0][   CAND_W-1:0] i_surv_cand,
@@ -89,6 +91,7 @@ module cmr_sorter_formal_check
   logic [NUM_CAND-1:0][CAND_W-1:0] beaten_by;
   logic [NUM_CAND-1:0] unbeaten;
   logic [SUM_W-1:0] best;
+  logic [NUM_CAND-1:0][METRIC_W-1:0] expect_norm;
   logic [LMAX-1:0] expect_valid;
   logic [LMAX-1:0][CAND_W-1:0] expect_cand;
   logic [LMAX-1:0][METRIC_W-1:0] expect_metric;
@@ -110,21 +113,26 @@ module cmr_sorter_formal_check
       if (unbeaten[c]) best = best | i_s1_cmet[c];
     end
 
+    // Each candidate's distance from the sorter's own best metric, which the
+    // stage-2 check compares with the best above. A candidate below the best,
+    // which the order rules out, saturates too, so that the check holds in
+    // every state.
+    for (int c = 0; c < NUM_CAND; c++) begin
+      distance = i_s1_cmet[c] - i_best_nxt;
+      expect_norm[c] = (i_s1_cmet[c] < i_best_nxt || distance > PM_SAT) ? METRIC_W'(PM_SAT) :
+          METRIC_W'(distance);
+    end
+
     expect_valid = '0;
     expect_cand = '0;
     expect_metric = '0;
     expect_tag = '0;
-    distance = '0;
     for (int r = 0; r < LMAX; r++) begin
       for (int c = 0; c < NUM_CAND; c++) begin
         if (i_s1_slot_ok[r] && i_s1_compete[c] && (beaten_by[c] == CAND_W'(r))) begin
-          distance = i_s1_cmet[c] - best;
           expect_valid[r] = 1'b1;
           expect_cand[r] = expect_cand[r] | CAND_W'(c);
-          // A candidate below the best, which the order rules out, saturates
-          // too, so that the check holds in every state.
-          expect_metric[r] = expect_metric[r] | ((i_s1_cmet[c] < best || distance > PM_SAT) ?
-              METRIC_W'(PM_SAT) : METRIC_W'(distance));
+          expect_metric[r] = expect_metric[r] | expect_norm[c];
           expect_tag[r] = expect_tag[r] | i_s1_tag[c/2];
         end
       end
@@ -177,11 +185,16 @@ module cmr_sorter_formal_check
       assert (i_s1_compete_nxt == compete);
       assert (i_s1_cmet_nxt == cand_metric);
       assert (i_s1_ahead_nxt == beats);
-`else
+`elsif SORTER_CHECK_PIPELINE
       assume (i_s1_slot_ok_nxt == slot_ok);
       assume (i_s1_compete_nxt == compete);
       assume (i_s1_cmet_nxt == cand_metric);
       assume (i_s1_ahead_nxt == beats);
+`endif
+`ifdef SORTER_CHECK_NORM
+      assert (i_norm == expect_norm);
+`elsif SORTER_ASSUME_NORM
+      assume (i_norm == expect_norm);
 `endif
 `ifdef SORTER_CHECK_STAGE2
       assert (i_surv_valid_nxt == expect_valid);
@@ -189,7 +202,7 @@ module cmr_sorter_formal_check
       assert (i_surv_metric_nxt == expect_metric);
       assert (i_surv_tag_nxt == expect_tag);
       assert (i_best_nxt == best);
-`else
+`elsif SORTER_CHECK_PIPELINE
       assume (i_surv_valid_nxt == expect_valid);
       assume (i_surv_cand_nxt == expect_cand);
       assume (i_surv_metric_nxt == expect_metric);
@@ -313,6 +326,7 @@ bind cmr_path_sorter cmr_sorter_formal_check #(
     .i_surv_metric_nxt(surv_metric_nxt),
     .i_surv_tag_nxt   (surv_tag_nxt),
     .i_best_nxt       (best),
+    .i_norm           (norm),
     .i_out_valid      (o_valid),
     .i_surv_valid     (o_surv_valid),
     .i_surv_cand      (o_surv_cand),

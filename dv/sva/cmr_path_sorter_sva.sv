@@ -14,7 +14,12 @@ module cmr_path_sorter_sva
     input logic       [  LMAX-1:0]             i_surv_valid,
     input logic       [  LMAX-1:0][CAND_W-1:0] i_surv_cand,
     input logic       [  LMAX-1:0][  PM_W-1:0] i_surv_metric,
-    input logic       [CMET_W-1:0]             i_best_metric
+    input logic       [CMET_W-1:0]             i_best_metric,
+    // Stage 2
+    input logic                                i_s1_valid,
+    input logic       [2*LMAX-1:0][CMET_W-1:0] i_s1_cmet,
+    input logic       [CMET_W-1:0]             i_best,
+    input logic       [2*LMAX-1:0][  PM_W-1:0] i_norm
 );
 
   localparam int unsigned NUM_CAND = 2 * LMAX;
@@ -116,6 +121,24 @@ module cmr_path_sorter_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_out_valid && (competing != 0) |-> (i_best_metric == best));
 
+  // Stage 2 normalizes every candidate against its own best metric
+  logic [CMET_W-1:0] distance;
+  logic norm_ok;
+
+  always_comb begin
+    norm_ok = 1'b1;
+    for (int c = 0; c < NUM_CAND; c++) begin
+      distance = i_s1_cmet[c] - i_best;
+      if (i_norm[c] != (((i_s1_cmet[c] < i_best) || (distance > PM_SAT)) ? PM_W'(PM_SAT) :
+                        PM_W'(distance))) begin
+        norm_ok = 1'b0;
+      end
+    end
+  end
+
+  a_sort_norm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s1_valid |-> norm_ok);
+
 endmodule
 
 bind cmr_path_sorter cmr_path_sorter_sva u_selection_sva (
@@ -131,5 +154,9 @@ bind cmr_path_sorter cmr_path_sorter_sva u_selection_sva (
     .i_surv_valid (o_surv_valid),
     .i_surv_cand  (o_surv_cand),
     .i_surv_metric(o_surv_metric),
-    .i_best_metric(o_best_metric)
+    .i_best_metric(o_best_metric),
+    .i_s1_valid   (s1_valid_r),
+    .i_s1_cmet    (s1_cmet_r),
+    .i_best       (best),
+    .i_norm       (norm)
 );
