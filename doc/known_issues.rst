@@ -88,9 +88,15 @@ Not built or not proved
   that no half-1 beat is issued. The checkers bound into the core in
   simulation count the two-half walk of L = 16 and run in every test at that
   list size, but no proof bounds the progress of an L = 16 job.
-* That every job token carries its slot's list code is proved by the
-  scheduler proof to a depth of 18 cycles only. With those properties in the
-  unbounded task it did not end within 31 minutes.
+* That a core token carries its slot's list code at the core start is proved
+  by the scheduler proof to a depth of 18 cycles only. The unbounded tasks
+  prove that the snapshot holds the slot's code, that every prepared token
+  carries it and that the core token keeps the code it was prepared with. The
+  missing step is that a slot stays open, and is not reopened, from a job's
+  preparation to its core start, which is part of the core-start property
+  that the unbounded task does not decide. A proof of the core token against
+  the slot's code, with the unbounded properties assumed, had not ended after
+  about 5 minutes.
 * No proof bounds the time from ABORT to ABORT_DONE. The summary of an aborted
   slot waits until its packet has ended (TLAST or the next strobe), as
   specified, so ABORT_DONE has no bound of its own while the soft-bit stream

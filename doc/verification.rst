@@ -592,6 +592,16 @@ instantiates those units.
      - 4 jobs, 2 descriptors
      - unbounded
      - pass
+   * - The snapshot of an open slot holds the LIST code of the bank that the slot opened with, every prepared token carries that code, and every core token carries the code it was prepared with
+     - scheduler
+     - 4 jobs, 2 descriptors
+     - unbounded
+     - pass
+   * - Every core token carries the LIST code of its slot at the core start
+     - scheduler
+     - 4 jobs, 1 descriptor
+     - bounded, 18 cycles
+     - pass
    * - Expansion reads the bank of its slot's snapshot
      - scheduler
      - 4 jobs, 1 descriptor
@@ -656,6 +666,15 @@ prepared job, the core gives one LLR release and one result per started job
 in start order, and the result unit takes a decode token only after its core
 result. No proof covers progress, so a fault that only stalls the scheduler
 (for example a buffer that is never released) passes them.
+
+The prepared and core tokens' LIST codes did not end in the unbounded task
+either, so each has a task of its own (``prep_list`` and ``core_list``) that
+assumes the properties the unbounded task proves at the same sizes. Those hold
+in every reachable state, so assuming them leaves out no behaviour. The core
+token is proved against the code its job was prepared with, through a second
+copy of the preparation-order tracker. That the code also matches the slot at
+the core start needs the slot to stay open, and not reopen, between the
+preparation and the core start, which only the bounded task checks.
 
 Sorter selection and SCL progress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -549,8 +549,12 @@ module cmr_fv_sched
   assert property (@(posedge i_clk) !i_rst_n || (cc_held_r <= 3'd2));
 
   // Every token of a slot carries the list size of the bank that the slot
-  // opened with. The two token properties run only in the bounded task, because
-  // the unbounded one did not end within 20 minutes with them.
+  // opened with. The prove task did not end within 20 minutes with the two
+  // token properties, so each has a task of its own that assumes the
+  // properties of the prove task. The core token is proved there against the
+  // code of its preparation. Against the slot's code at the core start, which
+  // also needs the slot to stay open until then, it is checked by the bounded
+  // task only.
   f_snapshot_list_0 :
   assert property (@(posedge i_clk)
     !i_rst_n || !live_r[0] || (ctx_cfg[0].glob.list_code == list_of_r[0]));
@@ -566,6 +570,28 @@ module cmr_fv_sched
   f_core_list :
   assert property (@(posedge i_clk)
     !i_rst_n || !core_start || (core_job.list_code == list_of_r[core_job.ctx]));
+
+  // The core token carries the list code that its job was prepared with
+  logic [2:0] prep_list_fill;
+  logic [2:0] prep_list_head;
+
+  cmr_sched_prep_track #(
+      .TAG_W (3),
+      .FILL_W(3),
+      .DEPTH (3)
+  ) u_prep_list (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_prep_start(prep_start),
+      .i_prep_tag  (prep_job.list_code),
+      .i_core_start(core_start),
+      .o_fill      (prep_list_fill),
+      .o_head      (prep_list_head)
+  );
+
+  f_core_list_carried :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !core_start || (core_job.list_code == prep_list_head));
 
   // Deadline: a job prepared in cycle t reads its soft bits from t + 1, which
   // must be before the expiry, and DEADLINE retirements come only after it

@@ -38,6 +38,7 @@ module cmr_sched_sva
   logic [1:0] open_valid_r;
   slot_seq_t [1:0] open_seq_r;
   gen_t [1:0] open_gen_r;
+  list_code_e [1:0] open_list_r;
   logic [1:0] open_live_r;
   logic [1:0] open_closed_r;
   job_idx_t closed_r;
@@ -81,7 +82,10 @@ module cmr_sched_sva
         open_seq_r[i_open_ctx] <= i_strobe_seq;
       end
       // The snapshot takes the generation of the cycle after the strobe
-      if (opened_r) open_gen_r[opened_ctx_r] <= i_generation;
+      if (opened_r) begin
+        open_gen_r[opened_ctx_r]  <= i_generation;
+        open_list_r[opened_ctx_r] <= i_glob.list_code;
+      end
     end
   end
 
@@ -216,9 +220,21 @@ module cmr_sched_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       open_live_r[c] && open_valid_r[c] |-> i_ctx_cfg[c].generation == open_gen_r[c] &&
                                             i_ctx_cfg[c].slot_seq == open_seq_r[c] &&
-                                            i_ctx_cfg[c].pbch == pbch_cfg_r[c])
+                                            i_ctx_cfg[c].pbch == pbch_cfg_r[c] &&
+                                            i_ctx_cfg[c].glob.list_code == open_list_r[c])
     else $error("snapshot of an open slot changed");
   end
+
+  // Job tokens carry the list size of their slot's bank
+  s_prep_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_prep_start |-> i_prep_job.list_code == open_list_r[i_prep_job.ctx])
+  else $error("prepared token with another list size than its slot");
+
+  s_core_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_core_start |-> i_core_job.list_code == open_list_r[i_core_job.ctx])
+  else $error("core token with another list size than its slot");
 
   // One bank per expansion
   s_accept_idle :
@@ -304,6 +320,29 @@ module cmr_sched_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_core_start |-> (prep_fill != '0) && (prep_head == {i_core_job.ctx, i_core_job.job}))
   else $error("core start out of preparation order");
+
+  // The core token keeps the list code that its job was prepared with
+  logic [2:0] prep_list_fill;
+  logic [2:0] prep_list_head;
+
+  cmr_sched_prep_track #(
+      .TAG_W (3),
+      .FILL_W(3),
+      .DEPTH (3)
+  ) u_prep_list (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_prep_start(i_prep_start),
+      .i_prep_tag  (i_prep_job.list_code),
+      .i_core_start(i_core_start),
+      .o_fill      (prep_list_fill),
+      .o_head      (prep_list_head)
+  );
+
+  s_core_list_carried :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_core_start |-> i_core_job.list_code == prep_list_head)
+  else $error("core token with another list code than at its preparation");
 
   s_core_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
