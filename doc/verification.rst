@@ -490,7 +490,10 @@ property-directed reachability engine (``abc pdr``), and join them by contract:
   suite checks against the model.
 * The register proof shows that the active bank and generation change only
   after an accepting strobe, which the scheduler proof assumes of its bank
-  input.
+  input. It also shows that a write of LIST code 0 or 5 to 7 to the shadow CFG
+  word ends with PSLVERR and leaves the shadow bank as it was. The master is
+  free in this proof, so the harness counts a write as completing only in an
+  access phase that follows its own setup phase or wait state, as APB requires.
 
 The sizes are four jobs per list and two descriptors per pass (eight
 expansion cycles) in the scheduler proof, four jobs and one descriptor in its
@@ -589,6 +592,16 @@ instantiates those units.
      - 4 jobs, 2 descriptors
      - unbounded
      - pass
+   * - The snapshot of an open slot holds the LIST code of the bank that the slot opened with, every prepared token carries that code, and every core token carries the code it was prepared with
+     - scheduler
+     - 4 jobs, 2 descriptors
+     - unbounded
+     - pass
+   * - Every core token carries the LIST code of its slot at the core start
+     - scheduler
+     - 4 jobs, 1 descriptor
+     - bounded, 18 cycles
+     - pass
    * - Expansion reads the bank of its slot's snapshot
      - scheduler
      - 4 jobs, 1 descriptor
@@ -609,7 +622,7 @@ instantiates those units.
      - 4 jobs, 2 descriptors
      - unbounded
      - pass
-   * - The active bank and generation change only after an accepting strobe, the generation by one. PREADY is low exactly in each read's wait state, and PSLVERR and read data appear only where a transfer completes
+   * - The active bank and generation change only after an accepting strobe, the generation by one. PREADY is low exactly in each read's wait state, and PSLVERR and read data appear only where a transfer completes. A shadow CFG write of LIST code 0 or 5 to 7 completes with PSLVERR and leaves the shadow bank unchanged
      - register file
      - full size
      - unbounded (3-step induction)
@@ -654,6 +667,15 @@ in start order, and the result unit takes a decode token only after its core
 result. No proof covers progress, so a fault that only stalls the scheduler
 (for example a buffer that is never released) passes them.
 
+The prepared and core tokens' LIST codes did not end in the unbounded task
+either, so each has a task of its own (``prep_list`` and ``core_list``) that
+assumes the properties the unbounded task proves at the same sizes. Those hold
+in every reachable state, so assuming them leaves out no behaviour. The core
+token is proved against the code its job was prepared with, through a second
+copy of the preparation-order tracker. That the code also matches the slot at
+the core start needs the slot to stay open, and not reopen, between the
+preparation and the core start, which only the bounded task checks.
+
 Sorter selection and SCL progress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -666,27 +688,27 @@ checkers of ``dv/sva/``, which are bound into the same modules and run in every
 simulation that builds them (``dv/unit/sorter``, ``dv/unit/scl``, ``dv/top``
 and ``dv/perf``).
 
-================= ========================================= ===================== =======================
-Proof             Property                                  Method                Checker in simulation
-================= ========================================= ===================== =======================
-``sorter_select`` Two cycles after every input the sorter   k-induction, depth 2  ``cmr_path_sorter_sva``
-(``stage1``,      gives the candidates of rank 0 to L - 1   (bitwuzla)
-``stage2``,       in slots 0 to L - 1, their metrics minus
-``pipeline``,     the best one saturated, their tags, zero
-``stage1_full``)  in absent slots, and the best metric, at
-                  16 slots and 32 candidates with the list
-                  code free. Each stage is checked within
-                  its cycle and the pipeline task assumes
-                  both. Metrics are narrowed to 3 bits,
-                  penalties to 5 and sums to 6, and
-                  ``stage1_full`` runs at the package
-                  widths.
-``progress_core`` Every phase of a job in the SCL core ends k-induction, depth 6  ``cmr_scl_progress_sva``
-                  within its bound (below), the nodes start (yices), unbounded    and
-                  one after another exactly as listed, and                        ``cmr_scl_progress_inv_sva``
-                  an abort stops the job in the cycle it is
-                  seen.
-================= ========================================= ===================== =======================
+=================== ========================================= ===================== =======================
+Proof               Property                                  Method                Checker in simulation
+=================== ========================================= ===================== =======================
+``sorter_select``   Two cycles after every input the sorter   k-induction, depth 2  ``cmr_path_sorter_sva``
+(``stage1``,        gives the candidates of rank 0 to L - 1   (bitwuzla)
+``stage2``,         in slots 0 to L - 1, their metrics minus
+``pipeline``,       the best one saturated, their tags, zero
+``stage1_full``,    in absent slots, and the best metric, at
+``norm_full``,      16 slots and 32 candidates with the list
+``stage2_full``,    code free. Each stage is checked within
+``pipeline_full``)  its cycle and the pipeline tasks assume
+                    both. The first three tasks narrow
+                    metrics to 3 bits, penalties to 5 and
+                    sums to 6, and the ``_full`` tasks run at
+                    the package widths.
+``progress_core``   Every phase of a job in the SCL core ends k-induction, depth 6  ``cmr_scl_progress_sva``
+                    within its bound (below), the nodes start (yices), unbounded    and
+                    one after another exactly as listed, and                        ``cmr_scl_progress_inv_sva``
+                    an abort stops the job in the cycle it is
+                    seen.
+=================== ========================================= ===================== =======================
 
 The sorter harness checks the stage-1 registers against the candidate sums and
 their order, and then the survivors against a ranking of those registers. It
@@ -694,6 +716,15 @@ gathers the survivor of rank r with an OR over the candidates of that rank,
 because in a strict total order exactly one candidate holds each rank below the
 number of competing candidates. The solver therefore never has to prove that
 counting argument.
+
+At the package widths the second stage did not end within 13 minutes as one
+task, so we split off its 17-bit normalization. ``norm_full`` proves that each
+candidate's 12-bit metric is its sum minus the sorter's best metric, saturated
+at 4,095 (and at 4,095 when the sum is below the best), with the best metric
+cut to a free value, so the lemma holds whatever the ranking gives.
+``stage2_full`` assumes the lemma and proves the ranks, the compaction, the
+tags and the best metric. The checker in simulation asserts the same lemma
+(``a_sort_norm``) in every cycle in which the second stage holds valid data.
 
 Progress bound of the SCL core
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -789,11 +820,7 @@ once the result is offered.
 Open points of these proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The second stage of ``sorter_select`` (ranks, compaction and normalization) is
-proved at narrowed widths only. At the package widths it had not ended after
-13 minutes, so the 12-bit normalization at full width rests on
-``dv/unit/sorter`` and the selection checker. ``progress_core`` covers list
-sizes 2, 4 and 8 only (above).
+``progress_core`` covers list sizes 2, 4 and 8 only (above).
 
 No proof covers the time from ABORT to ABORT_DONE yet. The core's part of it is
 proved by ``progress_core``: an abort seen while nodes are walked stops the job
