@@ -42,9 +42,13 @@ all: lint test elab
 # What continuous integration runs, in two lanes at once: the proofs beside
 # the simulation steps. Coverage reads the data of the Verilator pass of make
 # test and fails if it is missing or stale, and mutants reuse its vectors and
-# coverage, so those three run in order.
+# coverage, so those three run in order. On two CPUs or fewer the lanes run
+# one after the other, because there the longest proof ran past its time limit
+# while it shared the CPUs with the simulations.
+CI_LANES ?= $(if $(filter 1 2,$(JOBS)),1,2)
+
 ci:
-	$(MAKE) --no-print-directory -j2 ci-static ci-sim
+	$(MAKE) --no-print-directory -j$(CI_LANES) ci-static ci-sim
 
 ci-static: lint elab formal
 

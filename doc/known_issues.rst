@@ -41,15 +41,18 @@ Missed targets
   The routed netlist of each is proved. ``make pnr`` fails on these three
   checks. Eight of the fourteen units and sub-units were laid out under the
   first form of the budgets and not run again under the two clocks.
-* CI time. The ``.ci/run`` of release 1.2 passed in 36.9 minutes on eight
-  cores shared with an error-rate run and synthesis, above the half hour that
-  CI aims at. The ``.ci/run`` of release 1.1 passed in 28.1 minutes
-  on eight cores shared with layout runs (load 4 to 28). A run pinned to two
-  CPUs was started and stopped after about 35 minutes to free the cores for a
-  layout, so this release has no figure on two CPUs. Release 1.0, with fewer
-  tests, took 45.9 minutes there against the half hour that CI aims at, so on
-  two CPUs it is expected above the aim, though well inside the 120-minute
-  limit of CI.
+* CI time on two CPUs. A ``.ci/run`` of release 1.2 from a clean clone with
+  an empty HOME, pinned to two CPUs of the eight-core machine (``taskset -c
+  0,1``), failed after 90.3 minutes. The proof ``tracker_spacing`` reached its
+  time limit of 2,400 s while it shared the two CPUs with the other proof lane
+  and the simulations. Every other check passed: 550 suite tests, 105 model
+  tests, 19 of 20 proofs, coverage and the 54 mutant rows. Other jobs of the
+  machine also ran on those two CPUs during the first hour of the run, so the
+  figure is longer than a machine of two CPUs alone would give. ``make ci`` now
+  runs its two lanes one after the other when it sees two CPUs or fewer, so
+  that the proofs get both CPUs, and that change has not been measured on two
+  CPUs. On eight cores the CI run of release 1.2 took 29.2 minutes, within
+  the half hour that CI aims at.
 
 * Mutant waivers. Five survivors are waived (rows 27, 41, 44, 48 and 54, with
   their reasons in ``dv/mutants/waivers.tsv``) against at most two. Rows 44,
