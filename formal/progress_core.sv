@@ -64,9 +64,7 @@ module cmr_progress_formal
     if (i_start) begin
       assume (ready);
       assume ((i_job.n_log >= n_log_t'(NLOG_MIN)) && (i_job.n_log <= n_log_t'(NLOG_MAX)));
-      // The cycle budgets of the progress package count the walk of L of 8 or
-      // less, where every beat is issued once
-      assume (i_job.list_code inside {LIST_2, LIST_4, LIST_8});
+      assume (i_job.list_code inside {LIST_2, LIST_4, LIST_8, LIST_16});
       assume (i_node_count[i_job.buf_sel] != '0);
       assume (32'(i_node_count[i_job.buf_sel]) <= NODE_MAX);
     end
@@ -84,6 +82,8 @@ module cmr_progress_formal
   logic  [           3:0] parent;
   logic  [           4:0] beat;
   logic                   gap;
+  logic                   half;
+  logic                   list16;
   node_t                  node_r;
   node_t                  fetch_r;
   logic  [NODE_IDX_W-1:0] nodes_left;
@@ -100,6 +100,8 @@ module cmr_progress_formal
   assign parent     = u_core.u_ctrl.parent_r;
   assign beat       = u_core.u_ctrl.beat_r;
   assign gap        = u_core.u_ctrl.gap_r;
+  assign half       = u_core.u_ctrl.half_r;
+  assign list16     = job_r.list_code == LIST_16;
   assign node_r     = u_core.u_ctrl.node_r;
   assign fetch_r    = u_core.u_ctrl.fetch_r;
   assign nodes_left = u_core.u_ctrl.nodes_left_r;
@@ -174,9 +176,10 @@ module cmr_progress_formal
       end
       if (track.phase != P_IDLE) begin
         assert ((32'(job_r.n_log) >= NLOG_MIN) && (32'(job_r.n_log) <= NLOG_MAX));
-        assert (job_r.list_code inside {LIST_2, LIST_4, LIST_8});
+        assert (job_r.list_code inside {LIST_2, LIST_4, LIST_8, LIST_16});
       end
-      assert (!u_core.u_ctrl.half_r && !u_core.step_b_r.half);
+      if (half) assert ((track.phase == P_NODE) && (state == S_STEP) && list16);
+      if (u_core.step_b_r.valid && u_core.step_b_r.half) assert (list16);
       assert (track.started <= track.nodes);
       if ((track.phase == P_FIRST) || (track.phase == P_NODE)) begin
         assert (32'(track.started) + 32'(nodes_left) == 32'(track.nodes));
@@ -197,15 +200,15 @@ module cmr_progress_formal
       if ((track.phase == P_NODE) && (state == S_STEP)) begin
         assert ((parent > node_r.size_log) && (parent <= 4'(job_r.n_log)));
         assert (AGE_W'(beat) < step_cycles(parent));
-        assert (!gap || ((beat == '0) && (parent == 4'd4)));
-        assert (track.age + walk_left(
-            parent, beat, gap, node_r
-        ) == walk_cycles(
-            node_r, job_r.n_log
+        assert (!gap || ((beat == '0) && (parent == 4'd4) && !half));
+        assert (track.age + walk_left_list(
+            parent, beat, gap, half, node_r, job_r.list_code
+        ) == walk_cycles_list(
+            node_r, job_r.n_log, job_r.list_code
         ));
       end
       if ((track.phase == P_NODE) && (state == S_NODE)) begin
-        assert (track.age >= walk_cycles(node_r, job_r.n_log));
+        assert (track.age >= walk_cycles_list(node_r, job_r.n_log, job_r.list_code));
       end
     end
   end
@@ -228,8 +231,8 @@ module cmr_progress_formal
         assert (AGE_W'(u_core.u_node.rounds_r) == node_rounds(node_r, job_r.list_code));
         assert (u_core.u_node.last_round_r ==
                 ((u_core.u_node.round_r + 1'b1) == u_core.u_node.rounds_r));
-        assert ((u_core.step_b_r.valid && u_core.step_b_r.capture && u_core.step_b_r.last) ==
-                (after_walk == 0));
+        assert ((u_core.step_b_r.valid && u_core.step_b_r.capture && u_core.step_b_r.last &&
+                 (u_core.step_b_r.half == list16)) == (after_walk == 0));
         assert ((u_core.capture_r && u_core.capture_last_r) == (after_walk == 1));
         if (flip_node) begin
           assert (!u_core.u_node.sum_valid_r);

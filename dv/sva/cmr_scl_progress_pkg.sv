@@ -115,17 +115,6 @@ package cmr_scl_progress_pkg;
     return total;
   endfunction
 
-  // The same walks with one issue per beat (L of 8 or less), for the
-  // progress proof
-  function automatic logic [AGE_W-1:0] walk_cycles(node_t node, n_log_t n_log);
-    return walk_cycles_list(node, n_log, LIST_8);
-  endfunction
-
-  function automatic logic [AGE_W-1:0] walk_left(logic [3:0] parent, logic [4:0] beat, logic gap,
-                                                 node_t node);
-    return walk_left_list(parent, beat, gap, 1'b0, node, LIST_8);
-  endfunction
-
   // Sorter rounds of a node
   function automatic logic [AGE_W-1:0] node_rounds(node_t node, list_code_e list_code);
     int unsigned size;
