@@ -128,7 +128,11 @@ module cmr_scl_progress_inv_sva
                    (((track.phase != P_FIRST) && (track.phase != P_NODE)) ||
                     (32'(track.started) + 32'(i_nodes_left) == 32'(track.nodes))));
 
-  // The walk
+  // The walk, with half 1 pending only inside it at L = 16
+  a_half_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_half |->
+                   (track.phase == P_NODE) && (i_state == S_STEP) &&
+                   (i_job_r.list_code == LIST_16));
   a_node_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (track.phase == P_NODE) |->
                    (track.limit == node_period(
