@@ -83,11 +83,6 @@ Not built or not proved
   785,130 cells and 119,518 um\ :sup:`2`, see the synthesis page), but its
   size against the floorplan of ``syn/config.mk``, its hold at BC and the
   proofs of its routed units are not known.
-* The SCL progress proof (``progress_core``) covers list sizes 2, 4 and 8
-  only. Its harness uses the walk budgets with one issue per beat and asserts
-  that no half-1 beat is issued. The checkers bound into the core in
-  simulation count the two-half walk of L = 16 and run in every test at that
-  list size, but no proof bounds the progress of an L = 16 job.
 * The path sorter's second stage (ranks, compaction and the 12-bit
   normalization) is proved at 16 slots with narrowed metric, penalty and sum
   widths only (3, 5 and 6 bits). At the package widths it had not ended after

@@ -712,11 +712,13 @@ cycles from its start to its result, for a node list of n entries.
 P_i is the walk W_i plus the node's own cycles. The walk is one cycle per beat
 of every f or g step from the common ancestor down to the node, where a step
 whose parent sits at stage s has max(1, 2^(s-4)) beats, plus one bubble after
-the two-beat step at stage 5 when another step follows. A rate-0 or repetition
-node adds 5 cycles, and a rate-1 or parity node adds 4 cycles plus 2 per round
-(min(L - 1, M) rounds for rate-1 and min(L, M) - 1 for parity, M being the node
-size). For example, the first node of a code with N = 512 that is a rate-0 node
-of 256 positions walks one f step from stage 9 (32 beats) and takes P = 37.
+the two-beat step at stage 5 when another step follows. At L = 16 every beat is
+issued twice (half 0 and half 1), so it counts two cycles, and the bubble stays
+one cycle. A rate-0 or repetition node adds 5 cycles, and a rate-1 or parity
+node adds 4 cycles plus 2 per round (min(L - 1, M) rounds for rate-1 and
+min(L, M) - 1 for parity, M being the node size). For example, the first node
+of a code with N = 512 that is a rate-0 node of 256 positions walks one f step
+from stage 9 (32 beats) and takes P = 37, or P = 69 at L = 16.
 
 When a job stops (abort, or early termination with no path alive), the result
 is ready at most 11 cycles after the stop. An abort of the job's context stops
@@ -727,10 +729,10 @@ The proof runs on the whole core with three parts cut to free values: the LLR
 memory, the partial sums and the PE array are black boxes, and the tracker's
 alive flags are free, which allows any early-termination stop. None of these
 parts feeds the control. The harness assumes a start only while ``o_ready`` is
-high, N from 32 to 512, a list size of 2, 4 or 8, a node count from 1 to 64,
-and legal nodes (aligned, inside the code, rate-1, repetition and parity nodes
-up to 32 positions). The node table may change at any time. The checker in
-simulation asserts the same legality and also sums the phase bounds of every
+high, N from 32 to 512, any list size (2, 4, 8 or 16), a node count from 1 to
+64, and legal nodes (aligned, inside the code, rate-1, repetition and parity
+nodes up to 32 positions). The node table may change at any time. The checker
+in simulation asserts the same legality and also sums the phase bounds of every
 job and checks the job against the sum.
 
 The bound alone is not inductive, because a state reached only by induction
@@ -742,14 +744,16 @@ depth 6:
 * Each phase matches the controller state, and a job in progress holds a legal
   N and list size. While a node is walked, the walk registers sit above the
   node and below the root, and the age plus the walk cycles still to come
-  equals W.
-* Counting from the cycle in which the node's last capture beat was issued,
-  the beat reaches the node unit one cycle later and every later stage follows
-  in a fixed cycle: the penalty sums or the position order, the first round,
-  and then the sorter, one round every two cycles with the round counter in
-  step. The node unit holds the node's kind and round count. Between nodes the
-  node unit and the beat pipeline are empty, and after a stop the sorter
-  drains within two cycles.
+  equals W. At L = 16 the cycles to come count the pending half 1 of the
+  current beat. Half 1 is pending only while a node is walked at L = 16, and
+  never together with the bubble.
+* Counting from the cycle in which the node's last capture beat was issued (its
+  half 1 at L = 16), the beat reaches the node unit one cycle later and every
+  later stage follows in a fixed cycle: the penalty sums or the position order,
+  the first round, and then the sorter, one round every two cycles with the
+  round counter in step. The node unit holds the node's kind and round count.
+  Between nodes the node unit and the beat pipeline are empty, and after a stop
+  the sorter drains within two cycles.
 * The harness counts the cycles since each of the last two node decisions and
   keeps the chunk count of their events. The info stage, the event register,
   the tracker's queue (its count, pointers and the bit count at its head), its
@@ -760,31 +764,38 @@ depth 6:
 The same invariants run in simulation in ``dv/sva/cmr_scl_progress_inv_sva.sv``,
 which is bound into ``cmr_scl_core``. The phase and decision counters are one
 module, ``dv/sva/cmr_scl_progress_track.sv``, which this checker,
-``cmr_scl_progress_sva`` and the proof harness all instantiate. The proof also maps the tracker's event queue to flops before
-the unused logic is swept, so that only the bit counts of its entries stay in
-the proof. Both read registers of the controller, node unit, sorter and tracker
-by name, so a renamed register or a stage added to the schedule (for example a
-third sorter cycle per round) fails them until the invariants and the phase
-bounds follow the change.
+``cmr_scl_progress_sva`` and the proof harness all instantiate. The proof
+also maps the tracker's event queue to flops and splits wide registers and
+multiplexers by the bits in use before the unused logic is swept, so that the
+datapath of the node unit, the sorter and the tracker, which feeds no property,
+leaves the proof and only the bit counts of the queue entries stay. Both read
+registers of the controller, node unit, sorter and tracker by name, so a
+renamed register or a stage added to the schedule (for example a third sorter
+cycle per round) fails them until the invariants and the phase bounds follow
+the change.
 
 The runner of ``make formal``, run for this proof alone
-(``formal/run_formal.py --only progress_core``), passed it in 156 s of wall
-time and 193 s of CPU time, 110 s of which went to reading and preparing the
-design. The base case and the induction step run side by side. An earlier run
-on a machine busy with other jobs took 293 s, and in the ``.ci/run`` pinned
-to two CPUs it took 349 s. The proof is unbounded and holds for
-the full-size core with the cuts above: N from 32 to 512, list sizes 2, 4 and
-8, and node lists of 1 to 64 legal nodes. Release 1.2's core has 16 path slots,
-and the proof still assumes list sizes 2, 4 and 8 and asserts that no half-1
-beat is issued there: its harness calls the walk budgets of the progress
-package in their form for one issue per beat. The checkers in simulation
-count the walk at every list size (a step of b beats takes 2b cycles at
-L = 16, and the walk position includes the beat's half), and every
-``dv/unit/scl`` test at L = 16 runs them. On the 16-slot core the proof took
-1,236 s of wall time on a busy machine. The sum T is a written argument from
-the proved phase bounds. The proof does not check it as one number, which the
-checker in simulation does, and it does not cover the wait for ``i_res_ready``
-once the result is offered.
+(``formal/run_formal.py --jobs 1 --only progress_core``), passed it on the
+16-slot core in 616 s of wall time and 180 s of CPU time, on a machine with a
+load average near 36 on its 8 cores. Reading and preparing the design took
+164 s of that CPU time and the solvers 33 s of wall time, with the base case
+and the induction step side by side. The task was not timed on an idle
+machine, and its CPU time is our estimate of its wall time on one free core.
+The split of registers and multiplexers leaves 123 register cells and 1,569
+cells in all in the model. Without it, about 34,000 register bits of the
+datapath stayed, and the same proof took 792 s of wall time and 478 s of CPU
+time on the same busy machine, 252 s of wall time of them in the solvers.
+
+The proof is unbounded and holds for the full-size core with the cuts above:
+N from 32 to 512, list sizes 2, 4, 8 and 16, and node lists of 1 to 64 legal
+nodes. A cover run of the same harness and script at depth 16, which is not
+part of ``make formal``, reached an issued half 1 at step 6, the last capture
+beat of a node at L = 16 at step 7 and a node's done pulse at L = 16 at step
+12, so the assumptions leave L = 16 jobs in the proof. The checkers in
+simulation count the same walk, and every ``dv/unit/scl`` test at L = 16 runs
+them. The sum T is a written argument from the proved phase bounds. The proof
+does not check it as one number, which the checker in simulation does, and it
+does not cover the wait for ``i_res_ready`` once the result is offered.
 
 Open points of these proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -792,8 +803,7 @@ Open points of these proofs
 The second stage of ``sorter_select`` (ranks, compaction and normalization) is
 proved at narrowed widths only. At the package widths it had not ended after
 13 minutes, so the 12-bit normalization at full width rests on
-``dv/unit/sorter`` and the selection checker. ``progress_core`` covers list
-sizes 2, 4 and 8 only (above).
+``dv/unit/sorter`` and the selection checker.
 
 No proof covers the time from ABORT to ABORT_DONE yet. The core's part of it is
 proved by ``progress_core``: an abort seen while nodes are walked stops the job
