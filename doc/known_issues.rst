@@ -78,11 +78,6 @@ Not built or not proved
   785,130 cells and 119,518 um\ :sup:`2`, see the synthesis page), but its
   size against the floorplan of ``syn/config.mk``, its hold at BC and the
   proofs of its routed units are not known.
-* The SCL progress proof (``progress_core``) covers list sizes 2, 4 and 8
-  only. Its harness uses the walk budgets with one issue per beat and asserts
-  that no half-1 beat is issued. The checkers bound into the core in
-  simulation count the two-half walk of L = 16 and run in every test at that
-  list size, but no proof bounds the progress of an L = 16 job.
 * That a core token carries its slot's list code at the core start is proved
   by the scheduler proof to a depth of 18 cycles only. The unbounded tasks
   prove that the snapshot holds the slot's code, that every prepared token
