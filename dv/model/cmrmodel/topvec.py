@@ -165,8 +165,9 @@ def dci_soft_bits(bank, spec, name):
 
     Optional keys: "invert" lists mother-code positions sent inverted,
     "tie_rnti" erases the soft bits where the codeword differs from that of the
-    same payload under that RNTI index, and "crc_check" compares the CRC with
-    py3gpp's.
+    same payload under that RNTI index, "crc_check" compares the CRC with
+    py3gpp's, and "winner" picks the noise by the path slot of the model's DCI
+    (see winner_noise).
     """
     a = bank.sizes[spec.get("size", 0)]
     al = spec.get("al", 1)
@@ -186,6 +187,11 @@ def dci_soft_bits(bank, spec, name):
             check_first_crc_kills(bank, spec, name, a, e, bits)
     plain = bits
     bits = scramble.scramble_bits(bits, bank.cinits[spec.get("seed", 0)])
+    tie = None
+    if "tie_rnti" in spec:
+        tie = plain == encode.encode_dci(payload, bank.rntis[spec["tie_rnti"]], e)["e_bits"]
+    if "winner" in spec:
+        return winner_noise(bank, spec, name, a, e, bits, tie), payload
     if "pick" in spec:
         soft = picked_noise(bank, spec, name, a, e, bits)
     elif "snr" in spec:
@@ -193,9 +199,8 @@ def dci_soft_bits(bank, spec, name):
         soft = channel.quantize(llr)
     else:
         soft = channel.noiseless(bits, spec.get("amplitude", channel.CH_MAX))
-    if "tie_rnti" in spec:
-        other = encode.encode_dci(payload, bank.rntis[spec["tie_rnti"]], e)["e_bits"]
-        soft = np.where(plain == other, soft, 0)
+    if tie is not None:
+        soft = np.where(tie, soft, 0)
     return soft, payload
 
 
@@ -257,6 +262,36 @@ def picked_noise(bank, spec, name, a, e, bits):
             return soft
     raise ValueError(f"{name}: no realization in {PICK_TRIES} decodes differently at list "
                      f"size {spec['pick']} than at {spec['differs_from']}")
+
+
+WINNER_TRIES = 400
+
+
+def winner_noise(bank, spec, name, a, e, bits, tie=None):
+    """Soft bits of the first noise realization at "snr" whose model record, under the
+    active bank's list size and the RNTI indices "job_rntis", is a DCI taken from a
+    path slot within "winner" (lowest, highest). With "two_rntis" the live paths must
+    also hold two different hypothesis masks, so two RNTIs pass on different paths."""
+    rnti_mask = sum(1 << r for r in spec.get("job_rntis", [spec.get("rnti", 0)]))
+    job = {"a": a, "e": e, "c_init": bank.cinits[spec.get("seed", 0)], "rnti_mask": rnti_mask,
+           "list_size": bank.list_size, "et_en": 0}
+    low, high = spec["winner"]
+    for attempt in range(WINNER_TRIES):
+        llr = channel.qpsk_awgn_llr(bits, spec["snr"], channel.rng(f"{name}/noise{attempt}"))
+        soft = channel.quantize(llr)
+        if tie is not None:
+            soft = np.where(tie, soft, 0)
+        result = DECODE(soft, job, bank.rntis)
+        if result["slot"] is None or not low <= result["slot"] <= high:
+            continue
+        report = result["report"]
+        live = [s for s in range(len(report["alive"]))
+                if report["occupied"][s] and report["alive"][s]]
+        if spec.get("two_rntis") and len({report["mask"][s] for s in live}) < 2:
+            continue
+        return soft
+    raise ValueError(f"{name}: no realization in {WINNER_TRIES} has its winner in slots "
+                     f"{low} to {high}")
 
 
 def packet_soft_bits(bank, spec, name, sent=None, blocks=None):
@@ -834,7 +869,8 @@ class Writer:
 
     def packet(self, event):
         spec = event["packet"]
-        name = f"{self.name}/packet{self.packets}"
+        # A packet may repeat the noise and content of an earlier one
+        name = f"{self.name}/packet{spec.get('noise_of', self.packets)}"
         self.packets += 1
         bank = self.model.active
         placed = []
