@@ -353,7 +353,8 @@ Suite              Tests of list size 16                                        
                    traffic), ``deadline_guard_down``, ``deadline_guard_up``,
                    ``heavy_l16`` (a slot past the PBCH load retires its PBCH jobs
                    first), ``abort_l16``, ``first_crc_l16``, ``two_rnti_l16``,
-                   ``pbch_l16``
+                   ``pbch_l16``, ``l16_codes``, ``l16_extremes``,
+                   ``l16_pbch_lmax``, ``l16_winners``
 ``dv/perf``        ``latency_l16``, ``slot_l16``, ``et_noise_l16``, and
                    ``reconfig`` and ``reconfig_full`` over the four list sizes
 ================== ================================================================ ===========
@@ -364,6 +365,21 @@ because at the reset value the whole slot finishes. It accepts one to eight
 DEADLINE records and checks that they are the tail of the job order. The read
 start windows of ``deadline_guard_up`` and ``deadline_guard_down`` come from
 the start cycles observed on release 1.1 plus the cycle rule.
+
+Four instance cases widen the decoding at L = 16, each with pairs of slots
+that decode one packet with early termination on and off, so that the model
+requires the same records apart from CYCLES. ``l16_codes`` runs A = 23, 24, 70
+and 71 at every AL, which puts N = 128, 256 and 512 under puncturing, shortening
+and repetition, in random soft bits with DCIs from 8 dB down to -11.5 dB.
+``l16_extremes`` decodes all-zero soft bits, where every decision is a tie, and
+saturated soft bits beside two DCIs whose metric passes 4095. ``l16_pbch_lmax``
+runs PBCH blocks at L_max 4, 8 and 64 with and without known bits, including a
+V with bit 2 set at L_max 4 and a block that contradicts its known bits.
+``l16_winners`` picks its noise with the model so that the winning path sits in
+slots 8 to 15, and, for codewords under two RNTIs that tie, so that live paths
+of both RNTIs remain. The packet option ``noise_of`` repeats an earlier
+packet's soft bits, and the DCI option ``winner`` (with ``job_rntis`` and
+``two_rntis``) searches at most 400 noise draws for the wanted winner slot.
 
 The progress checkers of the SCL core count the walk at every list size, and
 the cover points of the test plan include a half-1 beat, a read from the
