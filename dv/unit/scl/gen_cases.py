@@ -87,17 +87,27 @@ def aborted_report(k):
             "info": [[0] * k] * SLOTS}
 
 
-def job_channel(gen, a, al, rnti, snr_db, noise_only, c_init, tie_rnti=None):
+def job_channel(gen, a, al, rnti, snr_db, noise_only, c_init, tie_rnti=None, e=None, soft=None):
     """Channel LLR buffer of one job through the model's own rate recovery.
 
     With tie_rnti, the soft bits are erased wherever the codeword differs from
     that of the same payload under tie_rnti, so that both codewords tie, on a
-    noisy channel too.
+    noisy channel too. e replaces 108 AL, and soft names received soft bits
+    that replace the channel: "zero", or "saturated", the codeword at magnitude
+    31 with a sixth of its soft bits inverted.
     """
-    e = 108 * al
+    e = 108 * al if e is None else e
     code = construct.construct(a, e)
     payload = None
-    if noise_only:
+    if soft == "zero":
+        llr = np.zeros(e)
+    elif soft == "saturated":
+        payload = gen.integers(0, 2, a)
+        sent = np.asarray(encode.job_bits(payload, rnti, e, c_init))
+        llr = np.where(sent == 1, -31.0, 31.0) / channel.SOFT_SCALE
+        inverted = gen.choice(e, e // 6, replace=False)
+        llr[inverted] = -llr[inverted]
+    elif noise_only:
         llr = gen.normal(0.0, 1.0, e) * 4.0
     else:
         payload = gen.integers(0, 2, a)
@@ -125,9 +135,10 @@ def dci_job(gen, spec):
     tie_index = spec.get("tie_index")
     rnti_index = spec.get("rnti_index", 0)
     c_init = int(gen.integers(0, 1 << 31))
-    code, buffer, payload = job_channel(gen, spec["a"], spec["al"], rntis[rnti_index],
+    code, buffer, payload = job_channel(gen, spec["a"], spec.get("al", 0), rntis[rnti_index],
                                         spec.get("snr"), spec.get("noise_only", False), c_init,
-                                        None if tie_index is None else rntis[tie_index])
+                                        None if tie_index is None else rntis[tie_index],
+                                        spec.get("e"), spec.get("soft"))
     buffer = np.array(buffer, dtype=np.int64)
     if spec.get("minus128"):
         # the buffer may hold -128, which the core reads as -127
@@ -441,6 +452,26 @@ def l16_tests():
     return tests
 
 
+def range_cases():
+    """Jobs at E on the rate-matching edges of the code construction, which E = 108 AL
+    reaches only in part, and on saturated and all-zero soft bits, each run with early
+    termination on and then off."""
+    gen = channel.rng("scl-unit-l16_range")
+    cases = []
+    for a, e, snr, soft in [(12, 63, 2.0, None), (12, 64, 6.0, None), (40, 64, 8.0, None),
+                            (40, 127, 3.0, None), (40, 128, 3.0, None), (76, 228, 2.0, None),
+                            (76, 229, 2.0, None), (137, 288, 3.0, None),
+                            (137, 289, 3.0, None), (140, 374, 1.0, None),
+                            (140, 375, 1.0, None), (100, 511, -1.0, None),
+                            (100, 512, -1.0, None), (84, 108, 6.0, None),
+                            (100, 864, None, "saturated"), (12, 1728, None, "saturated"),
+                            (40, 1728, None, "saturated"), (140, 1000, None, "saturated"),
+                            (40, 432, None, "zero"), (140, 1728, None, "zero")]:
+        job = dci_job(gen, dict(a=a, e=e, snr=snr, soft=soft, list_size=16, rnti_mask=0x0F))
+        cases += [dci_case(job, et_en=1), dci_case(job, et_en=0)]
+    return cases
+
+
 def l16_abort_cases(job, table):
     """Aborts of release 1.1's whole abort job at L = 16, at fixed cycles and at cycles
     placed from the job's own count (release 1.1's count at L = 8 and the cycle rule),
@@ -617,6 +648,7 @@ def main(argv):
              for name, specs in l16_tests().items()}
     later["l16_abort"] = lambda: l16_abort_cases(release_jobs["abort"][-1], table)
     later["l16_first_crc"] = crc_kill_cases
+    later["l16_range"] = range_cases
     later["l16_high_winner"] = high_winner_cases
     later["l16_upper_tie"] = upper_tie_cases
     later["cycle_rule"] = lambda: rule_cases([job for jobs in release_jobs.values()
