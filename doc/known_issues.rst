@@ -144,6 +144,9 @@ Weaknesses
   row 0 in the syndrome's start value, a table value the code constructor never
   gives. ``l16_high_winner`` and ``l16_upper_tie`` pick their jobs by a search
   of the model over fixed-seed draws, so a model change can pick other jobs.
+  The instance case ``l16_winners`` picks its noise the same way, and the
+  ports do not show which path slot a record came from, so that the winner
+  sits in slots 8 to 15 rests on the model alone.
 * The random banks of the scheduler's unit tests keep DEADLINE_GUARD at 2,048,
   so only the four directed deadline switch tests, the top-level tests and the
   proof change the guard at a commit.
