@@ -310,34 +310,51 @@ Whole instance
 
 ``cmr_top`` is laid out whole as the timing layout of the paths between the
 units. Its routed netlist is not proved, and the equivalence sign-off is made
-unit by unit. The SCL core, about 227,000 of the instance's cells, is laid out
-as part of it. Slacks are in ps at the worst endpoint, areas in
+unit by unit. The SCL core, about 227,000 of the instance's cells in release
+1.1 and most of the growth to release 1.2, is laid out as part of it. Slacks are in ps at the worst endpoint, areas in
 um\ :sup:`2` without fill and tap cells.
 
-==================================== ================= ================= ================= =================
-Figure                               First run         Release 1.0       1.1 as landed     1.1 final
-==================================== ================= ================= ================= =================
-WC setup / hold                      179.5 / 49.3      113.7 / 52.8      235.3 / 44.6      577.1 / 24.4
-BC setup / hold                      637.4 / 8.0       609.6 / 12.1      671.1 / 12.8      723.1 / 6.6
-Failing endpoints, every corner      0                 0                 0                 0
-Slew, capacitance, fan-out faults    0                 0                 0                 0
-Router DRC violations                0                 0                 0                 0
-Unrouted nets                        0                 0                 0                 0
-Cells after layout (without fill)    461,265           462,594           483,054           468,424
-Macros                               66                66                66                66
-Cell / macro area                    60,653 / 12,283   60,851 / 12,283   63,433 / 12,283   62,202 / 12,283
-Core area / utilization              152,133 / 47.9 %  152,301 / 48.0 %  157,573 / 48.1 %  177,091 / 42.1 %
-Target utilization, macro halo       45 %, 2 um        45 %, 2 um        45 %, 2 um        40 %, 4 um
-Port budgets counted from            ``i_clk``         ``i_clk``         ``i_clk``         two virtual
-                                                                                           clocks
-Hold buffers, clock tree stage /     not read          not read          11,012 / not read 39 / 3,454
+==================================== ================= ================= ================= ================= =================
+Figure                               First run         Release 1.0       1.1 as landed     1.1 final         Release 1.2
+==================================== ================= ================= ================= ================= =================
+WC setup / hold                      179.5 / 49.3      113.7 / 52.8      235.3 / 44.6      577.1 / 24.4      354.9 / 53.6
+BC setup / hold                      637.4 / 8.0       609.6 / 12.1      671.1 / 12.8      723.1 / 6.6       625.9 / 11.7
+Failing endpoints, every corner      0                 0                 0                 0                 0
+Slew, capacitance, fan-out faults    0                 0                 0                 0                 0
+Router DRC violations                0                 0                 0                 0                 0
+Unrouted nets                        0                 0                 0                 0                 0
+Cells after layout (without fill)    461,265           462,594           483,054           468,424           883,377
+Macros                               66                66                66                66                90
+Cell / macro area                    60,653 / 12,283   60,851 / 12,283   63,433 / 12,283   62,202 / 12,283   114,049 / 14,734
+Core area / utilization              152,133 / 47.9 %  152,301 / 48.0 %  157,573 / 48.1 %  177,091 / 42.1 %  300,828 / 42.8 %
+Target utilization, macro halo       45 %, 2 um        45 %, 2 um        45 %, 2 um        40 %, 4 um        40 %, 4 um
+Port budgets counted from            ``i_clk``         ``i_clk``         ``i_clk``         two virtual       two virtual
+                                                                                           clocks            clocks
+Hold buffers, clock tree stage /     not read          not read          11,012 / not read 39 / 3,454        412 / 5,353
 after global route
-Synthesis / layout wall time (s)     455 / 1,534       323 / 1,464       432 / 2,401       183 / 970
-Equivalence                          no answer in      no answer after   no answer in      not run (timing
-                                     3,000 s           2,778 s           3,000 s           layout)
-==================================== ================= ================= ================= =================
+Synthesis / layout wall time (s)     455 / 1,534       323 / 1,464       432 / 2,401       183 / 970         1,560 / 4,971
+Equivalence                          no answer in      no answer after   no answer in      not run (timing   not run (timing
+                                     3,000 s           2,778 s           3,000 s           layout)           layout)
+==================================== ================= ================= ================= ================= =================
 
-The final column is the final RTL of release 1.1 (the read wait state of the
+The column Release 1.2 is the RTL with 16 path slots as it landed (commit
+f6f1f5d), under the same settings and constraints, in ``make
+pnr-block-cmr_top`` with ``PNR_CORES=4`` and ``PNR_SYNTH_THREADS=4``, on a
+machine that ran the unit layouts, simulation runs and proofs beside it (load
+24 to 49 on 8 cores when read). Its synthesis netlist has 783,582 cells
+(119,278 um\ :sup:`2`) and a worst slack of -81.2 ps on 132 endpoints, all of
+them paths from the scheduler's close-queue head into the result FIFO, the
+queue's own head and the summary beat counts (see the known-issues page).
+Layout repair closed them, and the routed instance meets every setup and hold
+check at both corners. The layout step ran in two parts. The kernel stopped
+the clock tree stage for want of memory after 2,954 s (the stage had reached
+10.4 GB beside the other jobs), with floorplan and placement complete. The
+flow was then taken on from the placed design with its own stage targets
+(``do-cts``, ``do-route``, ``do-finish`` and ``do-gds``) and the same
+settings, which took 2,017 s, and the wall time in the table is the sum. The
+macro count rose from 66 to 90 with the 16-bank LLR RAMs.
+
+The column 1.1 final is the final RTL of release 1.1 (the read wait state of the
 register file and the restructured expansion stage 2) under the constraints
 with two virtual clocks (445 ps for the inputs, 275 ps for the outputs), laid
 out with ``tools/pnr.sh`` steps synth and layout, six threads each, on a
@@ -425,10 +442,56 @@ result unit, which the netlist does not have, so on the netlist it checks each
 DCI record only against what the record allows, what was sent and the model,
 and the log says so.
 
-Units laid out alone
-~~~~~~~~~~~~~~~~~~~~
+Units laid out alone, release 1.2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The equivalence sign-off of the release rests on the runs below, one for each
+The equivalence sign-off of release 1.2 rests on the runs below, one for each
+unit and SCL sub-unit laid out alone and one for the SCL glue, each started as
+``make pnr-block-<top>`` (``make pnr-glue-cmr_scl_core`` for the glue) with
+``PNR_CORES=1``, ``PNR_SYNTH_THREADS=1`` and the default proof budget of
+3,600 s, on the RTL with 16 path slots as it landed (commit f6f1f5d). The runs
+went two to four at a time beside the whole-instance layout, simulation runs
+and proofs (load 24 to 49 on 8 cores when read), which is why the wall times
+are long. Slacks are in ps at the worst endpoint, areas in
+um\ :sup:`2` without fill and tap cells, and wall times in seconds.
+
+======================== ======== ======= ======== ======= ====== ====== ======= ====== === ======== ================== =========================== =======
+Top                      WC setup WC hold BC setup BC hold Area   Util % Cells   Macros DRC Unrouted Equivalence        Wall synth / layout / proof Commit
+======================== ======== ======= ======== ======= ====== ====== ======= ====== === ======== ================== =========================== =======
+``cmr_sched``            503.8    45.6    685.7    6.2     6,429  49.5   47,788  0      0   0        proved             18 / 295 / 107              f6f1f5d
+``cmr_result``           302.7    62.3    577.4    2.1     4,336  53.8   34,796  0      0   0        proved             14 / 792 / 39               f6f1f5d
+``cmr_rate_recovery``    168.8    77.2    494.3    3.0     6,778  47.1   47,409  0      0   0        proved             27 / 549 / 94               f6f1f5d
+``cmr_code_constructor`` 936.2    50.1    1,151.5  4.5     12,040 52.4   97,549  0      0   0        proved             33 / 568 / 65               f6f1f5d
+``cmr_regs``             707.2    56.8    768.6    5.8     2,104  39.3   15,490  0      0   0        proved             208 / 1027 / 20             f6f1f5d
+``cmr_softbit_buf``      651.8    67.0    741.3    3.6     10,561 46.5   7,963   42     0   0        proved             2 / 89 / 4                  6545dc4
+``cmr_scl_ctrl``         290.0    38.8    569.4    14.1    137    35.8   1,216   0      0   0        proved             1 / 68 / 3                  c2ea80d
+``cmr_scl_llr_mem``      165.6    56.7    494.9    4.4     10,680 48.7   47,395  48     0   0        proved             26 / 696 / 32               f6f1f5d
+``cmr_scl_psum``         107.5    90.5    465.1    41.9    19,180 49.8   149,740 0      0   0        proved             459 / 3311 / 721            f6f1f5d
+``cmr_scl_pe_array``     67.2     279.3   458.2    223.1   1,002  51.6   10,533  0      0   0        proved             4 / 105 / 19                f6f1f5d
+``cmr_scl_node``         181.5    70.6    519.4    26.3    41,074 49.5   328,624 0      0   0        proved             2020 / 3307 / 499           f6f1f5d
+``cmr_path_sorter``      333.3    79.8    843.7    4.0     3,851  49.8   30,207  0      0   0        proved             9 / 205 / 31                f6f1f5d
+``cmr_scl_info``         1,186.3  29.1    1,258.8  8.4     6,480  40.7   52,518  0      0   0        proved             843 / 870 / 76              f6f1f5d
+``cmr_crc_tracker``      715.3    51.0    770.6    21.4    4,731  53.7   39,036  0      0   0        proved             9 / 218 / 25                f6f1f5d
+``cmr_scl_core`` glue    -        -       -        -       -      -      -       -      -   -        proved (synthesis) 8 / - / 29                  f6f1f5d
+======================== ======== ======= ======== ======= ====== ====== ======= ====== === ======== ================== =========================== =======
+
+Every routed netlist was proved in its place with exit 0, and no reset was
+named to the checker. The node unit, now the largest at 328,624 cells, was
+proved in 499 s, and the partial sums (149,740 cells) in 721 s. Every unit and
+the glue met every check of ``scripts/check_pnr.py``.
+
+Two units were run a second time. At f6f1f5d the SCL controller missed hold at
+BC by 0.3 ps and the soft-bit buffer by 11.1 ps, each on one registered
+output, for the reason given under Settings. ``syn/config.mk`` now gives both
+the hold margin of 20 ps (commits c2ea80d and 6545dc4, which change only that
+file), and both met on the second run (+14.1 and +3.6 ps). The code
+constructor, which missed hold at BC in release 1.1, met it here with +4.5 ps
+at the same settings.
+
+Units laid out alone, release 1.1
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The equivalence sign-off of release 1.1 rested on the runs below, one for each
 unit and SCL sub-unit laid out alone and one for the SCL glue. Each was started
 as ``make pnr-block-<top>`` (``make pnr-glue-cmr_scl_core`` for the glue) with
 ``PNR_CORES=1``, ``PNR_SYNTH_THREADS=1`` and ``PNR_EQ_BUDGET_S=2400``, on
