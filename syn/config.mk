@@ -76,8 +76,10 @@ endif
 # their repair aims 20 ps further. The SCL controller, the SCL information bits
 # and the register block need more hold buffers than the flow's repair may add
 # (a fifth of the instances), so they get a pass of their own after the clock
-# tree and a core with room for them.
-ifneq ($(filter cmr_scl_node cmr_scl_psum cmr_sched,$(DESIGN_NAME)),)
+# tree and a core with room for them. With 16 path slots the controller still
+# missed hold at BC by 0.3 ps on one output after that pass, so its repair
+# aims 20 ps further too.
+ifneq ($(filter cmr_scl_node cmr_scl_psum cmr_sched cmr_scl_ctrl,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 20
 endif
 ifneq ($(filter cmr_scl_ctrl cmr_scl_info cmr_regs,$(DESIGN_NAME)),)
