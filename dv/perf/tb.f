@@ -2,6 +2,7 @@
 -f dv/tb/checkers.f
 dv/tb/cmr_tb_probe_pkg.sv
 dv/tb/cmr_tb_read_probe.sv
+dv/tb/cmr_tb_half_probe.sv
 dv/tb/cmr_tb_apb.sv
 dv/tb/cmr_tb_sb_source.sv
 dv/tb/cmr_tb_res_sink.sv

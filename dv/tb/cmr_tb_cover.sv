@@ -15,6 +15,7 @@ module cmr_tb_cover (
     input logic i_sb_first,
     input logic i_sb_tlast,
     input logic i_decode_owed,
+    input logic i_half_one,
     input logic i_read_start,
     input logic i_deadline_expiry,
     input logic i_start_due,
@@ -28,12 +29,14 @@ module cmr_tb_cover (
   logic in_packet = 1'b0;
   logic reset_in_packet = 1'b0;
   logic reset_in_decode = 1'b0;
+  logic reset_in_half_one = 1'b0;
   logic access_held = 1'b0;
   logic first_after_reset;
   logic setup_phase;
   logic access_done;
   int unsigned hits_mid_packet = 0;
   int unsigned hits_mid_decode = 0;
+  int unsigned hits_half_one = 0;
   int unsigned hits_held = 0;
   int unsigned hits_expiry_before_start = 0;
   int unsigned hits_expiry_at_start = 0;
@@ -49,6 +52,7 @@ module cmr_tb_cover (
       if (running) begin
         reset_in_packet <= in_packet;
         reset_in_decode <= i_decode_owed;
+        reset_in_half_one <= i_half_one;
         access_held <= i_psel && i_penable;
       end else begin
         access_held <= access_held && i_psel && i_penable;
@@ -58,8 +62,9 @@ module cmr_tb_cover (
     end else begin
       running <= 1'b1;
       if (!first_after_reset) begin
-        reset_in_packet <= 1'b0;
-        reset_in_decode <= 1'b0;
+        reset_in_packet   <= 1'b0;
+        reset_in_decode   <= 1'b0;
+        reset_in_half_one <= 1'b0;
       end
       if (access_done) access_held <= 1'b0;
       if (i_sb_tvalid && i_sb_tready && (i_sb_first || in_packet)) in_packet <= !i_sb_tlast;
@@ -73,6 +78,11 @@ module cmr_tb_cover (
   // Reset while a slot owes job records, then a setup phase in the first cycle after it
   cp_reset_mid_decode_apb :
   cover property (@(posedge i_clk) first_after_reset && reset_in_decode && setup_phase);
+
+  // Reset in a beat of path half 1 at L = 16, then a setup phase in the first
+  // cycle after it
+  cp_reset_half_one_apb :
+  cover property (@(posedge i_clk) first_after_reset && reset_in_half_one && setup_phase);
 
   // Access phase that began before reset completes after it
   cp_apb_held_through_reset :
@@ -103,6 +113,7 @@ module cmr_tb_cover (
   always @(posedge i_clk) begin
     if (first_after_reset && reset_in_packet && setup_phase) hits_mid_packet++;
     if (first_after_reset && reset_in_decode && setup_phase) hits_mid_decode++;
+    if (first_after_reset && reset_in_half_one && setup_phase) hits_half_one++;
     if (i_rst_n && access_held && access_done) hits_held++;
     if (i_rst_n && expiry_r && i_start_due) hits_expiry_before_start++;
     if (i_rst_n && i_deadline_expiry && i_start_due) hits_expiry_at_start++;
@@ -373,9 +384,10 @@ module cmr_tb_cover (
 
   final
     $display(
-        "Reset cover: %0d in mid-packet, %0d in mid-decode, %0d accesses held through reset",
+        "Reset cover: %0d in mid-packet, %0d in mid-decode, %0d in a half-1 beat, %0d accesses held through reset",
         hits_mid_packet,
         hits_mid_decode,
+        hits_half_one,
         hits_held
     );
 

@@ -132,10 +132,12 @@ module tb_top;
 
   logic decode_owed = 1'b0;
   logic read_start;
+  logic half_one;
   logic deadline_expiry = 1'b0;
   logic start_due = 1'b0;
 
   assign read_start = cmr_tb_probe_pkg::read_start === 1'b1;
+  assign half_one   = cmr_tb_probe_pkg::half_one_beat === 1'b1;
 
   cmr_tb_cover cover_points (
       .i_clk            (clk),
@@ -153,6 +155,7 @@ module tb_top;
       .i_sb_first       (sb_tuser[0]),
       .i_sb_tlast       (sb_tlast),
       .i_decode_owed    (decode_owed),
+      .i_half_one       (half_one),
       .i_read_start     (read_start),
       .i_deadline_expiry(deadline_expiry),
       .i_start_due      (start_due),
@@ -1140,6 +1143,8 @@ module tb_top;
       fail("no reset in mid-decode with an access in the first cycle after it");
     if ((covers_required & 4) && cover_points.hits_held == 0)
       fail("no access phase held through a reset");
+    if ((covers_required & 65536) && cover_points.hits_half_one == 0)
+      fail("no reset in a path-half-1 beat with an access in the first cycle after it");
     if ((covers_required & 64) && (cover_points.hits_pbch_found[0] == 0 ||
         cover_points.hits_pbch_found[1] == 0 || cover_points.hits_pbch_found[2] == 0))
       fail("no PBCH block found at one of the L_max values");
