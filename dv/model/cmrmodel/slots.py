@@ -598,15 +598,23 @@ class Instance:
     def settle_abort(self, posted):
         """The caller states that exactly the first `posted` job records of the
         slot aborted last entered the result FIFO before the ABORT write took
-        effect, so every later record of it is ABORTED."""
+        effect, so every later record of it is ABORTED.
+
+        One more than the slot's job count states that its summary entered too,
+        at the latest in the cycle of the ABORT write. A record entering at the
+        same edge as the write is posted normally, so the summary then carries
+        no ABORTED flag, and the slot's context was released by it.
+        """
         slots = [s for s in self.contexts if s is not None and s.flexible == "abort"]
         if len(slots) != 1:
             raise ValueError("settle_abort needs exactly one slot aborted in mid-decode")
         slot = slots[0]
-        if not 0 <= posted <= len(slot.jobs):
+        if not 0 <= posted <= len(slot.jobs) + 1:
             raise ValueError(f"slot {slot.seq} has {len(slot.jobs)} jobs, not {posted} posted")
         slot.flexible = ""
         slot.posted_before_abort = posted
+        if posted > len(slot.jobs):
+            slot.aborted = False
 
     # Soft-bit stream
 

@@ -82,6 +82,32 @@ def test_deadline_set_from_start_cycles():
                             for job in range(4)]
 
 
+def _aborted_slot(posted):
+    """A slot of two jobs aborted in mid-decode, settled with posted records."""
+    model = slots.Instance(_no_decode)
+    for index in range(2):
+        model.shadow.write(slots.DESC0 + 4 * index, slots.desc_word(cce=index))
+    model.shadow.write(slots.DCI_SIZE0, 40)
+    model.pending = True
+    model.strobe(0)
+    slot = model.last_open
+    slot.frozen = True
+    model.apb_write(1000, slots.CTRL, slots.CTRL_ABORT)
+    model.settle_abort(posted)
+    return model, slot
+
+
+def test_abort_settled_at_summary_entry():
+    # every record but the summary posted, then the summary too
+    for posted, flag in ((1, 1), (2, 1), (3, 0)):
+        model, slot = _aborted_slot(posted)
+        out = model.slot_records(slot)
+        statuses = [(record.beats[0] >> 58) & 3 for record in out if record.job]
+        assert statuses == [records.NO_DCI if job < posted else records.ABORTED
+                            for job in range(2)]
+        assert (out[-1].beats[0] >> 58) & 1 == flag, posted
+
+
 def test_list_field():
     for code, size in ((1, 2), (2, 4), (3, 8), (4, 16)):
         assert slots.legal_value(slots.CFG, code | 0x130)
