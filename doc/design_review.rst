@@ -28,7 +28,7 @@ First review
      - TUSER marks the first beat and carries a slot tag. An open packet is
        ended at the strobe and its rest discarded, a beat without a start marker
        where one is expected is discarded, and late packets are discarded by tag.
-     - softbit: straddle, spurious_tlast, missing_tuser, reset_mid_packet; top: framing, framing_repeat, framing_inside, reset_traffic
+     - softbit: straddle, spurious_tlast, missing_tuser, reset_mid_packet; top: framing, framing_repeat, framing_inside, reset_traffic, reset_l16
    * - 2
      - ABORT lands during expansion. Jobs appended afterwards decode the old
        bandwidth part's candidates.
@@ -47,7 +47,7 @@ First review
      - medium
      - Records enter the FIFO whole in one cycle, and the abort check is made in
        that cycle.
-     - result: abort; top: abort_fifo_full, abort_finish
+     - result: abort; top: abort_fifo_full, abort_finish, abort_points_l16
    * - 5
      - A strobe 100 cycles after the last one applies a commit while expansion
        still reads the descriptors, mixing generations in one slot.

@@ -180,7 +180,17 @@ Weaknesses
   A change of the decode timing moves the last sort and the finishing cycle,
   and the case then no longer hits them and can fail on a record that entered
   the FIFO before the ABORT. ``cp_abort_core_finish`` shows whether an ABORT
-  still lands in the cycle the core's result is taken.
+  still lands in the cycle the core's result is taken. ``abort_points_l16``
+  takes its ABORT cycles at L = 16 from a probe run in the same way and has
+  the same weakness.
+* The interface specification does not say in so many words whether the rule
+  for a record entering at the same edge as the ABORT write covers the
+  summary and its ABORTED flag. The design posts such a summary without the
+  flag, and ``abort_points_l16`` and the model take that reading.
+* ``reset_l16`` places its resets in half-1 beats that were observed from the
+  design. It requires ``cp_reset_half_one_apb``, so a change of the decode
+  timing makes it fail until the case gets new reset cycles, rather than pass
+  on a reset that hits no half-1 beat.
 * The deadline tests place the expiry against job start cycles that were
   observed from the design in a run with the deadline far away, because the
   specification does not give them. They check that every job starts in its

@@ -353,7 +353,8 @@ Suite              Tests of list size 16                                        
                    traffic), ``deadline_guard_down``, ``deadline_guard_up``,
                    ``heavy_l16`` (a slot past the PBCH load retires its PBCH jobs
                    first), ``abort_l16``, ``first_crc_l16``, ``two_rnti_l16``,
-                   ``pbch_l16``
+                   ``pbch_l16``, ``reset_l16``, ``abort_points_l16``,
+                   ``commit_boundary_l16``, ``backpressure_l16``, ``mixed_l16``
 ``dv/perf``        ``latency_l16``, ``slot_l16``, ``et_noise_l16``, and
                    ``reconfig`` and ``reconfig_full`` over the four list sizes
 ================== ================================================================ ===========
@@ -365,11 +366,44 @@ DEADLINE records and checks that they are the tail of the job order. The read
 start windows of ``deadline_guard_up`` and ``deadline_guard_down`` come from
 the start cycles observed on release 1.1 plus the cycle rule.
 
+``reset_l16`` resets the instance twice while an L = 16 job decodes, each time
+in a cycle in which the core issues a beat of path half 1, the first also in
+mid-packet, and reads the reset values in the first cycle after each reset. A
+probe bound to the SCL core (``dv/tb/cmr_tb_half_probe.sv``) reports the half-1
+beats, and the case requires the cover point ``cp_reset_half_one_apb``, so it
+fails when a design change moves the beats away from its reset cycles.
+
+``abort_points_l16`` writes ABORT once per slot at the first beat of each of
+two jobs, in mid-decode, in both stages of the last sort, in the cycle in which
+the result unit takes the core result, in the cycle before and the cycle in
+which the record enters the FIFO, and in the cycle in which the summary enters
+and the one after. As for ``abort_finish``, these cycles were read once from a
+probe run, and the case tells the model how many records were posted before
+each ABORT, so every record and summary is compared exactly. We read the rule
+that a record entering at the same edge as the ABORT write is posted normally
+as covering the summary, so an ABORT in the summary's entry cycle leaves it
+without the ABORTED flag, and the model takes that case as the summary posted
+too. Two of its slots add a commit, one written earlier in the slot and one in
+the same CTRL write as ABORT, which switches the next slot to L = 8.
+
+``commit_boundary_l16`` repeats the cases of ``commit_at_boundary`` with every
+commit switching the list size between 8 and 16 and changing A. Each slot
+carries a DCI through noise on a realization whose model record differs between
+the two list sizes (found at L = 16, not at L = 8), so the record shows which
+list size decoded it.
+
+``backpressure_l16`` fills the result FIFO with A = 140 records at L = 16 under
+a long stall, with a record waiting for room and the decoder waiting behind it,
+and in a second slot fills the 64 beats exactly with job and PBCH records, so
+that the summary waits across the next strobe. ``mixed_l16`` runs three slots
+that mix PDCCH jobs of several kinds with PBCH jobs under three PBCH
+configurations, with early termination on.
+
 The progress checkers of the SCL core count the walk at every list size, and
-the cover points of the test plan include a half-1 beat, a read from the
-other half's tile set, a sort of more than 16 candidates, a multi-beat capture
-at L = 16, every node kind at L = 16, the pick in the upper half, and every
-list-size switch in the register file and at the ports.
+the cover points of the test plan include a half-1 beat, a reset in a half-1
+beat, a read from the other half's tile set, a sort of more than 16 candidates,
+a multi-beat capture at L = 16, every node kind at L = 16, the pick in the
+upper half, and every list-size switch in the register file and at the ports.
 
 ``make bler`` runs the DCI points at L = 16 as a third part
 (``dv/bler/bler_l16``, alone with ``dv/bler/run_bler.py --only dci16``), with
