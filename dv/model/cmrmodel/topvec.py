@@ -466,6 +466,112 @@ def legalize(address, value):
     return value & 0xFFFFFFFF
 
 
+# Random slots
+
+
+AL_CHOICES = (1, 2, 4, 8, 16)
+LMAX_CHOICES = (4, 8, 64)
+
+
+def random_known(generator, lmax):
+    """A "known" block of pbch_writes: none, the SFN and half-frame bits, part of
+    them, or at L_max 64 also a_29 to a_31."""
+    kind = int(generator.integers(0, 4))
+    if kind == 0:
+        return None
+    known = {"sfn": int(generator.integers(0, 1024)), "hrf": int(generator.integers(0, 2))}
+    if kind == 2:
+        bits = SFN_BITS + [28]
+        keep = generator.permutation(len(bits))[: int(generator.integers(1, len(bits)))]
+        known["bits"] = sorted(int(bits[i]) for i in keep)
+    if kind == 3 and lmax == 64:
+        known["extra"] = int(generator.integers(0, 8))
+    return known
+
+
+def random_slot_events(name, spec):
+    """Events of "count" slots drawn from the generator of name, each with its own
+    configuration committed while the slot before decodes.
+
+    A slot holds two to six PDCCH descriptors on consecutive CCE ranges, one of
+    them sometimes repeated with another RNTI mask so that the pair merges, and
+    up to four PBCH descriptors. The soft bits are random, with a DCI placed on
+    most candidates and a block on every PBCH range, half of them through noise
+    at an SNR near each one's decoding threshold. "list", "et" and "guard" set
+    CFG and DEADLINE_GUARD, and the strobe of every slot waits for the slots
+    before to end.
+    """
+    events = []
+    for index in range(spec.get("count", 1)):
+        generator = channel.rng(f"{name}/slot{index}")
+        sizes = sorted(int(a) for a in generator.choice(np.arange(slots.A_MIN, slots.A_MAX + 1),
+                                                         int(generator.integers(1, 4)),
+                                                         replace=False))
+        sizes += [0] * (slots.NUM_SIZE - len(sizes))
+        used = [i for i, a in enumerate(sizes) if a]
+        rntis = [int(r) for r in generator.integers(1, 1 << 16, slots.NUM_RNTI)]
+        cinits = [int(c) for c in generator.integers(0, 1 << 31, 2)]
+        lmax = LMAX_CHOICES[int(generator.integers(0, 3))]
+        v_mask = 0x3 if lmax == 4 else 0x7
+        known = random_known(generator, lmax)
+        cce = 0
+        pbch_desc, pbch_blocks = [], []
+        for pdesc in range(int(generator.integers(0, slots.NUM_PBCH + 1))):
+            v = int(generator.integers(0, 8)) & v_mask
+            pbch_desc.append({"index": pdesc, "cce": cce, "v": v})
+            block = {"cce": cce, "v": v, "sfn": int(generator.integers(0, 1024)),
+                     "hrf": int(generator.integers(0, 2))}
+            if lmax == 64:
+                block["extra"] = int(generator.integers(0, 8))
+            if known is not None and generator.random() < 0.75:
+                block.update({key: known[key] for key in ("sfn", "hrf", "extra") if key in known})
+            if generator.random() < 0.5:
+                block["snr"] = round(float(generator.uniform(-7.0, -1.0)), 1)
+            pbch_blocks.append(block)
+            cce += 8
+        pbch_desc += [{"index": pdesc, "valid": 0}
+                      for pdesc in range(len(pbch_desc), slots.NUM_PBCH)]
+        desc, dcis = [], []
+        for _ in range(int(generator.integers(2, 7))):
+            al = AL_CHOICES[int(generator.integers(0, len(AL_CHOICES)))]
+            if cce + al > slots.MAX_CCE:
+                break
+            size_count = int(generator.integers(1, 3))
+            size_pick = [used[i] for i in generator.permutation(len(used))[:size_count]]
+            rnti_count = int(generator.integers(1, 4))
+            rnti_pick = [int(r) for r in generator.permutation(slots.NUM_RNTI)[:rnti_count]]
+            entry = {"index": len(desc), "css": int(generator.random() < 0.3),
+                     "seed": int(generator.integers(0, 2)), "cce": cce, "al": al,
+                     "sizes": sorted(size_pick), "rntis": sorted(rnti_pick)}
+            desc.append(entry)
+            if generator.random() < 0.25:
+                other = [int(r) for r in generator.permutation(slots.NUM_RNTI)[:1]]
+                desc.append(dict(entry, index=len(desc), css=1 - entry["css"], rntis=other))
+            size = size_pick[0]
+            if sizes[size] + slots.CRC_LEN <= slots.SB_PER_CCE * al and generator.random() < 0.8:
+                dci = {"cce": cce, "al": al, "size": size, "rnti": rnti_pick[0],
+                       "seed": entry["seed"]}
+                if generator.random() < 0.5:
+                    threshold = 4.0 - 3.0 * np.log2(al)
+                    dci["snr"] = round(float(threshold + generator.uniform(-2.0, 2.0)), 1)
+                dcis.append(dci)
+            cce += al
+        desc += [{"index": i, "valid": 0} for i in range(len(desc), slots.NUM_DESC)]
+        config = {"cfg": {"list": spec.get("list", 16), "et": spec.get("et", 1)},
+                  "guard": spec.get("guard", 3072), "cinit": cinits, "sizes": sizes,
+                  "rntis": rntis, "desc": desc,
+                  "pbch": {"n_id": int(generator.integers(0, slots.NID_MAX + 1)), "lmax": lmax,
+                           "mask": 0, "kval": 0, "desc": pbch_desc}}
+        if known is not None:
+            config["pbch"]["known"] = known
+            del config["pbch"]["mask"], config["pbch"]["kval"]
+        events.append({"apb": "config", "config": config})
+        events.append({"strobe": {"gap": 300, "wait": "all", "delay": 10}})
+        events.append({"packet": {"cces": max(cce, 1), "content": "random", "dcis": dcis,
+                                  "pbch": pbch_blocks}, "at": 2})
+    return events
+
+
 # Scenario expansion
 
 
@@ -943,7 +1049,13 @@ class Writer:
         scenario = self.scenario
         if "config" in scenario:
             self.apb_event({"apb": "config", "config": scenario["config"]})
-        for event in scenario["events"]:
+        events = []
+        for index, event in enumerate(scenario["events"]):
+            if "random_slots" in event:
+                events += random_slot_events(f"{self.name}/random{index}", event["random_slots"])
+            else:
+                events.append(event)
+        for event in events:
             if "strobe" in event:
                 self.strobe(event["strobe"])
             elif "reset" in event:
