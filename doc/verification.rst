@@ -354,7 +354,8 @@ Suite              Tests of list size 16                                        
                    ``heavy_l16`` (a slot past the PBCH load retires its PBCH jobs
                    first), ``abort_l16``, ``first_crc_l16``, ``two_rnti_l16``,
                    ``pbch_l16``, ``reset_l16``, ``abort_points_l16``,
-                   ``commit_boundary_l16``, ``backpressure_l16``, ``mixed_l16``
+                   ``commit_boundary_l16``, ``backpressure_l16``, ``mixed_l16``,
+                   ``random_l16``
 ``dv/perf``        ``latency_l16``, ``slot_l16``, ``et_noise_l16``, and
                    ``reconfig`` and ``reconfig_full`` over the four list sizes
 ================== ================================================================ ===========
@@ -397,7 +398,13 @@ a long stall, with a record waiting for room and the decoder waiting behind it,
 and in a second slot fills the 64 beats exactly with job and PBCH records, so
 that the summary waits across the next strobe. ``mixed_l16`` runs three slots
 that mix PDCCH jobs of several kinds with PBCH jobs under three PBCH
-configurations, with early termination on.
+configurations, with early termination on. ``random_l16`` does the same on five
+slots that a ``random_slots`` event of the case draws from a generator seeded
+by the case name (``random_slot_events`` in ``cmrmodel/topvec.py``): DCI sizes,
+RNTIs, scrambling seeds, descriptors of random aggregation level, masks and CSS
+flag, some repeated so that they merge, up to four PBCH descriptors with a
+random N_ID, L_max and known mask, and DCIs and blocks placed on random soft
+bits, half of them through noise near their decoding threshold.
 
 The progress checkers of the SCL core count the walk at every list size, and
 the cover points of the test plan include a half-1 beat, a reset in a half-1
