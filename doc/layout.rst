@@ -137,7 +137,9 @@ Unit                     Settings                               Reason
                                                                 more than every track of one layer pair
 ``cmr_sched``,           ``HOLD_SLACK_MARGIN`` 20 ps            a few registered outputs met hold at BC
 ``cmr_scl_node``,                                               after global route and missed it after
-``cmr_scl_psum``                                                detailed route, by up to 10 ps
+``cmr_scl_psum``,                                               detailed route, by up to 10 ps, and in
+``cmr_scl_ctrl``,                                               release 1.2 the controller and the
+``cmr_softbit_buf``                                             soft-bit buffer missed by 0.3 and 11.1 ps
 ``cmr_scl_ctrl``,        a hold repair after the clock tree     their registered outputs need more hold
 ``cmr_scl_info``,        without the buffer limit               buffers at BC than the flow's repair may
 ``cmr_regs``             (``syn/hold_repair.tcl``), and         add (a fifth of the instances)
