@@ -288,8 +288,10 @@ aborted context carries status ABORTED, no payload, a metric of 0, RNTI index
 15 and 0 cycles. Records enter the result FIFO whole, in one cycle, and the
 abort check is made with the context's abort flag as it stood before that
 cycle's clock edge, so a record entering at the same edge as the ABORT write is
-posted normally. A posted record is never withdrawn. Each aborted slot still
-yields its summary, with the ABORTED flag. Soft-bit input continues, a pending
+posted normally. The same holds for a slot's summary, so a summary that
+enters the FIFO at the edge of the ABORT write is posted without the ABORTED
+flag. A posted record is never withdrawn. Each aborted slot whose summary has
+not yet entered still yields its summary, with the ABORTED flag. Soft-bit input continues, a pending
 commit is kept and the next strobe opens a slot normally.
 
 =============================================== ============================================

@@ -173,10 +173,11 @@ Weaknesses
   still lands in the cycle the core's result is taken. ``abort_points_l16``
   takes its ABORT cycles at L = 16 from a probe run in the same way and has
   the same weakness.
-* The interface specification does not say in so many words whether the rule
-  for a record entering at the same edge as the ABORT write covers the
-  summary and its ABORTED flag. The design posts such a summary without the
-  flag, and ``abort_points_l16`` and the model take that reading.
+* The rule that a record entering the FIFO at the edge of the ABORT write is
+  posted normally was stated for job records only. The interface page now
+  states it for the summary too (posted without the ABORTED flag), as the
+  design behaves, the model reads it and ``abort_points_l16`` checks it. The
+  statement was written from the design's behaviour, found by a probe.
 * ``reset_l16`` places its resets in half-1 beats that were observed from the
   design. It requires ``cp_reset_half_one_apb``, so a change of the decode
   timing makes it fail until the case gets new reset cycles, rather than pass
