@@ -428,16 +428,19 @@ Netlist tests
 ~~~~~~~~~~~~~
 
 Both testbenches ran on the synthesized instance in ``make pnr``, in the
-release 1.0 and the release 1.1 runs, and with ``make pnr-gate`` on the
-synthesis netlist of the final RTL under the two virtual clocks (the netlist
-of the last column of the whole-instance table):
+release 1.0 and the release 1.1 runs, with ``make pnr-gate`` on the
+synthesis netlist of the final RTL of release 1.1 under the two virtual clocks,
+and with ``make pnr-gate`` on the synthesis netlist of release 1.2 (the netlist
+of the Release 1.2 column of the whole-instance table), where
+``scripts/check_pnr.py`` then read every block of the release 1.2 runs and met
+every sign-off check:
 
-===================================== =============== =============== ===============
-Test                                  Release 1.0     1.1 as landed   1.1 final
-===================================== =============== =============== ===============
-``netlist_reset/reset_from_x``        passed (1.5 s)  passed (1.6 s)  passed (2.6 s)
-``netlist_top/regs``                  passed (23.3 s) passed (36.3 s) passed (19.8 s)
-===================================== =============== =============== ===============
+===================================== =============== =============== =============== ===============
+Test                                  Release 1.0     1.1 as landed   1.1 final       Release 1.2
+===================================== =============== =============== =============== ===============
+``netlist_reset/reset_from_x``        passed (1.5 s)  passed (1.6 s)  passed (2.6 s)  passed (5.2 s)
+``netlist_top/regs``                  passed (23.3 s) passed (36.3 s) passed (19.8 s) passed (62.0 s)
+===================================== =============== =============== =============== ===============
 
 The instance testbench reads the decoded codeword through a tap bound to the
 result unit, which the netlist does not have, so on the netlist it checks each
