@@ -25,22 +25,21 @@ Missed targets
   has a proof of its routed netlist, and the SCL core's glue is proved on its
   synthesis netlist with the eight sub-units as black boxes. The routed netlist
   of the whole instance, which is the timing layout of the paths between the
-  units, has no proof: three earlier whole-instance runs ended without an
-  answer within 3,000 s, and the SCL core alone had no answer on its synthesis
+  units, has no proof: three whole-instance runs of releases 1.0 and 1.1
+  (about 470,000 cells) ended without an answer within 3,000 s, the release 1.2
+  instance has 883,377 cells, and the SCL core alone had no answer on its synthesis
   netlist (226,742 cells) after 2,700 s, with 0 of 4,194 compare points
   decided. The glue is proved on a synthesis netlist only, because the core is
   never laid out with its sub-units as boxes.
-* Hold at BC of three units laid out alone (``make pnr``). The whole instance
-  meets every setup and hold check at WC and BC, but ``cmr_code_constructor``
-  (-5.8 ps on 3,023 endpoints), ``cmr_softbit_buf`` (-11.1 ps on 1) and
-  ``cmr_scl_ctrl`` (-2.0 ps on 1) miss hold at BC when laid out alone, after
-  two attempts each (one virtual clock of 445 ps for every port, then the two
-  virtual clocks). Their failing endpoints are outputs that come straight from
-  a register: the outputs are captured at the instance's fast-corner
-  insertion delay (275 ps), which a unit's own shallower tree reaches sooner.
-  The routed netlist of each is proved. ``make pnr`` fails on these three
-  checks. Eight of the fourteen units and sub-units were laid out under the
-  first form of the budgets and not run again under the two clocks.
+* Synthesis netlist of the instance, release 1.2 (``make pnr``, synthesis
+  step). The netlist that the sign-off laid out misses 2.5 ns at the slow
+  corner by 81.2 ps on 132 endpoints (total -2,357 ps), every one a path from
+  the scheduler's close-queue head through the result unit's close-ready
+  decision into the result FIFO, the queue's own head and the summary beat
+  counts, about 40 cells deep. ``make synth`` of the same RTL had met with
+  +47.2 ps, so the path sits at the edge and moves between runs. Layout repair
+  closed it (the routed instance meets with +354.9 ps at WC), but the
+  requirement is that such paths are fixed in the RTL.
 * CI time on two CPUs. A ``.ci/run`` of release 1.2 from a clean clone with
   an empty HOME, pinned to two CPUs of the eight-core machine (``taskset -c
   0,1``), failed after 90.3 minutes. The proof ``tracker_spacing`` reached its
@@ -71,13 +70,12 @@ Missed targets
 Not built or not proved
 -----------------------
 
-* Layout of release 1.2. ``make pnr`` was not run on the RTL with 16 path
-  slots, so every layout, hold, equivalence and netlist-simulation figure in
-  the README and on the layout page is release 1.1's. Release 1.2 was
-  synthesized (the instance meets 2.5 ns at the slow corner with +47.2 ps,
-  785,130 cells and 119,518 um\ :sup:`2`, see the synthesis page), but its
-  size against the floorplan of ``syn/config.mk``, its hold at BC and the
-  proofs of its routed units are not known.
+* The layout step of the release 1.2 instance ran in two parts. The kernel
+  stopped its clock tree stage for want of memory (10.4 GB in that process,
+  beside the unit layouts and simulations on the same machine), and the flow
+  was taken on from the placed design with its own stage targets and the same
+  settings. ``make pnr`` itself restarts a layout from the floorplan, so its
+  step record was written by hand as the sum of the two parts (4,971 s).
 * That a core token carries its slot's list code at the core start is proved
   by the scheduler proof to a depth of 18 cycles only. The unbounded tasks
   prove that the snapshot holds the slot's code, that every prepared token
@@ -304,12 +302,11 @@ Weaknesses
 * ``make lint`` reads the RTL only. The checkers of ``dv/sva`` and the proof
   harnesses of ``formal/`` are compiled by the simulators and by the proofs,
   but no lint runs over them.
-* The instance's synthesis netlist meets 2.5 ns with +77.0 ps (``make pnr``,
-  synthesis step), its worst paths running from the SCL core's step register
-  into the LLR memory stages. The scheduler's summary take, 35 cells deep, was
-  the worst path at +67.7 ps in a run of the same RTL under the first form of
-  the port budgets and missed by 84.4 ps on release 1.0, so these netlist
-  slacks move by tens of ps between runs.
+* The instance's synthesis netlist of release 1.1 met 2.5 ns with +77.0 ps
+  (``make pnr``, synthesis step). The scheduler's summary take was the worst
+  path at +67.7 ps in a run of the same RTL under the first form of the port
+  budgets, missed by 84.4 ps on release 1.0 and by 81.2 ps in the sign-off of
+  release 1.2, so these netlist slacks move by tens of ps between runs.
 * Every proof of ``make pnr`` holds under the settings of its job, which the
   checker names in its verdict: mode ``replace`` (each power-up of the netlist
   acts as some power-up of the RTL), registers matched freely rather than one
