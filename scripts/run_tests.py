@@ -35,7 +35,7 @@ class SuiteError(Exception):
 
 
 def read_suite(path):
-    suite = {"top": None, "dut": None, "gen": [], "tests": []}
+    suite = {"top": None, "dut": None, "gen": [], "tests": [], "test_dut": {}}
     tests_file = os.path.join(ROOT, path, "tests.txt")
     if not os.path.exists(tests_file):
         raise SuiteError(f"{path}: no tests.txt")
@@ -51,6 +51,11 @@ def read_suite(path):
                 suite["gen"].append(rest.strip())
             elif word == "test":
                 parts = shlex.split(rest)
+                # dut=MODULE after the name: this test's own random-start module
+                if len(parts) > 1 and parts[1].startswith("dut="):
+                    suite["test_dut"][parts[0]] = parts.pop(1)[len("dut="):]
+                    if not suite["test_dut"][parts[0]]:
+                        raise SuiteError(f"{path}/tests.txt:{number}: dut= names no module")
                 suite["tests"].append((parts[0], parts[1:]))
             else:
                 raise SuiteError(f"{path}/tests.txt:{number}: cannot parse '{line}'")
@@ -251,8 +256,8 @@ def test_command(suite, sim, test, plusargs, run_template):
         extra.append(f"+verilator+coverage+file+{coverage}")
         return (f"{os.path.join(suite.sim_dir(sim), 'obj', 'sim')} +verilator+seed+{seed} "
                 f"+verilator+rand+reset+2 " + " ".join(shlex.quote(p) for p in extra))
-    return run_template.format(filelist=suite.filelist, top=suite.spec["top"],
-                               dut=suite.spec["dut"] or suite.spec["top"], seed=seed,
+    dut = suite.spec["test_dut"].get(test) or suite.spec["dut"] or suite.spec["top"]
+    return run_template.format(filelist=suite.filelist, top=suite.spec["top"], dut=dut, seed=seed,
                                plusargs=" ".join(shlex.quote(p) for p in extra))
 
 

@@ -86,6 +86,15 @@ module tb_scl;
     if (cycle > longint'(WATCHDOG_CYCLES)) fail("watchdog expired");
   end
 
+  // Control outputs known from the first cycle after a reset
+  logic reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    else if (reset_seen && $isunknown({ready, res_valid, llr_release}))
+      fail($sformatf("control output unknown after reset: ready %b, res_valid %b, llr_release %b",
+                     ready, res_valid, llr_release));
+  end
+
   int releases;
   string build;
   string test_name;
@@ -420,7 +429,8 @@ module tb_scl;
         repeat (3) @(posedge clk);
         rst_n <= 1'b1;
         #1;
-        if (!ready || res_valid || llr_release) fail("core busy in the first cycle after reset");
+        if (ready !== 1'b1 || res_valid !== 1'b0 || llr_release !== 1'b0)
+          fail("core busy in the first cycle after reset");
       end
 
       run_job(index, buffer, c.abort_after, r);
