@@ -306,7 +306,11 @@ def build_error(log):
 
 def run(args):
     rows = [r for r in read_table() if r["unit"] in args.unit or
-            any(r["suite"].endswith("/" + u) for u in args.unit)]
+            any(r["suite"].endswith("/" + u) for u in args.unit) or r["id"] in args.id]
+    missing = sorted(set(args.id) - {r["id"] for r in rows}, key=int)
+    if missing:
+        print("no such row: " + " ".join(missing))
+        return 1
     waived = read_waivers()
     template = os.environ.get("CMR_SIM_RUN")
     if not template or not os.environ.get("CMR_SIM_ERROR"):
@@ -432,6 +436,8 @@ def main():
                              help="draw only from RTL lines changed since this git revision")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--unit", action="append", default=[])
+    run_parser.add_argument("--id", action="append", default=[],
+                            help="also run this row, whatever its unit")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=1200)
     run_parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "tests"),
@@ -440,7 +446,7 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
-    if not args.unit:
+    if not args.unit and not args.id:
         print("no unit's mutants are enabled yet")
         return 0
     return run(args)
