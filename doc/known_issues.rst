@@ -51,16 +51,22 @@ Missed targets
   two CPUs it is expected above the aim, though well inside the 120-minute
   limit of CI.
 
-* Mutant waivers. Five survivors are waived (rows 27, 41, 44, 48 and 54, with
-  their reasons in ``dv/mutants/waivers.tsv``) against at most two. Rows 44,
-  48 and 54 were drawn over the lines changed for list size 16. Rows 44 and 54
-  select past the top of a vector, which the simulators cut off or read as 0,
-  so the suites cannot tell them from the design, while slang refuses the
-  select and the formal front ends read it as x. Row 48 changes a lint sink
-  that drives nothing. Equivalence proofs of rows 44 and 48 did not finish
-  (the partitioning of the core with black-boxed sub-units would take hours,
-  and a merged partition crashed the partitioner), and no proof of row 54's
-  line exists under the x reading. Measured by ``make mutants``.
+* Mutant waivers. Four survivors are waived (rows 27, 41, 44 and 48, with
+  their reasons in ``dv/mutants/waivers.tsv``) against at most two. Rows 44
+  and 48 were drawn over the lines changed for list size 16. Row 44 writes two
+  elements past the top of the capture register, which the simulators drop and
+  so does the formal front end once the select is allowed, and
+  row 48 changes a lint sink that drives nothing, so no test can tell either
+  from the design. Their eqy proofs (``dv/mutants/eqy/m44`` and ``m48``) did
+  not finish within 20 minutes a run, twice each, while other jobs loaded the
+  machine (load 32 to 38 on eight cores). Row 44's first run decided 48 of its
+  49 partitions, among them the one that holds the capture register, and left
+  the partition of ``o_res`` and ``metric_r`` undecided. Its second run, with
+  that partition split, had proved 34 of 136 partitions and failed none when
+  it was stopped. Row 48's runs spent the time reading the two designs,
+  partitioning and building the proof model. Row 54, waived before, is killed
+  by the four-state test ``l16_unknown_start`` (``scripts/mutants.py run --id
+  54``). The table figures of ``make mutants`` have not been measured again.
 * Early termination at L = 16. On noise-only jobs the cycle ratio is 0.947
   (``make test``, ``dv/perf``, test ``et_noise_l16``), for the same reason as
   at L = 8. Records are identical with it on and off.

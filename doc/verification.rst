@@ -30,6 +30,17 @@ in the event simulator or in Verilator. A test passes when the simulator exits
 with 0 and the log holds ``TEST PASSED`` and no ``TEST FAILED``. Every
 testbench has a cycle watchdog that fails the test.
 
+The event simulator runs the ``dut`` module in two states, so a read past the
+top of a vector gives 0 there, where the standard gives x. A test can name its
+own random-start module with ``dut=MODULE`` right after the test name.
+``l16_unknown_start`` of ``dv/unit/scl`` names the RAM wrapper: the RAM
+contents start random, and every register of the core starts unknown and runs
+in four states. It decodes L = 16 jobs with a reset in mid-job. Its testbench,
+like every test of the suite, fails when ``o_ready``, ``o_res_valid`` or
+``o_llr_release`` is unknown after a reset, and compares every record field
+with ``!==``, so an unknown value that reaches a record fails it. In Verilator
+it is one more run from a random start.
+
 =================== =========================================================
 Suite               What it covers
 =================== =========================================================
@@ -894,12 +905,23 @@ and is not counted as killed, and so is a wall-clock time-out.
 The table holds 54 rows. Rows 44 to 55 were drawn for list size 16 with
 ``scripts/mutants.py draw --count 12 --seed l16 --changed-since fdce4f8``,
 over the RTL lines that differ from release 1.1 as it landed, before any of
-them was run. Rows 44, 48 and 54 survive their suite: each changes a select
-that runs past its vector or a lint sink, and each has its own equivalence
-proof in ``dv/mutants/eqy``. Rows 32 to 43 were drawn for the broadcast channel
-path with ``scripts/mutants.py draw --count 12 --seed pbch --changed-since
-aaf2ba4``, which takes only the RTL lines that differ from release 1.0, and
-the earlier rows stay. In the ``.ci/run`` of release 1.2 ``make mutants``
+them was run. Rows 44, 48 and 54 survived the two-state runs of their suite.
+Row 54 indexes the flip order with ``index[ORDER_W+1:0]``, one bit past the
+top of the 5-bit index. The standard reads that bit as x, which makes the
+whole order entry unknown, while a two-state run reads it as 0, and the
+suite's two-state runs could not tell that from the design. The four-state test
+``l16_unknown_start`` kills it (``scripts/mutants.py run --id 54``), with
+unknown info bits in the first record. Row 44 writes the upper half of the
+capture register through ``cap_data_r[LMAX+1:GROUPS]``, two elements past its
+top. A write through a partly out-of-range select changes only the elements in
+range, so elements 8 to 15 take the same value. Row 48 changes the reduction
+of ``unused_inputs``, a lint sink of the partial-sum unit that drives nothing.
+No test can tell either from the design, and their eqy proofs in
+``dv/mutants/eqy`` did not finish within the 20 minutes we gave each run (see
+the known issues), so both stay waived. Rows 32 to 43 were drawn for the
+broadcast channel path with ``scripts/mutants.py draw --count 12 --seed pbch
+--changed-since aaf2ba4``, which takes only the RTL lines that differ from
+release 1.0, and the earlier rows stay. In the ``.ci/run`` of release 1.2 ``make mutants``
 killed 48 of the 54 rows, row 1 among them, proved row 3 equivalent and waived
 five. On release 1.1 rows 1 and 3
 survived their suites and were proved equivalent by eqy under stated conditions
