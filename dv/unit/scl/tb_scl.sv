@@ -91,8 +91,8 @@ module tb_scl;
   always @(posedge clk) begin
     if (!rst_n) reset_seen <= 1'b1;
     else if (reset_seen && $isunknown({ready, res_valid, llr_release}))
-      fail($sformatf("control output unknown after reset: ready %b, res_valid %b, llr_release %b",
-                     ready, res_valid, llr_release));
+      fail($sformatf(
+           "ready, res_valid, llr_release %b %b %b after reset", ready, res_valid, llr_release));
   end
 
   int releases;
