@@ -51,8 +51,8 @@ Missed targets
   two CPUs it is expected above the aim, though well inside the 120-minute
   limit of CI.
 
-* Mutant waivers. Four survivors are waived (rows 27, 41, 44 and 48, with
-  their reasons in ``dv/mutants/waivers.tsv``) against at most two. Rows 44
+* Mutant waivers. Three survivors are waived (rows 27, 44 and 48, with their
+  reasons in ``dv/mutants/waivers.tsv``) against at most two. Rows 44
   and 48 were drawn over the lines changed for list size 16. Row 44 writes two
   elements past the top of the capture register, which the simulators drop and
   so does the formal front end once the select is allowed, and
@@ -66,7 +66,9 @@ Missed targets
   it was stopped. Row 48's runs spent the time reading the two designs,
   partitioning and building the proof model. Row 54, waived before, is killed
   by the four-state test ``l16_unknown_start`` (``scripts/mutants.py run --id
-  54``). The table figures of ``make mutants`` have not been measured again.
+  54``), and row 41, waived before, is proved equivalent by eqy
+  (``dv/mutants/eqy/m41``). The table figures of ``make mutants`` have not
+  been measured again.
 * Early termination at L = 16. On noise-only jobs the cycle ratio is 0.947
   (``make test``, ``dv/perf``, test ``et_noise_l16``), for the same reason as
   at L = 8. Records are identical with it on and off.
@@ -269,9 +271,9 @@ Weaknesses
   is a small sample.
 * Mutant row 15 follows its line in ``cmr_code_crc_table`` to the stage that
   the PBCH path inserted, where the same sum is now guarded by
-  ``cut_valid_r``. The operator and the fault are the same. Row 41 is waived:
-  its wider part-select is truncated when it is assigned to the 10-bit N_ID
-  field.
+  ``cut_valid_r``. The operator and the fault are the same. Row 41's wider
+  part-select is truncated when it is assigned to the 10-bit N_ID field, and
+  eqy proves it equivalent (``dv/mutants/eqy/m41``).
 * The (512, 164) decode takes 790 of its 800-cycle budget.
 * The ASAP7 macros have one typical timing view, which stands in at both
   corners.

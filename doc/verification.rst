@@ -918,14 +918,16 @@ range, so elements 8 to 15 take the same value. Row 48 changes the reduction
 of ``unused_inputs``, a lint sink of the partial-sum unit that drives nothing.
 No test can tell either from the design, and their eqy proofs in
 ``dv/mutants/eqy`` did not finish within the 20 minutes we gave each run (see
-the known issues), so both stay waived. Rows 32 to 43 were drawn for the
+the known issues), so both stay waived. Row 41, waived on release 1.1, is
+proved equivalent by eqy (``dv/mutants/eqy/m41``), because its wider select
+is cut to the 10-bit N_ID field. Rows 32 to 43 were drawn for the
 broadcast channel path with ``scripts/mutants.py draw --count 12 --seed pbch
 --changed-since aaf2ba4``, which takes only the RTL lines that differ from
 release 1.0, and the earlier rows stay. In the ``.ci/run`` of release 1.2 ``make mutants``
 killed 48 of the 54 rows, row 1 among them, proved row 3 equivalent and waived
 five. On release 1.1 rows 1 and 3
 survived their suites and were proved equivalent by eqy under stated conditions
-(``dv/mutants/eqy``), and rows 27 and 41 are waived with their reasons in
+(``dv/mutants/eqy``), and rows 27 and 41 were waived with their reasons in
 ``dv/mutants/waivers.tsv``. Row 15 follows its line in the CRC table to the
 stage that the PBCH path inserted, where the same sum is guarded by
 ``cut_valid_r``. Row 13's old and new text follow the rename of its
