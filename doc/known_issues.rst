@@ -52,23 +52,22 @@ Missed targets
   limit of CI.
 
 * Mutant waivers. Three survivors are waived (rows 27, 44 and 48, with their
-  reasons in ``dv/mutants/waivers.tsv``) against at most two. Rows 44
-  and 48 were drawn over the lines changed for list size 16. Row 44 writes two
+  reasons in ``dv/mutants/waivers.tsv``) against at most two. Rows 44 and 48
+  were drawn over the lines changed for list size 16. Row 44 writes two
   elements past the top of the capture register, which the simulators drop and
-  so does the formal front end once the select is allowed, and
-  row 48 changes a lint sink that drives nothing, so no test can tell either
-  from the design. Their eqy proofs (``dv/mutants/eqy/m44`` and ``m48``) did
-  not finish within 20 minutes a run, twice each, while other jobs loaded the
-  machine (load 32 to 38 on eight cores). Row 44's first run decided 48 of its
-  49 partitions, among them the one that holds the capture register, and left
-  the partition of ``o_res`` and ``metric_r`` undecided. Its second run, with
-  that partition split, had proved 34 of 136 partitions and failed none when
-  it was stopped. Row 48's runs spent the time reading the two designs,
-  partitioning and building the proof model. Row 54, waived before, is killed
-  by the four-state test ``l16_unknown_start`` (``scripts/mutants.py run --id
-  54``), and row 41, waived before, is proved equivalent by eqy
-  (``dv/mutants/eqy/m41``). The table figures of ``make mutants`` have not
-  been measured again.
+  so does the formal front end once the select is allowed, and row 48 changes
+  a lint sink that drives nothing, so no test can tell either from the design.
+  Their eqy proofs (``dv/mutants/eqy/m44`` and ``m48``) did not finish within
+  20 minutes a run, twice each, while other jobs loaded the machine (load 32
+  to 38 on eight cores). Row 44's first run decided 48 of its 49 partitions,
+  among them the one that holds the capture register, and left the partition
+  of ``o_res`` and ``metric_r`` undecided. Its second run, with that partition
+  split, had proved 34 of 136 partitions and failed none when it was stopped.
+  Row 48's runs spent the time reading the two designs, partitioning and
+  building the proof model. Row 54, waived before, is killed by the four-state
+  test ``l16_unknown_start`` (``scripts/mutants.py run --id 54``), and row 41,
+  waived before, is proved equivalent by eqy (``dv/mutants/eqy/m41``). The
+  table figures of ``make mutants`` have not been measured again.
 * Early termination at L = 16. On noise-only jobs the cycle ratio is 0.947
   (``make test``, ``dv/perf``, test ``et_noise_l16``), for the same reason as
   at L = 8. Records are identical with it on and off.
@@ -274,6 +273,9 @@ Weaknesses
   ``cut_valid_r``. The operator and the fault are the same. Row 41's wider
   part-select is truncated when it is assigned to the 10-bit N_ID field, and
   eqy proves it equivalent (``dv/mutants/eqy/m41``).
+* ``make mutants`` runs the proof of row 41 after the row has passed its whole
+  suite. The proof took 16 minutes of wall time (282 s of process time) on a
+  loaded machine, which adds to the CI time.
 * The (512, 164) decode takes 790 of its 800-cycle budget.
 * The ASAP7 macros have one typical timing view, which stands in at both
   corners.
