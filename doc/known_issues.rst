@@ -274,8 +274,9 @@ Weaknesses
   part-select is truncated when it is assigned to the 10-bit N_ID field, and
   eqy proves it equivalent (``dv/mutants/eqy/m41``).
 * ``make mutants`` runs the proof of row 41 after the row has passed its whole
-  suite. The proof took 16 minutes of wall time (282 s of process time) on a
-  loaded machine, which adds to the CI time.
+  suite. The proof took between 2.7 and 16 minutes of wall time (235 to 282 s
+  of process time) on a machine shared with other jobs, which adds to the CI
+  time.
 * The (512, 164) decode takes 790 of its 800-cycle budget.
 * The ASAP7 macros have one typical timing view, which stands in at both
   corners.

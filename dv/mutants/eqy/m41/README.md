@@ -11,5 +11,6 @@ build/eqy/m41/mutant from dv/mutants/mutants.tsv, then runs eqy).
 - Without merges there are 1,991 partitions, most of them single bits of the two banks.
   The merges group the banks and their output with each other (one partition, which sat
   proved in about 150 s of CPU time) and three smaller words, which leaves 78.
-- The run that passed took 16 minutes of wall time and 282 s of process time, on eight
-  cores loaded by other jobs.
+- It passed twice on eight cores shared with other jobs: in 16 minutes of wall time
+  (282 s of process time) at a load of about 35, and in 2 minutes 43 s (235 s) as the
+  proof step of `scripts/mutants.py run --id 41` at a load of about 15.
