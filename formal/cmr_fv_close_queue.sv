@@ -1,4 +1,5 @@
-// Proof harness of the close-token queue: no token lost, duplicated, reordered or changed
+// Proof harness of the close-token queue: no token lost, duplicated, reordered or
+// changed, and the decoded head fields always those of the head token
 module cmr_fv_close_queue
   import cmr_pkg::*;
   import cmr_sched_pkg::*;
@@ -7,24 +8,34 @@ module cmr_fv_close_queue
     input logic i_rst_n,
     input logic i_push,
     input logic [1:0] i_tag,
+    input close_kind_e i_kind,
+    input status_e i_status,
+    input logic i_pbch,
+    input pay_len_t i_a,
     input logic i_ready,
     input logic i_pick
 );
 
   localparam int unsigned COUNT_W = $clog2(CLOSE_DEPTH + 1);
 
-  logic   room;
-  logic   valid;
+  logic room;
+  logic valid;
   close_t head;
-  logic   push;
-  logic   pop;
+  close_dec_t dec;
+  logic push;
+  logic pop;
   close_t token;
 
-  // The queue never looks into a token, so two bits of it tell tokens apart
+  // The queue looks into a token only for the decoded fields, so two bits of
+  // it tell tokens apart and the decoded ones are left free
   always_comb begin
     token = '0;
     token.ctx = i_tag[0];
     token.job.job = job_idx_t'(i_tag[1]);
+    token.kind = i_kind;
+    token.status = i_status;
+    token.job.pbch = i_pbch;
+    token.job.a = i_a;
   end
 
   cmr_sched_close_queue u_queue (
@@ -35,7 +46,8 @@ module cmr_fv_close_queue
       .o_room (room),
       .o_valid(valid),
       .i_ready(i_ready),
-      .o_token(head)
+      .o_token(head),
+      .o_dec  (dec)
   );
 
   // Reset in the first cycle
@@ -92,6 +104,11 @@ module cmr_fv_close_queue
 
   f_picked_held :
   assert property (@(posedge i_clk) !i_rst_n || !picked_r || (ahead_r < held_r));
+
+  f_dec :
+  assert property (@(posedge i_clk) !i_rst_n || !valid || (dec == close_decode(
+      head.kind, head.status, head.job.ctx, head.job.pbch, head.job.a
+  )));
 
   f_picked_token :
   assert property (@(posedge i_clk) !i_rst_n || !picked_r || (ahead_r != '0) || (head == token_r));

@@ -66,27 +66,34 @@ module cmr_fv_result
   cmr_result #(
       .FIFO_DEPTH(FIFO_DEPTH)
   ) u_result (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
       .i_close_valid(close_valid),
       .o_close_ready(close_ready),
-      .i_close      (close_head),
-      .i_core_valid (core_valid),
-      .o_core_ready (core_ready),
-      .i_core_res   (core_res),
-      .i_pi         (i_pi),
-      .i_pbch       (i_pbch),
-      .i_sb_written (i_sb_written),
-      .o_cc_release (cc_release),
+      .i_close(close_head),
+      .i_close_dec(close_decode(
+          close_head.kind,
+          close_head.status,
+          close_head.job.ctx,
+          close_head.job.pbch,
+          close_head.job.a
+      )),
+      .i_core_valid(core_valid),
+      .o_core_ready(core_ready),
+      .i_core_res(core_res),
+      .i_pi(i_pi),
+      .i_pbch(i_pbch),
+      .i_sb_written(i_sb_written),
+      .o_cc_release(cc_release),
       .i_ctx_aborted(ctx_aborted_r),
-      .i_ctx_cfg    (i_ctx_cfg),
-      .i_overrun    (overrun_r),
-      .o_ctx_free   (ctx_free),
-      .o_res_tvalid (res_tvalid),
-      .i_res_tready (i_res_tready),
-      .o_res_tdata  (res_tdata),
-      .o_res_tlast  (res_tlast),
-      .o_events     (events)
+      .i_ctx_cfg(i_ctx_cfg),
+      .i_overrun(overrun_r),
+      .o_ctx_free(ctx_free),
+      .o_res_tvalid(res_tvalid),
+      .i_res_tready(i_res_tready),
+      .o_res_tdata(res_tdata),
+      .o_res_tlast(res_tlast),
+      .o_events(events)
   );
 
   // Scheduler model: slots alternate between the contexts, each its jobs in

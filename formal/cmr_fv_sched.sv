@@ -172,6 +172,7 @@ module cmr_fv_sched
       .o_close_valid     (close_valid),
       .i_close_ready     (i_close_ready),
       .o_close           (close_token),
+      .o_close_dec       (),
       .i_res_cc_release  (i_cc_release),
       .i_ctx_free        (ctx_free),
       .o_overrun         (overrun),

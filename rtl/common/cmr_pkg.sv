@@ -265,6 +265,39 @@ package cmr_pkg;
     logic                  short_slot;
   } close_t;
 
+  // Fields of a close token that the result unit's ready decision needs, decoded
+  // as the token enters the close queue so that they come from registers
+  typedef struct packed {
+    logic       decode;
+    logic       retire;
+    logic       summary;
+    logic       job_ctx;
+    logic       pbch;
+    logic       dci;
+    logic [1:0] pay_beats;
+  } close_dec_t;
+
+  // Payload beats of a DCI record, one per 64 bits of A
+  function automatic logic [1:0] pay_beats_of(pay_len_t a);
+    if (a > pay_len_t'(2 * RES_W)) return 2'd3;
+    if (a > pay_len_t'(RES_W)) return 2'd2;
+    return 2'd1;
+  endfunction
+
+  // Decoded fields of a close token, from the token's kind, status and job
+  function automatic close_dec_t close_decode(close_kind_e kind, status_e status, logic job_ctx,
+                                              logic pbch, pay_len_t a);
+    close_dec_t dec;
+    dec.decode = (kind == CLOSE_DECODE);
+    dec.retire = (kind == CLOSE_RETIRE);
+    dec.summary = (kind == CLOSE_SUMMARY);
+    dec.job_ctx = job_ctx;
+    dec.pbch = pbch;
+    dec.dci = (status == ST_DCI);
+    dec.pay_beats = pay_beats_of(a);
+    return dec;
+  endfunction
+
   // Dropped-slot entry kept per context
   typedef struct packed {
     logic                  pending;

@@ -15,9 +15,10 @@ module cmr_result
     input logic i_rst_n,
 
     // Close tokens
-    input  logic   i_close_valid,
-    output logic   o_close_ready,
-    input  close_t i_close,
+    input  logic       i_close_valid,
+    output logic       o_close_ready,
+    input  close_t     i_close,
+    input  close_dec_t i_close_dec,
 
     // Core result and code tables
     input  logic                            i_core_valid,
@@ -97,6 +98,11 @@ module cmr_result
   logic [WCOUNT_W-1:0] rec_count;
   logic [REC_MAX_BEATS-1:0][BEAT_W-1:0] rec_beats;
   logic rec_valid;
+  logic [REC_MAX_BEATS:0] room;
+  logic ext_dci;
+  logic [WCOUNT_W-1:0] ext_count;
+  logic retire_dci;
+  logic [WCOUNT_W-1:0] retire_count;
   logic fire;
   logic job_fire;
   logic sum_fire;
@@ -144,8 +150,8 @@ module cmr_result
   );
 
   // Head token
-  assign is_decode = (i_close.kind == CLOSE_DECODE);
-  assign is_retire = (i_close.kind == CLOSE_RETIRE);
+  assign is_decode = i_close_dec.decode;
+  assign is_retire = i_close_dec.retire;
   assign is_summary = !is_decode && !is_retire;
   assign job = is_decode ? ext_job : i_close.job;
   assign is_pbch = job.pbch;
@@ -266,23 +272,19 @@ module cmr_result
     rec_data = '0;
     if (ovr_pend_r) begin
       rec_valid   = 1'b1;
-      rec_count   = WCOUNT_W'(2);
       rec_data[0] = ovr_beat0;
       rec_data[1] = ovr_beat1;
     end else if (is_summary) begin
       rec_valid   = i_close_valid;
-      rec_count   = WCOUNT_W'(2);
       rec_data[0] = sum_beat0;
       rec_data[1] = sum_beat1;
     end else if (is_pbch) begin
       rec_valid   = i_close_valid && (is_retire || ext_done);
-      rec_count   = WCOUNT_W'(PBCH_REC_BEATS);
       rec_data[0] = pbch_beat0;
       rec_data[1] = pbch_beat1;
       rec_data[2] = pbch_beat2;
     end else begin
       rec_valid   = i_close_valid && (is_retire || ext_done);
-      rec_count   = WCOUNT_W'(2) + WCOUNT_W'(pay_beats);
       rec_data[0] = job_beat0;
       rec_data[1] = job_beat1;
       for (int b = 0; b < PAY_BEATS; b++) rec_data[2+b] = ext_payload[b];
@@ -292,7 +294,35 @@ module cmr_result
     end
   end
 
-  assign fire = rec_valid && (FREE_W'(rec_count) <= fifo_free);
+  // Record length and FIFO room, from registers only. The status and length of
+  // the head record are worked out here a second time, separately for a decoded
+  // and for a retired job, so that neither waits for the token's kind.
+  always_comb begin
+    for (int n = 0; n <= REC_MAX_BEATS; n++) begin
+      room[n] = (fifo_free >= FREE_W'(n));
+    end
+
+    ext_dci   = ext_found && !ext_aborted && !i_ctx_aborted[ext_job.ctx];
+    ext_count = WCOUNT_W'(2);
+    if (ext_job.pbch) ext_count = WCOUNT_W'(PBCH_REC_BEATS);
+    else if (ext_dci) ext_count = WCOUNT_W'(2) + WCOUNT_W'(pay_beats_of(ext_job.a));
+
+    retire_dci   = i_close_dec.dci && !i_ctx_aborted[i_close_dec.job_ctx];
+    retire_count = WCOUNT_W'(2);
+    if (i_close_dec.pbch) retire_count = WCOUNT_W'(PBCH_REC_BEATS);
+    else if (retire_dci) retire_count = WCOUNT_W'(2) + WCOUNT_W'(i_close_dec.pay_beats);
+
+    if (ovr_pend_r || is_summary) rec_count = WCOUNT_W'(2);
+    else if (is_retire) rec_count = retire_count;
+    else rec_count = ext_count;
+
+    if (ovr_pend_r) fire = room[2];
+    else if (!i_close_valid) fire = 1'b0;
+    else if (is_summary) fire = room[2];
+    else if (is_retire) fire = room[retire_count];
+    else fire = ext_done && room[ext_count];
+  end
+
   assign ovr_fire = fire && ovr_pend_r;
   assign sum_fire = fire && !ovr_pend_r && is_summary;
   assign job_fire = fire && !ovr_pend_r && !is_summary;
@@ -374,7 +404,8 @@ module cmr_result
                           i_overrun[1].pending, i_ctx_cfg[0].glob, i_ctx_cfg[1].glob,
                           i_ctx_cfg[0].pbch.n_id, i_ctx_cfg[1].pbch.n_id,
                           i_ctx_cfg[0].pbch.known_mask, i_ctx_cfg[1].pbch.known_mask,
-                          i_ctx_cfg[0].pbch.known_val, i_ctx_cfg[1].pbch.known_val};
+                          i_ctx_cfg[0].pbch.known_val, i_ctx_cfg[1].pbch.known_val,
+                          i_close_dec.summary};
 
 `ifndef SYNTHESIS
   // Result stream
@@ -419,6 +450,12 @@ module cmr_result
   a_overrun_still_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    ovr_pend_r |-> i_overrun[ovr_ctx_r].pending);
+  a_record_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   job_fire && !is_pbch |-> rec_count == WCOUNT_W'(2) + WCOUNT_W'(pay_beats));
+  a_fire_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   fire == (rec_valid && (FREE_W'(rec_count) <= fifo_free)));
   a_pbch_record_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    job_fire && is_pbch |-> rec_count == WCOUNT_W'(PBCH_REC_BEATS));

@@ -9,41 +9,42 @@ module cmr_sched
     parameter int unsigned LIST_LEN = MAX_JOBS,
     parameter int unsigned DESC_LEN = NUM_DESC
 ) (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  logic            i_slot_strobe,
-    output logic            o_slot_accept,
-    output logic            o_open_ctx,
-    output slot_seq_t       o_strobe_seq,
-    output slot_seq_t       o_slot_seq,
-    input  bank_t           i_active,
-    input  gen_t            i_generation,
-    input  logic            i_abort_req,
-    output slot_cfg_t [1:0] o_ctx_cfg,
-    output logic      [1:0] o_ctx_aborted,
-    output logic      [1:0] o_ctx_busy,
-    output logic            o_abort_busy,
-    input  logic      [1:0] i_sb_frozen,
-    input  logic      [1:0] i_sb_short,
-    input  logic            i_disc_open,
-    input  logic            i_disc_drop,
-    output logic            o_prep_start,
-    output job_t            o_prep_job,
-    input  logic            i_rr_ready,
-    input  logic            i_rr_done,
-    input  logic            i_cc_ready,
-    input  logic            i_cc_done,
-    output logic            o_core_start,
-    output job_t            o_core_job,
-    input  logic            i_core_ready,
-    input  logic            i_core_llr_release,
-    output logic            o_close_valid,
-    input  logic            i_close_ready,
-    output close_t          o_close,
-    input  logic            i_res_cc_release,
-    input  logic      [1:0] i_ctx_free,
-    output overrun_t  [1:0] o_overrun,
-    output event_t          o_events
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_slot_strobe,
+    output logic             o_slot_accept,
+    output logic             o_open_ctx,
+    output slot_seq_t        o_strobe_seq,
+    output slot_seq_t        o_slot_seq,
+    input  bank_t            i_active,
+    input  gen_t             i_generation,
+    input  logic             i_abort_req,
+    output slot_cfg_t  [1:0] o_ctx_cfg,
+    output logic       [1:0] o_ctx_aborted,
+    output logic       [1:0] o_ctx_busy,
+    output logic             o_abort_busy,
+    input  logic       [1:0] i_sb_frozen,
+    input  logic       [1:0] i_sb_short,
+    input  logic             i_disc_open,
+    input  logic             i_disc_drop,
+    output logic             o_prep_start,
+    output job_t             o_prep_job,
+    input  logic             i_rr_ready,
+    input  logic             i_rr_done,
+    input  logic             i_cc_ready,
+    input  logic             i_cc_done,
+    output logic             o_core_start,
+    output job_t             o_core_job,
+    input  logic             i_core_ready,
+    input  logic             i_core_llr_release,
+    output logic             o_close_valid,
+    input  logic             i_close_ready,
+    output close_t           o_close,
+    output close_dec_t       o_close_dec,
+    input  logic             i_res_cc_release,
+    input  logic       [1:0] i_ctx_free,
+    output overrun_t   [1:0] o_overrun,
+    output event_t           o_events
 );
 
   // Slot control
@@ -76,6 +77,7 @@ module cmr_sched
   logic close_room;
   logic close_valid;
   close_t close_head;
+  close_dec_t close_dec;
   logic post_r;
   logic post_ctx_r;
   logic ev_deadline;
@@ -178,7 +180,8 @@ module cmr_sched
       .o_room (close_room),
       .o_valid(close_valid),
       .i_ready(i_close_ready && !post_r),
-      .o_token(close_head)
+      .o_token(close_head),
+      .o_dec  (close_dec)
   );
 
   // Tokens wait while the result unit posts an overrun entry
@@ -195,14 +198,16 @@ module cmr_sched
   end
 
   // Summary beats, counted up to the cycle before it is shown
-  assign summary_show  = close_valid && !post_r && (close_head.kind == CLOSE_SUMMARY);
+  assign summary_show  = close_valid && !post_r && close_dec.summary;
   assign summary_take  = summary_show && i_close_ready;
   assign o_close_valid = close_valid && !post_r;
 
   always_comb begin
     o_close = close_head;
-    if (close_head.kind == CLOSE_SUMMARY) o_close.beats = summary_beats;
+    if (close_dec.summary) o_close.beats = summary_beats;
   end
+
+  assign o_close_dec = close_dec;
 
   // Events; summary, record and DCI come from the result unit
   always_comb begin

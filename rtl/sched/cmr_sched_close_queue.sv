@@ -3,24 +3,34 @@ module cmr_sched_close_queue
   import cmr_pkg::*;
   import cmr_sched_pkg::*;
 (
-    input  logic   i_clk,
-    input  logic   i_rst_n,
-    input  logic   i_push,
-    input  close_t i_token,
-    output logic   o_room,
-    output logic   o_valid,
-    input  logic   i_ready,
-    output close_t o_token
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_push,
+    input  close_t     i_token,
+    output logic       o_room,
+    output logic       o_valid,
+    input  logic       i_ready,
+    output close_t     o_token,
+    output close_dec_t o_dec
 );
 
   localparam int unsigned PTR_W = $clog2(CLOSE_DEPTH);
 
   close_t [CLOSE_DEPTH-1:0] mem_r;
+  close_dec_t [CLOSE_DEPTH-1:0] dec_mem_r;
+  close_dec_t token_dec;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
-  logic [PTR_W-1:0] rd_ptr_nxt;
+  logic [PTR_W-1:0] hold_ptr;
+  logic [PTR_W-1:0] next_ptr;
   close_t head_r;
   close_t head_nxt;
+  close_t head_hold;
+  close_t head_next;
+  close_dec_t dec_r;
+  close_dec_t dec_nxt;
+  close_dec_t dec_hold;
+  close_dec_t dec_next;
   logic [PTR_W:0] fill_r;
   logic push;
   logic pop;
@@ -46,29 +56,52 @@ module cmr_sched_close_queue
     end
   end
 
+  assign token_dec = close_decode(
+      i_token.kind, i_token.status, i_token.job.ctx, i_token.job.pbch, i_token.job.a
+  );
+
   always_ff @(posedge i_clk) begin
     if (push) begin
       mem_r[wr_ptr_r] <= i_token;
+      dec_mem_r[wr_ptr_r] <= token_dec;
     end
   end
 
-  // Head register, mem_r[rd_ptr_r] after this cycle's push and pop
+  // Head register, mem_r[rd_ptr_r] after this cycle's push and pop. The pop
+  // comes late from the result unit, so both candidates are read from the
+  // pointers first and the pop only picks one of them.
   always_comb begin
-    rd_ptr_nxt = rd_ptr_r + PTR_W'(pop);
+    hold_ptr = rd_ptr_r;
+    next_ptr = rd_ptr_r + PTR_W'(1);
     if (!i_rst_n) begin
-      rd_ptr_nxt = '0;
+      hold_ptr = '0;
+      next_ptr = '0;
     end
-    head_nxt = mem_r[rd_ptr_nxt];
-    if (push && (wr_ptr_r == rd_ptr_nxt)) begin
-      head_nxt = i_token;
+    head_hold = mem_r[hold_ptr];
+    dec_hold  = dec_mem_r[hold_ptr];
+    if (push && (wr_ptr_r == hold_ptr)) begin
+      head_hold = i_token;
+      dec_hold  = token_dec;
     end
+
+    head_next = mem_r[next_ptr];
+    dec_next  = dec_mem_r[next_ptr];
+    if (push && (wr_ptr_r == next_ptr)) begin
+      head_next = i_token;
+      dec_next  = token_dec;
+    end
+
+    head_nxt = pop ? head_next : head_hold;
+    dec_nxt  = pop ? dec_next : dec_hold;
   end
 
   always_ff @(posedge i_clk) begin
     head_r <= head_nxt;
+    dec_r  <= dec_nxt;
   end
 
   assign o_token = head_r;
+  assign o_dec   = dec_r;
 
 `ifndef SYNTHESIS
   a_push_room :
@@ -85,6 +118,12 @@ module cmr_sched_close_queue
   a_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (head_r == mem_r[rd_ptr_r]))
   else $error("close queue head out of step");
+
+  a_dec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (dec_r == close_decode(
+      head_r.kind, head_r.status, head_r.job.ctx, head_r.job.pbch, head_r.job.a
+  )))
+  else $error("decoded close token out of step with the head");
 
   a_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= (PTR_W + 1)'(CLOSE_DEPTH))

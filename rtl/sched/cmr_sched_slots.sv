@@ -86,8 +86,10 @@ module cmr_sched_slots
   logic [SEQ_W-1:0] count_inc;
   logic [BEAT_CNT_W-1:0] beats_inc;
   logic [1:0] beats_add;
-  logic [BEAT_CNT_W:0] beats_sum;
-  logic [BEAT_CNT_W:0] spill_sum;
+  logic [BEAT_CNT_W-1:0] count_base;
+  logic [BEAT_CNT_W:0] count_plus1;
+  logic [BEAT_CNT_W:0] count_plus2;
+  logic [BEAT_CNT_W-1:0] count_sum;
   logic [BEAT_CNT_W-1:0] beats_r;
   logic [BEAT_CNT_W-1:0] beats_nxt;
   logic [BEAT_CNT_W-1:0] spill_r;
@@ -289,18 +291,29 @@ module cmr_sched_slots
   // Beats for the next summary; while a shown summary waits, new beats spill
   // into the count of the one after it. The take arrives late in the cycle, so
   // the spill count moves into the beat count one cycle later, and until then
-  // beats_now and spill_now give the counts as if it had moved.
+  // beats_now and spill_now give the counts as if it had moved. A context
+  // release from the result unit also arrives late and decides whether a
+  // dropped beat is counted here, so both sums are formed from the registers
+  // and the beats to add only select one of them.
   always_comb begin
-    beats_now = taken_r ? spill_r : beats_r;
-    spill_now = taken_r ? '0 : spill_r;
-    beats_add = 2'(i_disc_open) + 2'(i_disc_drop && !drop_to_entry);
-    beats_sum = {1'b0, beats_now} + (BEAT_CNT_W + 1)'(beats_add);
-    spill_sum = {1'b0, spill_now} + (BEAT_CNT_W + 1)'(beats_add);
-    beats_nxt = beats_sum[BEAT_CNT_W] ? BEATS_SAT : beats_sum[BEAT_CNT_W-1:0];
+    beats_now   = taken_r ? spill_r : beats_r;
+    spill_now   = taken_r ? '0 : spill_r;
+    count_base  = i_summary_show ? spill_now : beats_now;
+    count_plus1 = {1'b0, count_base} + (BEAT_CNT_W + 1)'(1);
+    count_plus2 = {1'b0, count_base} + (BEAT_CNT_W + 1)'(2);
+
+    beats_add   = 2'(i_disc_open) + 2'(i_disc_drop && !drop_to_entry);
+    case (beats_add)
+      2'd0: count_sum = count_base;
+      2'd1: count_sum = count_plus1[BEAT_CNT_W] ? BEATS_SAT : count_plus1[BEAT_CNT_W-1:0];
+      default: count_sum = count_plus2[BEAT_CNT_W] ? BEATS_SAT : count_plus2[BEAT_CNT_W-1:0];
+    endcase
+
+    beats_nxt = count_sum;
     spill_nxt = spill_now;
     if (i_summary_show) begin
       beats_nxt = beats_now;
-      spill_nxt = spill_sum[BEAT_CNT_W] ? BEATS_SAT : spill_sum[BEAT_CNT_W-1:0];
+      spill_nxt = count_sum;
     end
   end
 

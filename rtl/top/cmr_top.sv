@@ -106,6 +106,7 @@ module cmr_top
   logic close_valid;
   logic close_ready;
   close_t close_token;
+  close_dec_t close_dec;
   logic res_cc_release;
 
   // Events
@@ -172,6 +173,7 @@ module cmr_top
       .o_close_valid     (close_valid),
       .i_close_ready     (close_ready),
       .o_close           (close_token),
+      .o_close_dec       (close_dec),
       .i_res_cc_release  (res_cc_release),
       .i_ctx_free        (ctx_free),
       .o_overrun         (overrun),
@@ -282,6 +284,7 @@ module cmr_top
       .i_close_valid(close_valid),
       .o_close_ready(close_ready),
       .i_close      (close_token),
+      .i_close_dec  (close_dec),
       .i_core_valid (core_res_valid),
       .o_core_ready (core_res_ready),
       .i_core_res   (core_res),

@@ -95,27 +95,34 @@ module tb_result;
   bit in_restart;
 
   cmr_result u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
+      .i_clk(clk),
+      .i_rst_n(rst_n),
       .i_close_valid(close_valid),
       .o_close_ready(close_ready),
-      .i_close      (close_token),
-      .i_core_valid (core_valid),
-      .o_core_ready (core_ready),
-      .i_core_res   (core_res),
-      .i_pi         (pi),
-      .i_pbch       (pbch_buf),
-      .o_cc_release (cc_release),
+      .i_close(close_token),
+      .i_close_dec(close_decode(
+          close_token.kind,
+          close_token.status,
+          close_token.job.ctx,
+          close_token.job.pbch,
+          close_token.job.a
+      )),
+      .i_core_valid(core_valid),
+      .o_core_ready(core_ready),
+      .i_core_res(core_res),
+      .i_pi(pi),
+      .i_pbch(pbch_buf),
+      .o_cc_release(cc_release),
       .i_ctx_aborted(ctx_aborted),
-      .i_ctx_cfg    (ctx_cfg),
-      .i_overrun    (overrun),
-      .o_ctx_free   (ctx_free),
-      .i_sb_written (sb_written),
-      .o_res_tvalid (res_tvalid),
-      .i_res_tready (res_tready),
-      .o_res_tdata  (res_tdata),
-      .o_res_tlast  (res_tlast),
-      .o_events     (events)
+      .i_ctx_cfg(ctx_cfg),
+      .i_overrun(overrun),
+      .o_ctx_free(ctx_free),
+      .i_sb_written(sb_written),
+      .o_res_tvalid(res_tvalid),
+      .i_res_tready(res_tready),
+      .o_res_tdata(res_tdata),
+      .o_res_tlast(res_tlast),
+      .o_events(events)
   );
 
   initial clk = 1'b0;

@@ -47,6 +47,7 @@ module tb_sched;
   logic close_valid;
   logic close_ready;
   close_t close_token;
+  close_dec_t close_dec;
   logic res_cc_release;
   logic [1:0] ctx_free;
   overrun_t [1:0] overrun;
@@ -84,6 +85,7 @@ module tb_sched;
       .o_close_valid     (close_valid),
       .i_close_ready     (close_ready),
       .o_close           (close_token),
+      .o_close_dec       (close_dec),
       .i_res_cc_release  (res_cc_release),
       .i_ctx_free        (ctx_free),
       .o_overrun         (overrun),
@@ -536,6 +538,14 @@ module tb_sched;
       if (cl_wait)
         check(close_valid && close_token == cl_prev, "close token changed while waiting");
       cl_wait = close_valid && !close_ready;
+      if (close_valid)
+        check(close_dec == close_decode(
+              close_token.kind,
+              close_token.status,
+              close_token.job.ctx,
+              close_token.job.pbch,
+              close_token.job.a
+              ), "decoded close fields differ from the token");
       cl_prev = close_token;
       if (close_valid && close_token.kind == CLOSE_SUMMARY) begin
         if (!sh_on) begin
