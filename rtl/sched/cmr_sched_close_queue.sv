@@ -21,7 +21,6 @@ module cmr_sched_close_queue
   close_dec_t token_dec;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
-  logic [PTR_W-1:0] hold_ptr;
   logic [PTR_W-1:0] next_ptr;
   close_t head_r;
   close_t head_nxt;
@@ -68,25 +67,24 @@ module cmr_sched_close_queue
   end
 
   // Head register, mem_r[rd_ptr_r] after this cycle's push and pop. The pop
-  // comes late from the result unit, so both candidates are read from the
-  // pointers first and the pop only picks one of them.
+  // comes late from the result unit, so both candidates are formed first and
+  // the pop only picks one of them. The head is read only while the queue holds
+  // a token, so a candidate takes the sequencer's token whenever the queue
+  // would be empty without a push. This keeps the push decision and the reset
+  // off the head multiplexers.
   always_comb begin
-    hold_ptr = rd_ptr_r;
-    next_ptr = rd_ptr_r + PTR_W'(1);
-    if (!i_rst_n) begin
-      hold_ptr = '0;
-      next_ptr = '0;
-    end
-    head_hold = mem_r[hold_ptr];
-    dec_hold  = dec_mem_r[hold_ptr];
-    if (push && (wr_ptr_r == hold_ptr)) begin
+    next_ptr  = rd_ptr_r + PTR_W'(1);
+
+    head_hold = mem_r[rd_ptr_r];
+    dec_hold  = dec_mem_r[rd_ptr_r];
+    if (fill_r == '0) begin
       head_hold = i_token;
       dec_hold  = token_dec;
     end
 
     head_next = mem_r[next_ptr];
     dec_next  = dec_mem_r[next_ptr];
-    if (push && (wr_ptr_r == next_ptr)) begin
+    if (fill_r == (PTR_W + 1)'(1)) begin
       head_next = i_token;
       dec_next  = token_dec;
     end
