@@ -79,8 +79,8 @@ Not built or not proved
 * Layout of release 1.2. ``make pnr`` was not run on the RTL with 16 path
   slots, so every layout, hold, equivalence and netlist-simulation figure in
   the README and on the layout page is release 1.1's. Release 1.2 was
-  synthesized (the instance meets 2.5 ns at the slow corner with +47.2 ps,
-  785,130 cells and 119,518 um\ :sup:`2`, see the synthesis page), but its
+  synthesized (the instance meets 2.5 ns at the slow corner with +42.2 ps,
+  784,073 cells and 119,449 um\ :sup:`2`, see the synthesis page), but its
   size against the floorplan of ``syn/config.mk``, its hold at BC and the
   proofs of its routed units are not known.
 * The SCL progress proof (``progress_core``) covers list sizes 2, 4 and 8
@@ -303,12 +303,16 @@ Weaknesses
 * ``make lint`` reads the RTL only. The checkers of ``dv/sva`` and the proof
   harnesses of ``formal/`` are compiled by the simulators and by the proofs,
   but no lint runs over them.
-* The instance's synthesis netlist meets 2.5 ns with +77.0 ps (``make pnr``,
-  synthesis step), its worst paths running from the SCL core's step register
-  into the LLR memory stages. The scheduler's summary take, 35 cells deep, was
-  the worst path at +67.7 ps in a run of the same RTL under the first form of
-  the port budgets and missed by 84.4 ps on release 1.0, so these netlist
-  slacks move by tens of ps between runs.
+* The netlist slack of the instance moves by tens of ps between runs, and its
+  margin is thin. The scheduler's summary take, from the head of the close
+  queue through the result unit's ready decision, missed 2.5 ns by 84.4 ps on
+  release 1.0 and by 81.2 ps at 132 endpoints in the synthesis step of
+  ``make pnr`` on release 1.2, after an earlier run of release 1.2 had met
+  with +47.2 ps. The ready decision now comes from registers (see the
+  synthesis page), and every endpoint of that path has at least +331.5 ps in
+  ``make synth`` of the whole instance. That run meets 2.5 ns with +42.2 ps,
+  its worst path in the SCL node unit, but ``make pnr`` has not been run on
+  this RTL, so its synthesis step is not known to meet.
 * Every proof of ``make pnr`` holds under the settings of its job, which the
   checker names in its verdict: mode ``replace`` (each power-up of the netlist
   acts as some power-up of the RTL), registers matched freely rather than one

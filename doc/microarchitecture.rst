@@ -67,6 +67,17 @@ from the sequencer:
   wrote for the slot, and the aborted flag from ``i_ctx_aborted`` in the cycle
   the summary enters the FIFO.
 
+Beside the head token, the close queue gives its decoded fields
+(``close_dec_t``): the kind, the job's context and PBCH flag, whether the
+status is DCI, and the payload beats of a DCI record for the job's A. They are
+decoded when the token is pushed and kept in the queue with it, so they come
+from registers, like the head. The result unit takes ``o_close_ready`` only
+from these, its own registers and the context abort flags. It works out the
+record length of a decoded job from the extract stage and that of a retired
+job from the decoded fields, and checks each against a FIFO room flag, so the
+decision never waits for the multiplexer that picks the record's job between
+the token and the core result.
+
 After a summary has entered the FIFO, the result unit posts the context's
 overrun entry (``i_overrun[ctx]``) if it is pending, reading the entry in the
 cycle in which the overrun record enters the FIFO, and pulses
@@ -196,7 +207,9 @@ slow corner. Synthesis of the result unit alone (``make synth TOP=cmr_result
 SYNTH_F=rtl/result/result.f``, two threads) gives a netlist worst slack of
 +167.0 ps (+127.8 ps before the change, in a run of the same script), still
 from the close token's kind into the FIFO words, with 3,370 um\ :sup:`2`
-against 3,359. The soft-bit buffer with its new port (``make synth
+against 3,359. Since the ready decision was moved to registers
+(Close tokens), the result unit reads the token's kind from the decoded fields
+only, and its newer figures are on the synthesis page. The soft-bit buffer with its new port (``make synth
 TOP=cmr_softbit_buf SYNTH_F=rtl/top/top.f``) gives +712.3 ps.
 
 Channel LLR buffers

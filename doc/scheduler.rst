@@ -60,6 +60,7 @@ i_core_llr_release in   LLR buffer of the oldest core token is free
 o_close_valid      out  close token valid
 i_close_ready      in   result unit takes the close token
 o_close            out  close token
+o_close_dec        out  decoded fields of the close token (``close_dec_t``), from registers
 i_res_cc_release   in   code-table buffer of the oldest token is free
 i_ctx_free         in   per-context release after its last record
 o_overrun          out  per-context overrun entry

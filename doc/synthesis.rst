@@ -332,6 +332,70 @@ flops has at least that slack. The worst path into the information bits has
 flops. The copy is within 5 % of its limit, and a change that widens it must
 measure it again.
 
+Close-token ready decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The synthesis step of ``make pnr`` on release 1.2 (four threads, with the
+proof stages) missed 2.5 ns by 81.2 ps at 132 endpoints, -2,357 ps in total,
+and ``make synth`` with two threads on the same RTL gives exactly the same
+figures and 783,582 cells. Every failing path starts at the close token's
+kind in the head of the close queue (``u_sched.u_close_queue.head_r[173]``)
+and ends in the result FIFO words (65), back in the queue head (37), or in
+the summary's spilled and counted beats (15 each). The kind chose the record's
+job between the token and the extract stage, the job's context chose its abort
+flag, and the status, the payload beats, the record length and its compare
+with the FIFO's free count followed. The ready from that decision then fed the
+head multiplexer of the queue, the FIFO write, and through the context
+release the beat adders of ``cmr_sched_slots``, about 40 cells in all.
+
+We now take the decision from registers. The close queue decodes each token
+as it is pushed (``close_dec_t``: kind, job context, PBCH flag, DCI status and
+payload beats) and keeps the decoded fields beside the head. The result unit
+works out the record length of a decoded job from the extract stage and that
+of a retired job from the decoded fields, and checks each against a room flag
+of the FIFO. The close queue forms both head candidates before the pop picks
+one, and the beat counter forms its +1 and +2 sums before the release selects
+one. Every record and its cycle stay as they were. Assertions check the
+decoded fields against the head token (also proved by ``close_queue.sby``),
+the record length against the record rule and the decision against the
+compare it replaces.
+
+=========================== ======= ======= ======= ======= ==========
+Run (``make synth``,        Netlist Failing Worst   Cells   Area
+two threads)                WNS     ends    start           um\ :sup:`2`
+=========================== ======= ======= ======= ======= ==========
+``cmr_top``, release 1.2    -81.2   132     close   783,582 119,277.6
+                                            head
+``cmr_top``, first form     +17.4   0       seq     782,965 119,255.0
+``cmr_top``                 +42.2   0       node    784,073 119,449.0
+``cmr_sched``, release 1.2  +184.6  0       port    40,941  5,862.9
+``cmr_sched``               +134.9  0       port    41,350  5,874.7
+``cmr_result``, release 1.2 +134.8  0       port    25,974  3,644.5
+``cmr_result``              +181.9  0       port    26,709  3,776.0
+=========================== ======= ======= ======= ======= ==========
+
+In the first form the head candidates took the pushed token under the push
+decision, and the worst path (+17.4 ps) ran from the sequencer's context
+register ``cur_r`` through the push into both head multiplexers. The
+candidates now take the sequencer's token whenever the queue would be empty
+without a push, which the fill register decides alone, because the head is
+read only while the queue holds a token. With that the whole instance meets
+2.5 ns with +42.2 ps, its worst path in the SCL node unit (``round_r`` into
+``next_pen_r``). No endpoint of the former path is among its 5,000 worst
+except the result FIFO words, whose worst path (+331.5 ps) now starts at the
+extract stage's job register. The worst scheduler endpoint is the close
+queue's write from ``i_rst_n`` (+224.4 ps). The summary take's worst path in
+the first form was +387.0 ps, from the decoded kind into the FIFO words.
+
+Alone, the scheduler's worst path is still the deadline load from
+``i_active`` into the deadline counters, logic the change did not touch, and
+it moved from +184.6 to +134.9 ps between the two runs. The result unit's
+worst paths are now from its input ports into ``o_ctx_free``, and from the
+decoded kind into the FIFO words (+184.7 ps), against +134.8 ps from the
+token's kind before. The result unit grows by 131 um\ :sup:`2` and the
+instance by 171 um\ :sup:`2` (491 cells), mostly the second head candidate
+and the decoded fields.
+
 What was not run
 ----------------
 

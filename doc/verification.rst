@@ -475,8 +475,10 @@ property-directed reachability engine (``abc pdr``), and join them by contract:
   ``expand.sby`` proves that the real expansion meets this contract.
 * The scheduler proof checks close tokens where the sequencer pushes them.
   ``close_queue.sby`` proves that the queue hands them on unchanged and in
-  order. The queue never looks into a token, so the proof tags tokens with two
-  bits.
+  order, and that the decoded fields it gives beside the head are always
+  those of the head token. The queue looks into a token only for those
+  fields, so the proof tags tokens with two bits and leaves the kind, status,
+  PBCH flag and A of each token free.
 * The scheduler proof plays the result unit by releasing a context when its
   summary token is taken, or later when an overrun entry is pending. The result
   proof shows that the result unit releases a context in exactly those cycles.
@@ -540,6 +542,11 @@ instantiates those units.
      - unbounded
      - pass
    * - The close queue hands on every token once, unchanged and in order
+     - close queue
+     - 4 entries
+     - unbounded
+     - pass
+   * - The decoded fields beside the close queue's head are those of the head token
      - close queue
      - 4 entries
      - unbounded

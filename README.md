@@ -166,7 +166,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Cover points of the test plan hit | 168 of 168 (38 of them for list size 16) | all | `make coverage` |
 | Formal proofs | 20 of 20 tasks pass (scheduler, expansion, close queue, result records and the 16-slot path pick, FIFO, generations, the sorter at 16 slots with its second stage at narrowed widths, tracker, and the SCL progress bound by k-induction at depth 6 for list sizes 2, 4 and 8) | every proof passes | `make formal` |
 | Mutants killed, proved equivalent, waived | 48 / 1 / 5 of 54 (12 rows drawn over the lines changed for list size 16; rows 44, 48 and 54 waived, see the known issues) | at most 2 waived, **missed** | `make mutants` |
-| Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, release 1.2 | +47.2 ps, no failing endpoint (the worst is the APB read data, then the path sorter's second stage); 785,130 cells, 119,518 um² | no negative slack | `make synth` (three threads) |
+| Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, release 1.2 | +42.2 ps, no failing endpoint (the worst is the SCL node unit's penalty select); 784,073 cells, 119,449 um². Before the close-token ready decision came from registers, the RTL gave +47.2 ps in one run and -81.2 ps at 132 endpoints (the scheduler's summary take) in two others, one of them the synthesis step of `make pnr` | no negative slack | `make synth` (two threads) |
 | Synthesis of the SCL core alone at L = 16 and of the node-end copy | +139.3 ps, no failing endpoint; copy logic 95,929 cells, every path into the partial-sum flops at least +323.8 ps | no negative slack; copy at most 100,000 cells and meeting 2.5 ns | `make synth` (`TOP=cmr_scl_core`, and `syn/copy` for the copy) |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, release 1.1 | +77.0 ps, no failing endpoint (the worst is the SCL core's step register into the LLR memory stages; the APB read data and the expansion's job list, which missed on the RTL as release 1.1 landed, are no longer near the worst); 428,987 cells, 70,241 um² | no negative slack | `make pnr` (synthesis step, the script of `make synth`) |
 | Layout of the whole instance at 2.5 ns, WC and BC corners, timing sign-off of the paths between units, release 1.1 (not run on release 1.2) | worst setup +577.1 ps (WC), worst hold +6.6 ps (BC), 0 router DRC violations, every net routed, 468,424 cells, 3,493 hold buffers (11,012 after the clock tree alone on release 1.1 as landed); routed netlist not proved (equivalence is signed off unit by unit) | no negative slack, no DRC violation, every net routed | `make pnr` (synthesis and layout steps of `cmr_top`) |
