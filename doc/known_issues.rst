@@ -31,15 +31,6 @@ Missed targets
   netlist (226,742 cells) after 2,700 s, with 0 of 4,194 compare points
   decided. The glue is proved on a synthesis netlist only, because the core is
   never laid out with its sub-units as boxes.
-* Synthesis netlist of the instance, release 1.2 (``make pnr``, synthesis
-  step). The netlist that the sign-off laid out misses 2.5 ns at the slow
-  corner by 81.2 ps on 132 endpoints (total -2,357 ps), every one a path from
-  the scheduler's close-queue head through the result unit's close-ready
-  decision into the result FIFO, the queue's own head and the summary beat
-  counts, about 40 cells deep. ``make synth`` of the same RTL had met with
-  +47.2 ps, so the path sits at the edge and moves between runs. Layout repair
-  closed it (the routed instance meets with +354.9 ps at WC), but the
-  requirement is that such paths are fixed in the RTL.
 * CI time on two CPUs. A ``.ci/run`` of release 1.2 from a clean clone with
   an empty HOME, pinned to two CPUs of the eight-core machine (``taskset -c
   0,1``), failed after 90.3 minutes. The proof ``tracker_spacing`` reached its
@@ -313,11 +304,19 @@ Weaknesses
 * ``make lint`` reads the RTL only. The checkers of ``dv/sva`` and the proof
   harnesses of ``formal/`` are compiled by the simulators and by the proofs,
   but no lint runs over them.
-* The instance's synthesis netlist of release 1.1 met 2.5 ns with +77.0 ps
-  (``make pnr``, synthesis step). The scheduler's summary take was the worst
-  path at +67.7 ps in a run of the same RTL under the first form of the port
-  budgets, missed by 84.4 ps on release 1.0 and by 81.2 ps in the sign-off of
-  release 1.2, so these netlist slacks move by tens of ps between runs.
+* The netlist slack of the instance moves by tens of ps between runs, and its
+  margin is thin. The scheduler's summary take, from the head of the close
+  queue through the result unit's ready decision, missed 2.5 ns by 84.4 ps on
+  release 1.0 and by 81.2 ps at 132 endpoints in the synthesis step of
+  ``make pnr`` on release 1.2 as it landed, after an earlier run of that RTL
+  had met with +47.2 ps. The ready decision now comes from registers (see the
+  synthesis page), and every endpoint of that path has at least +331.5 ps in
+  ``make synth`` of the whole instance, which meets 2.5 ns with +42.2 ps, its
+  worst path in the SCL node unit. The whole-instance layout and the netlist
+  tests of ``make pnr`` ran on the RTL before this change, whose netlist the
+  layout's repair closed (+354.9 ps at WC). The scheduler and the result unit
+  were laid out and proved again on the changed RTL (see the layout page), but
+  the instance was not laid out again.
 * Every proof of ``make pnr`` holds under the settings of its job, which the
   checker names in its verdict: mode ``replace`` (each power-up of the netlist
   acts as some power-up of the RTL), registers matched freely rather than one
