@@ -346,9 +346,10 @@ machine that ran the unit layouts, simulation runs and proofs beside it (load
 24 to 49 on 8 cores when read). Its synthesis netlist has 783,582 cells
 (119,278 um\ :sup:`2`) and a worst slack of -81.2 ps on 132 endpoints, all of
 them paths from the scheduler's close-queue head into the result FIFO, the
-queue's own head and the summary beat counts (see the known-issues page).
-Layout repair closed them, and the routed instance meets every setup and hold
-check at both corners. The layout step ran in two parts. The kernel stopped
+queue's own head and the summary beat counts. Layout repair closed them, and
+the routed instance meets every setup and hold check at both corners. The
+path has since been shortened in the RTL (see the synthesis page), and the
+instance was not laid out again after that change. The layout step ran in two parts. The kernel stopped
 the clock tree stage for want of memory after 2,954 s (the stage had reached
 10.4 GB beside the other jobs), with floorplan and placement complete. The
 flow was then taken on from the placed design with its own stage targets
