@@ -455,7 +455,8 @@ The equivalence sign-off of release 1.2 rests on the runs below, one for each
 unit and SCL sub-unit laid out alone and one for the SCL glue, each started as
 ``make pnr-block-<top>`` (``make pnr-glue-cmr_scl_core`` for the glue) with
 ``PNR_CORES=1``, ``PNR_SYNTH_THREADS=1`` and the default proof budget of
-3,600 s, on the RTL with 16 path slots as it landed (commit f6f1f5d). The runs
+3,600 s, on the RTL with 16 path slots as it landed (commit f6f1f5d) unless the
+Commit column says otherwise. The runs
 went two to four at a time beside the whole-instance layout, simulation runs
 and proofs (load 24 to 49 on 8 cores when read), which is why the wall times
 are long. Slacks are in ps at the worst endpoint, areas in
@@ -464,8 +465,8 @@ um\ :sup:`2` without fill and tap cells, and wall times in seconds.
 ======================== ======== ======= ======== ======= ====== ====== ======= ====== === ======== ================== =========================== =======
 Top                      WC setup WC hold BC setup BC hold Area   Util % Cells   Macros DRC Unrouted Equivalence        Wall synth / layout / proof Commit
 ======================== ======== ======= ======== ======= ====== ====== ======= ====== === ======== ================== =========================== =======
-``cmr_sched``            503.8    45.6    685.7    6.2     6,429  49.5   47,788  0      0   0        proved             18 / 295 / 107              f6f1f5d
-``cmr_result``           302.7    62.3    577.4    2.1     4,336  53.8   34,796  0      0   0        proved             14 / 792 / 39               f6f1f5d
+``cmr_sched``            518.3    45.0    697.6    5.8     6,431  49.4   48,243  0      0   0        proved             12 / 200 / 73               f8f3713
+``cmr_result``           347.1    58.3    601.0    5.1     4,476  53.6   35,605  0      0   0        proved             12 / 569 / 36               f8f3713
 ``cmr_rate_recovery``    168.8    77.2    494.3    3.0     6,778  47.1   47,409  0      0   0        proved             27 / 549 / 94               f6f1f5d
 ``cmr_code_constructor`` 936.2    50.1    1,151.5  4.5     12,040 52.4   97,549  0      0   0        proved             33 / 568 / 65               f6f1f5d
 ``cmr_regs``             707.2    56.8    768.6    5.8     2,104  39.3   15,490  0      0   0        proved             208 / 1027 / 20             f6f1f5d
@@ -486,7 +487,12 @@ named to the checker. The node unit, now the largest at 328,624 cells, was
 proved in 499 s, and the partial sums (149,740 cells) in 721 s. Every unit and
 the glue met every check of ``scripts/check_pnr.py``.
 
-Two units were run a second time. At f6f1f5d the SCL controller missed hold at
+The scheduler and the result unit were laid out and proved again on the RTL
+in which the result unit's close-ready decision comes from registers (commit
+f8f3713, see the synthesis page), and their rows give those runs. At f6f1f5d
+they had met every check as well (BC hold +6.2 and +2.1 ps).
+
+Two units were run a second time for hold. At f6f1f5d the SCL controller missed hold at
 BC by 0.3 ps and the soft-bit buffer by 11.1 ps, each on one registered
 output, for the reason given under Settings. ``syn/config.mk`` now gives both
 the hold margin of 20 ps (commits c2ea80d and 6545dc4, which change only that

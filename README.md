@@ -169,7 +169,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Synthesis of the SCL core alone at L = 16 and of the node-end copy | +139.3 ps, no failing endpoint; copy logic 95,929 cells, every path into the partial-sum flops at least +323.8 ps | no negative slack; copy at most 100,000 cells and meeting 2.5 ns | `make synth` (`TOP=cmr_scl_core`, and `syn/copy` for the copy) |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, release 1.1 | +77.0 ps, no failing endpoint (the worst is the SCL core's step register into the LLR memory stages; the APB read data and the expansion's job list, which missed on the RTL as release 1.1 landed, are no longer near the worst); 428,987 cells, 70,241 um² | no negative slack | `make pnr` (synthesis step, the script of `make synth`) |
 | Layout of the whole instance at 2.5 ns, WC and BC corners, timing sign-off of the paths between units, release 1.2 | worst setup +354.9 ps (WC), worst hold +11.7 ps (BC), 0 router DRC violations, every net routed, 883,377 cells and 90 macros, 5,765 hold buffers; routed netlist not proved (equivalence is signed off unit by unit); the layout step was taken on from the placed design after the clock tree stage was stopped for memory | no negative slack, no DRC violation, every net routed | `make pnr` (synthesis and layout steps of `cmr_top`) |
-| Units and SCL sub-units laid out alone, release 1.2, each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 14 of 14 routed netlists and the glue proved, every setup and hold check met at WC and BC (worst BC hold +2.1 ps, `cmr_result`), 0 router DRC violations, every net routed; the SCL controller and the soft-bit buffer met hold at BC on a second run with a hold margin of 20 ps | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
+| Units and SCL sub-units laid out alone, release 1.2, each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 14 of 14 routed netlists and the glue proved, every setup and hold check met at WC and BC (worst BC hold +3.0 ps, `cmr_rate_recovery`); the scheduler and the result unit laid out again on the RTL with the close-ready decision from registers, 0 router DRC violations, every net routed; the SCL controller and the soft-bit buffer met hold at BC on a second run with a hold margin of 20 ps | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
 | Synthesized instance: one top-level test, and reset from unknown state with every control output known, release 1.2 | passed | as stated | `make pnr` (pnr-gate) |
 | CI run (`.ci/run` on a clean clone, empty HOME) | 29.2 min for the CI run of release 1.2 on 8 cores; pinned to two CPUs (shared with other jobs for its first hour) it failed after 90.3 min on a proof's time limit, see the known issues | about half an hour, and well inside 120 min on two CPUs | `.ci/run` |
 
