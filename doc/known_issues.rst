@@ -53,9 +53,9 @@ Missed targets
   CPUs. On eight cores the CI run of release 1.2 took 29.2 minutes, within
   the half hour that CI aims at.
 
-* Mutant waivers. Three survivors are waived (rows 27, 44 and 48, with their
-  reasons in ``dv/mutants/waivers.tsv``) against at most two. Rows 44 and 48
-  were drawn over the lines changed for list size 16. Row 44 writes two
+* Mutant waivers. Two survivors are waived (rows 44 and 48, with their
+  reasons in ``dv/mutants/waivers.tsv``), which is the most the table allows.
+  Both were drawn over the lines changed for list size 16. Row 44 writes two
   elements past the top of the capture register, which the simulators drop and
   so does the formal front end once the select is allowed, and row 48 changes
   a lint sink that drives nothing, so no test can tell either from the design.
@@ -66,10 +66,12 @@ Missed targets
   of ``o_res`` and ``metric_r`` undecided. Its second run, with that partition
   split, had proved 34 of 136 partitions and failed none when it was stopped.
   Row 48's runs spent the time reading the two designs, partitioning and
-  building the proof model. Row 54, waived before, is killed by the four-state
-  test ``l16_unknown_start`` (``scripts/mutants.py run --id 54``), and row 41,
-  waived before, is proved equivalent by eqy (``dv/mutants/eqy/m41``). The
-  table figures of ``make mutants`` have not been measured again.
+  building the proof model. Rows 54, 41 and 27, waived before, are now killed
+  (row 54, by the four-state test ``l16_unknown_start``) or proved equivalent
+  by eqy (rows 41 and 27, ``dv/mutants/eqy/m41`` and ``m27``), each in a run of
+  ``scripts/mutants.py run --id N``. The table's figures (49 killed, 3 proved
+  equivalent, 2 waived of 54) add those runs to the release 1.2 CI run, and
+  ``make mutants`` has not been run over the whole table since.
 * Early termination at L = 16. On noise-only jobs the cycle ratio is 0.947
   (``make test``, ``dv/perf``, test ``et_noise_l16``), for the same reason as
   at L = 8. Records are identical with it on and off.
@@ -198,8 +200,9 @@ Weaknesses
 * One survivor of the mutant table (row 3) is proved equivalent only under
   stated conditions, at the level of the core's controller, with a written
   argument for the rest of the core. Row 1, which survived release 1.1's
-  suites, is killed by the tests of list size 16, and its proof is kept. Row 27 is waived with its
-  reason in ``dv/mutants/waivers.tsv``. Row 13's old and new text follow the
+  suites, is killed by the tests of list size 16, and its proof is kept. Row 27 is proved
+  equivalent with the rate-recovery unit's two sub-units as black boxes, which
+  both designs share unchanged. Row 13's old and new text follow the
   rename of its signal to ``refused_nxt`` when PSLVERR became a register. The
   line, the operator and the fault are the same.
 * The reference model's PBCH encoder is compared with py3gpp's at every
@@ -275,7 +278,8 @@ Weaknesses
 * ``make mutants`` runs the proof of row 41 after the row has passed its whole
   suite. The proof took between 2.7 and 16 minutes of wall time (235 to 282 s
   of process time) on a machine shared with other jobs, which adds to the CI
-  time.
+  time. Row 27's proof, which runs the same way, took 21 s of wall time (37 s
+  of process time).
 * The (512, 164) decode takes 790 of its 800-cycle budget.
 * The ASAP7 macros have one typical timing view, which stands in at both
   corners.

@@ -1020,12 +1020,19 @@ No test can tell either from the design, and their eqy proofs in
 ``dv/mutants/eqy`` did not finish within the 20 minutes we gave each run (see
 the known issues), so both stay waived. Row 41, waived on release 1.1, is
 proved equivalent by eqy (``dv/mutants/eqy/m41``), because its wider select
-is cut to the 10-bit N_ID field. Rows 32 to 43 were drawn for the
+is cut to the 10-bit N_ID field. Row 27, also waived on release 1.1, widens
+the rate-recovery accumulate register by two lanes that nothing reads, and
+eqy proves the unit equal with and without it (``dv/mutants/eqy/m27``, with
+the unit's two sub-units as black boxes). Rows 32 to 43 were drawn for the
 broadcast channel path with ``scripts/mutants.py draw --count 12 --seed pbch
 --changed-since aaf2ba4``, which takes only the RTL lines that differ from
 release 1.0, and the earlier rows stay. In the ``.ci/run`` of release 1.2 ``make mutants``
 killed 48 of the 54 rows, row 1 among them, proved row 3 equivalent and waived
-five. On release 1.1 rows 1 and 3
+five (rows 27, 41, 44, 48 and 54). Rows 54, 41 and 27 were then run on their
+own with ``scripts/mutants.py run --id N``, which reported 54 killed and
+41 and 27 equivalent, so the table now stands at 49 killed, 3 proved
+equivalent and 2 waived of 54. ``make mutants`` has not been run over the
+whole table since. On release 1.1 rows 1 and 3
 survived their suites and were proved equivalent by eqy under stated conditions
 (``dv/mutants/eqy``), and rows 27 and 41 were waived with their reasons in
 ``dv/mutants/waivers.tsv``. Row 15 follows its line in the CRC table to the
