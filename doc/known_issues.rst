@@ -53,25 +53,6 @@ Missed targets
   CPUs. On eight cores the CI run of release 1.2 took 29.2 minutes, within
   the half hour that CI aims at.
 
-* Mutant waivers. Two survivors are waived (rows 44 and 48, with their
-  reasons in ``dv/mutants/waivers.tsv``), which is the most the table allows.
-  Both were drawn over the lines changed for list size 16. Row 44 writes two
-  elements past the top of the capture register, which the simulators drop and
-  so does the formal front end once the select is allowed, and row 48 changes
-  a lint sink that drives nothing, so no test can tell either from the design.
-  Their eqy proofs (``dv/mutants/eqy/m44`` and ``m48``) did not finish within
-  20 minutes a run, twice each, while other jobs loaded the machine (load 32
-  to 38 on eight cores). Row 44's first run decided 48 of its 49 partitions,
-  among them the one that holds the capture register, and left the partition
-  of ``o_res`` and ``metric_r`` undecided. Its second run, with that partition
-  split, had proved 34 of 136 partitions and failed none when it was stopped.
-  Row 48's runs spent the time reading the two designs, partitioning and
-  building the proof model. Rows 54, 41 and 27, waived before, are now killed
-  (row 54, by the four-state test ``l16_unknown_start``) or proved equivalent
-  by eqy (rows 41 and 27, ``dv/mutants/eqy/m41`` and ``m27``), each in a run of
-  ``scripts/mutants.py run --id N``. The table's figures (49 killed, 3 proved
-  equivalent, 2 waived of 54) add those runs to the release 1.2 CI run, and
-  ``make mutants`` has not been run over the whole table since.
 * Early termination at L = 16. On noise-only jobs the cycle ratio is 0.947
   (``make test``, ``dv/perf``, test ``et_noise_l16``), for the same reason as
   at L = 8. Records are identical with it on and off.
@@ -197,6 +178,25 @@ Weaknesses
   start makes them fail until the case files get the new cycles.
 * The cover-point checkers and some proof harnesses read internal signal names
   of the units, so a rename breaks their build.
+* Mutant waivers. Two survivors are waived (rows 44 and 48, with their
+  reasons in ``dv/mutants/waivers.tsv``), which is the most the table allows.
+  Both were drawn over the lines changed for list size 16. Row 44 writes two
+  elements past the top of the capture register, which the simulators drop and
+  so does the formal front end once the select is allowed, and row 48 changes
+  a lint sink that drives nothing, so no test can tell either from the design.
+  Their eqy proofs (``dv/mutants/eqy/m44`` and ``m48``) did not finish within
+  20 minutes a run, twice each, while other jobs loaded the machine (load 32
+  to 38 on eight cores). Row 44's first run decided 48 of its 49 partitions,
+  among them the one that holds the capture register, and left the partition
+  of ``o_res`` and ``metric_r`` undecided. Its second run, with that partition
+  split, had proved 34 of 136 partitions and failed none when it was stopped.
+  Row 48's runs spent the time reading the two designs, partitioning and
+  building the proof model. Rows 54, 41 and 27, waived before, are now killed
+  (row 54, by the four-state test ``l16_unknown_start``) or proved equivalent
+  by eqy (rows 41 and 27, ``dv/mutants/eqy/m41`` and ``m27``), each in a run of
+  ``scripts/mutants.py run --id N``. The table's figures (49 killed, 3 proved
+  equivalent, 2 waived of 54) add those runs to the release 1.2 CI run, and
+  ``make mutants`` has not been run over the whole table since.
 * One survivor of the mutant table (row 3) is proved equivalent only under
   stated conditions, at the level of the core's controller, with a written
   argument for the rest of the core. Row 1, which survived release 1.1's
