@@ -23,5 +23,11 @@ build/eqy/m27/mutant from dv/mutants/mutants.tsv, then runs eqy).
   wide register (so the port takes lanes shifted by two) fails on the partitions of
   `acc_value_r`, and driving `i_permute` from `ST_TAIL` fails on that black-box input.
 - Run time on eight cores shared with other jobs: 20 s of wall time (34 s of
-  process time) by hand, and 21 s (37 s) as the proof step of
-  `scripts/mutants.py run --id 27`, which took 43 s in all with the rate suite.
+  process time) by hand, 21 s (37 s) as the proof step of
+  `scripts/mutants.py run --id 27`, which took 43 s in all with the rate suite,
+  and 65 s (46 s) by hand at a load of 10 to 33.
+- Without the black boxes and the merge, the same proof of the whole unit
+  passed once by hand in 24 minutes of wall time (858 s of process time) at a
+  load of 23 to 41: 2,782 partitions, mostly bits of the LLR buffers, all
+  proved by sat. That is too slow for `make mutants`, so run.sh keeps the
+  black boxes.
