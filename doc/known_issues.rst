@@ -185,9 +185,11 @@ Weaknesses
   building the proof model. Rows 54, 41 and 27, waived before, are now killed
   (row 54, by the four-state test ``l16_unknown_start``) or proved equivalent
   by eqy (rows 41 and 27, ``dv/mutants/eqy/m41`` and ``m27``), each in a run of
-  ``scripts/mutants.py run --id N``. The table's figures (49 killed, 3 proved
-  equivalent, 2 waived of 54) add those runs to the release 1.2 CI run, and
-  ``make mutants`` has not been run over the whole table since.
+  ``scripts/mutants.py run --id N``. ``make mutants`` over the whole table,
+  in the ``.ci/run`` of this state before row 27's proof was added, killed 49
+  rows, proved rows 3 and 41 equivalent and waived rows 27, 44 and 48. With
+  row 27's run added the table stands at 49 killed, 3 proved equivalent and 2
+  waived of 54, which the next full run of ``make mutants`` will show.
 * One survivor of the mutant table (row 3) is proved equivalent only under
   stated conditions, at the level of the core's controller, with a written
   argument for the rest of the core. Row 1, which survived release 1.1's

@@ -1037,9 +1037,10 @@ release 1.0, and the earlier rows stay. In the ``.ci/run`` of release 1.2 ``make
 killed 48 of the 54 rows, row 1 among them, proved row 3 equivalent and waived
 five (rows 27, 41, 44, 48 and 54). Rows 54, 41 and 27 were then run on their
 own with ``scripts/mutants.py run --id N``, which reported 54 killed and
-41 and 27 equivalent, so the table now stands at 49 killed, 3 proved
-equivalent and 2 waived of 54. ``make mutants`` has not been run over the
-whole table since. On release 1.1 rows 1 and 3
+41 and 27 equivalent. A ``.ci/run`` with rows 54 and 41 in place, before
+row 27's proof was added, gave 49 killed, 2 proved equivalent (rows 3 and 41)
+and 3 waived over the whole table, so with row 27 the table stands at 49
+killed, 3 proved equivalent and 2 waived of 54. On release 1.1 rows 1 and 3
 survived their suites and were proved equivalent by eqy under stated conditions
 (``dv/mutants/eqy``), and rows 27 and 41 were waived with their reasons in
 ``dv/mutants/waivers.tsv``. Row 15 follows its line in the CRC table to the
