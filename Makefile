@@ -102,8 +102,12 @@ elab:
 	$(ELAB_CMD) -f $(TOP_F)
 
 # Formal proofs: every task of every formal/*.sby must end in PASS
+# The longest proof (tracker_spacing) took about 25 minutes of one free CPU
+# and ran past 40 minutes on a loaded machine, so each task gets an hour.
+FORMAL_TIMEOUT ?= 3600
+
 formal:
-	$(PYTHON) formal/run_formal.py --jobs $(FORMAL_JOBS)
+	$(PYTHON) formal/run_formal.py --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --unit ,$(MUTANT_UNITS))

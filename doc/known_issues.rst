@@ -43,6 +43,16 @@ Missed targets
   that the proofs get both CPUs, and that change has not been measured on two
   CPUs. On eight cores the CI run of release 1.2 took 29.2 minutes, within
   the half hour that CI aims at.
+* The proof ``tracker_spacing`` is the longest task of ``make formal``. Its
+  property-directed engine passed within the 29.2-minute CI run of release 1.2
+  on an otherwise idle machine, but in a ``.ci/run`` of the final state on the
+  same eight cores, shared for its first half hour with layouts and proofs
+  (load up to 38), it reached the 2,400 s limit of a task with the same proof
+  model (the model file was byte for byte the one of the earlier run) at frame
+  39, after 24 minutes of processor time. Every other check of that run
+  passed: 574 suite tests, 106 model tests, 24 of 25 proofs, coverage, 169 of
+  169 cover points and the 54 mutant rows. The task limit of ``make formal``
+  is now 3,600 s. The proof has not been run to its end since.
 
 * Early termination at L = 16. On noise-only jobs the cycle ratio is 0.947
   (``make test``, ``dv/perf``, test ``et_noise_l16``), for the same reason as
