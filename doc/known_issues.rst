@@ -52,7 +52,9 @@ Missed targets
   39, after 24 minutes of processor time. Every other check of that run
   passed: 574 suite tests, 106 model tests, 24 of 25 proofs, coverage, 169 of
   169 cover points and the 54 mutant rows. The task limit of ``make formal``
-  is now 3,600 s. The proof has not been run to its end since.
+  is now 3,600 s. Run alone afterwards from the same clone on the then idle
+  machine (``formal/run_formal.py --only tracker_spacing``), it passed in
+  235 s, so its time depends on the load far more than on the CPUs it gets.
 
 * Early termination at L = 16. On noise-only jobs the cycle ratio is 0.947
   (``make test``, ``dv/perf``, test ``et_noise_l16``), for the same reason as
