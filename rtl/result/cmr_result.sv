@@ -179,7 +179,7 @@ module cmr_result
     if ((status == ST_DCI) && !is_pbch) begin
       rnti_index = ext_rnti_index;
       rnti = ext_rnti;
-      pay_beats = (job.a > pay_len_t'(2 * RES_W)) ? 2'd3 : (job.a > pay_len_t'(RES_W)) ? 2'd2 : 2'd1;
+      pay_beats = pay_beats_of(job.a);
     end
     if (status == ST_DCI) metric = ext_metric;
     if ((status == ST_DCI) || (status == ST_NO_DCI)) cycles = ext_cycles;
