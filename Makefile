@@ -102,8 +102,8 @@ elab:
 	$(ELAB_CMD) -f $(TOP_F)
 
 # Formal proofs: every task of every formal/*.sby must end in PASS
-# The longest proof (tracker_spacing) took about 25 minutes of one free CPU
-# and ran past 40 minutes on a loaded machine, so each task gets an hour.
+# The longest proof (tracker_spacing) took about 4 minutes alone on an idle
+# machine but ran past 40 minutes on a loaded one, so each task gets an hour.
 FORMAL_TIMEOUT ?= 3600
 
 formal:
