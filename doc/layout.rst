@@ -466,7 +466,7 @@ um\ :sup:`2` without fill and tap cells, and wall times in seconds.
 Top                      WC setup WC hold BC setup BC hold Area   Util % Cells   Macros DRC Unrouted Equivalence        Wall synth / layout / proof Commit
 ======================== ======== ======= ======== ======= ====== ====== ======= ====== === ======== ================== =========================== =======
 ``cmr_sched``            518.3    45.0    697.6    5.8     6,431  49.4   48,243  0      0   0        proved             12 / 200 / 73               f8f3713
-``cmr_result``           347.1    58.3    601.0    5.1     4,476  53.6   35,605  0      0   0        proved             12 / 569 / 36               f8f3713
+``cmr_result``           347.1    58.3    601.0    5.1     4,476  53.6   35,605  0      0   0        proved             9 / 348 / 19                34e01d2
 ``cmr_rate_recovery``    168.8    77.2    494.3    3.0     6,778  47.1   47,409  0      0   0        proved             27 / 549 / 94               f6f1f5d
 ``cmr_code_constructor`` 936.2    50.1    1,151.5  4.5     12,040 52.4   97,549  0      0   0        proved             33 / 568 / 65               f6f1f5d
 ``cmr_regs``             707.2    56.8    768.6    5.8     2,104  39.3   15,490  0      0   0        proved             208 / 1027 / 20             f6f1f5d
@@ -490,7 +490,10 @@ the glue met every check of ``scripts/check_pnr.py``.
 The scheduler and the result unit were laid out and proved again on the RTL
 in which the result unit's close-ready decision comes from registers (commit
 f8f3713, see the synthesis page), and their rows give those runs. At f6f1f5d
-they had met every check as well (BC hold +6.2 and +2.1 ps).
+they had met every check as well (BC hold +6.2 and +2.1 ps). The result unit
+ran once more at 34e01d2, where its payload beat count calls the package
+function instead of a copy of it, with four threads on an idle machine, and
+gave the same figures as at f8f3713.
 
 Two units were run a second time for hold. At f6f1f5d the SCL controller missed hold at
 BC by 0.3 ps and the soft-bit buffer by 11.1 ps, each on one registered
