@@ -183,7 +183,18 @@ class PerfWriter(topvec.Writer):
 
     # perf.txt, read by the measurement testbench, one request a line:
     #   L name epoch slot job beat limit   cycles from soft-bit beat `beat` of the
-    #                                      slot's packet to the end of the job record
+    #                                      slot's packet to the end of the job, PBCH
+    #                                      or UCI record
+    #   C name epoch slot job limit        CYCLES of a decoded UCI record
+    #   R name epoch slot beat order limit cycles from soft-bit beat `beat` to the
+    #                                      end of rate recovery's job number `order`
+    #                                      after the packet's first beat (bound probe)
+    #   U name epoch slot job order expiry limit
+    #                                      a UCI job racing its deadline: its read
+    #                                      start (number `order` after the slot's
+    #                                      strobe) against the expiry, `expiry`
+    #                                      cycles after the next strobe, and the
+    #                                      cycles from that start to the summary
     #   S name epoch slot limit            cycles from the packet's TLAST to the end
     #                                      of the slot summary
     #   E name epoch_off epoch_on al limit job and PBCH records of two runs compared

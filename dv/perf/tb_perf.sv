@@ -15,7 +15,10 @@ module tb_perf;
   typedef enum int {
     ITEM_LATENCY,
     ITEM_SLOT,
-    ITEM_ET
+    ITEM_ET,
+    ITEM_CORE,
+    ITEM_ROW_PASS,
+    ITEM_DEADLINE
   } item_kind_e;
 
   item_kind_e item_kind[MAX_ITEMS];
@@ -26,10 +29,12 @@ module tb_perf;
   int item_beat[MAX_ITEMS];
   int item_other[MAX_ITEMS];
   int item_al[MAX_ITEMS];
+  int item_expiry[MAX_ITEMS];
   real item_limit[MAX_ITEMS];
   int item_count = 0;
   bit dump_records = 0;
   bit keep_runs = 0;
+  bit strict_targets = 0;
   int dump_file = 0;
 
   string folder;
@@ -39,6 +44,13 @@ module tb_perf;
   longint unsigned beat_time[longint unsigned];
   longint unsigned last_beat_time[longint unsigned];
   longint unsigned record_time[longint unsigned];
+  longint unsigned record_cycles[longint unsigned];
+  longint unsigned rate_done_time[$];
+  longint unsigned read_start_time[$];
+  longint unsigned strobe_time[longint unsigned];
+  int record_status[longint unsigned];
+  bit deadline_decoded = 0;
+  bit deadline_items = 0;
   bit wanted_beat[longint unsigned];
 
   int epoch = 0;
@@ -97,6 +109,26 @@ module tb_perf;
         item_kind[item_count] = ITEM_SLOT;
         fields = $sscanf(line, "S %s %d %d %f", name, item_epoch[item_count],
                          item_slot[item_count], item_limit[item_count]) + 2;
+      end else if (kind == "C") begin
+        item_kind[item_count] = ITEM_CORE;
+        fields = $sscanf(line, "C %s %d %d %d %f", name, item_epoch[item_count],
+                         item_slot[item_count], item_job[item_count], item_limit[item_count]) + 1;
+      end else if (kind == "R") begin
+        item_kind[item_count] = ITEM_ROW_PASS;
+        fields = $sscanf(line, "R %s %d %d %d %d %f", name, item_epoch[item_count],
+                         item_slot[item_count], item_beat[item_count], item_other[item_count],
+                         item_limit[item_count]);
+        if (fields == 6) begin
+          wanted_beat[key(item_epoch[item_count], item_slot[item_count], 0)] = 1;
+          wanted_beat[key(item_epoch[item_count], item_slot[item_count],
+                          item_beat[item_count])] = 1;
+        end
+      end else if (kind == "U") begin
+        item_kind[item_count] = ITEM_DEADLINE;
+        deadline_items = 1;
+        fields = $sscanf(line, "U %s %d %d %d %d %d %f", name, item_epoch[item_count],
+                         item_slot[item_count], item_job[item_count], item_other[item_count],
+                         item_expiry[item_count], item_limit[item_count]) - 1;
       end else if (kind == "E") begin
         item_kind[item_count] = ITEM_ET;
         keep_runs = 1;
@@ -118,6 +150,7 @@ module tb_perf;
   initial begin
     if (!$value$plusargs("build=%s", folder)) folder = "build/top";
     if (!$value$plusargs("case=%s", test_case)) test_case = "";
+    strict_targets = $test$plusargs("strict_targets");
     run_count[0] = 0;
     run_count[1] = 0;
     load_items();
@@ -139,8 +172,13 @@ module tb_perf;
       was_reset = 1;
     end else begin
       was_reset = 0;
-      if (player.slot_strobe) strobes++;
+      if (player.slot_strobe) begin
+        strobe_time[key(epoch, strobes, 0)] = player.cycle;
+        strobes++;
+      end
+      if (cmr_tb_probe_pkg::read_start === 1'b1) read_start_time.push_back(player.cycle);
       if (player.sb_tvalid && player.sb_tready) take_beat();
+      if (cmr_tb_probe_pkg::rate_done === 1'b1) rate_done_time.push_back(player.cycle);
     end
   end
 
@@ -190,6 +228,10 @@ module tb_perf;
           run_payload[epoch][run_count[epoch]][b] = b + 2 < received_beats ? received[b+2] : '0;
         run_count[epoch]++;
       end
+    end else if (kind == 4) begin
+      record_time[key(epoch, slot, received[0][23:18])] = player.cycle;
+      record_cycles[key(epoch, slot, received[0][23:18])] = received[1][15:0];
+      record_status[key(epoch, slot, received[0][23:18])] = int'(received[0][59:57]);
     end else if (kind == 2 && !received[0][57]) begin
       record_time[key(epoch, slot, SUMMARY_JOB)] = player.cycle;
     end
@@ -209,6 +251,7 @@ module tb_perf;
       if (whole) $display("TARGET MISSED %s: %0d, target at most %0d", name, longint'(value),
                           longint'(limit));
       else $display("TARGET MISSED %s: %.3f, target at most %.3f", name, value, limit);
+      if (strict_targets) $display("TEST FAILED: target of %s missed", name);
     end
   endfunction
 
@@ -295,14 +338,113 @@ module tb_perf;
     judge(item_name[i], real'(cycles_on) / real'(cycles_off), item_limit[i], 0);
   endfunction
 
+  // CYCLES of a UCI record, which counts the core's decode cycles
+  function automatic void report_core(input int i);
+    longint unsigned index;
+    index = key(item_epoch[i], item_slot[i], item_job[i]);
+    if (!record_cycles.exists(index) || record_cycles[index] == 0) begin
+      $display("TEST FAILED: core cycles %s not measured (no decoded UCI record of job %0d of slot %0d)",
+               item_name[i], item_job[i], item_slot[i]);
+      return;
+    end
+    judge(item_name[i], real'(record_cycles[index]), item_limit[i], 1);
+  endfunction
+
+  // Rate recovery takes jobs one at a time in job order, and the slots of these
+  // tests hold no job of an older slot, so the UCI's own end is the given one
+  // among the ends after the packet's first beat
+  function automatic void report_row_pass(input int i);
+    longint unsigned opening;
+    longint unsigned last;
+    int seen;
+    opening = key(item_epoch[i], item_slot[i], 0);
+    last = key(item_epoch[i], item_slot[i], item_beat[i]);
+    if (!beat_time.exists(opening) || !beat_time.exists(last)) begin
+      $display("TEST FAILED: row pass %s not measured (soft-bit beat 0 or %0d of slot %0d missing)",
+               item_name[i], item_beat[i], item_slot[i]);
+      return;
+    end
+    seen = 0;
+    foreach (rate_done_time[d]) begin
+      if (rate_done_time[d] <= beat_time[opening]) continue;
+      if (seen == item_other[i]) begin
+        if (rate_done_time[d] <= beat_time[last]) break;
+        judge(item_name[i], real'(rate_done_time[d] - beat_time[last]), item_limit[i], 1);
+        return;
+      end
+      seen++;
+    end
+    $display("TEST FAILED: row pass %s not measured (rate recovery end %0d of slot %0d missing or before beat %0d)",
+             item_name[i], item_other[i], item_slot[i], item_beat[i]);
+  endfunction
+
+  // A UCI job that starts just before its slot's deadline. The read start is
+  // the given one among those after the slot's strobe, and the expiry is given
+  // in cycles after the next strobe, which loads the deadline. A job that the
+  // deadline retired has no figure.
+  localparam int STATUS_DEADLINE = 2;
+
+  function automatic void report_deadline(input int i);
+    longint unsigned job;
+    longint unsigned summary;
+    longint unsigned opening;
+    longint unsigned loading;
+    longint unsigned start;
+    int seen;
+    bit found;
+    job = key(item_epoch[i], item_slot[i], item_job[i]);
+    summary = key(item_epoch[i], item_slot[i], SUMMARY_JOB);
+    opening = key(item_epoch[i], item_slot[i], 0);
+    loading = key(item_epoch[i], item_slot[i] + 1, 0);
+    if (!record_status.exists(job) || !record_time.exists(summary) ||
+        !strobe_time.exists(opening) || !strobe_time.exists(loading)) begin
+      $display("TEST FAILED: deadline figure %s not measured (strobe, record of job %0d or summary of slot %0d missing)",
+               item_name[i], item_job[i], item_slot[i]);
+      return;
+    end
+    if (record_status[job] == STATUS_DEADLINE) begin
+      $display("%s: job %0d of slot %0d retired by the deadline", item_name[i], item_job[i],
+               item_slot[i]);
+      return;
+    end
+    seen = 0;
+    found = 0;
+    foreach (read_start_time[r]) begin
+      if (read_start_time[r] <= strobe_time[opening]) continue;
+      if (seen == item_other[i]) begin
+        start = read_start_time[r];
+        found = 1;
+        break;
+      end
+      seen++;
+    end
+    if (!found) begin
+      $display("TEST FAILED: deadline figure %s not measured (read start %0d of slot %0d missing)",
+               item_name[i], item_other[i], item_slot[i]);
+      return;
+    end
+    deadline_decoded = 1;
+    judge({item_name[i], "_start_after_strobe"}, real'(start - strobe_time[opening]), -1, 1);
+    judge({item_name[i], "_start_before_expiry"},
+          real'(longint'(strobe_time[loading]) + item_expiry[i] - longint'(start)), -1, 1);
+    judge({item_name[i], "_start_to_record"}, real'(record_time[job] - start), -1, 1);
+    judge({item_name[i], "_start_to_summary"}, real'(record_time[summary] - start),
+          item_limit[i], 1);
+  endfunction
+
   final begin
     for (int i = 0; i < item_count; i++) begin
       case (item_kind[i])
         ITEM_LATENCY: report_latency(i);
         ITEM_SLOT: report_slot(i);
+        ITEM_CORE: report_core(i);
+        ITEM_ROW_PASS: report_row_pass(i);
+        ITEM_DEADLINE: report_deadline(i);
         default: report_et(i);
       endcase
     end
+    if (deadline_items && !deadline_decoded)
+      $display("TEST FAILED: the deadline retired every measured job, so no figure was taken");
     if (dump_file != 0) $fclose(dump_file);
   end
 
