@@ -50,6 +50,7 @@ module tb_perf;
   longint unsigned strobe_time[longint unsigned];
   int record_status[longint unsigned];
   bit deadline_decoded = 0;
+  bit deadline_last_cycle = 0;
   bit deadline_items = 0;
   bit wanted_beat[longint unsigned];
 
@@ -390,6 +391,7 @@ module tb_perf;
     longint unsigned opening;
     longint unsigned loading;
     longint unsigned start;
+    longint lead;
     int seen;
     bit found;
     job = key(item_epoch[i], item_slot[i], item_job[i]);
@@ -424,9 +426,13 @@ module tb_perf;
       return;
     end
     deadline_decoded = 1;
+    lead = longint'(strobe_time[loading]) + item_expiry[i] - longint'(start);
     judge({item_name[i], "_start_after_strobe"}, real'(start - strobe_time[opening]), -1, 1);
-    judge({item_name[i], "_start_before_expiry"},
-          real'(longint'(strobe_time[loading]) + item_expiry[i] - longint'(start)), -1, 1);
+    judge({item_name[i], "_start_before_expiry"}, real'(lead), -1, 1);
+    if (lead < 1)
+      $display("TEST FAILED: %s read its first soft bit %0d cycles after its deadline expired",
+               item_name[i], -lead);
+    if (lead == 1) deadline_last_cycle = 1;
     judge({item_name[i], "_start_to_record"}, real'(record_time[job] - start), -1, 1);
     judge({item_name[i], "_start_to_summary"}, real'(record_time[summary] - start),
           item_limit[i], 1);
@@ -445,6 +451,10 @@ module tb_perf;
     end
     if (deadline_items && !deadline_decoded)
       $display("TEST FAILED: the deadline retired every measured job, so no figure was taken");
+    // The expiries are placed from a read start seen on an earlier run. When the
+    // design's timing moves, the case must be placed again (perf_bs.py --calibrate).
+    if (deadline_items && deadline_decoded && !deadline_last_cycle)
+      $display("TEST FAILED: no measured job read its first soft bit in the last cycle before its deadline");
     if (dump_file != 0) $fclose(dump_file);
   end
 
