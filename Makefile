@@ -30,7 +30,7 @@ UNIT_SUITES := dv/unit/ram dv/unit/regs dv/unit/sched dv/unit/softbit dv/unit/ra
 TOP_SUITES := dv/top dv/top_bs dv/perf
 SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 
-.PHONY: bler perf-full formal all ci ci-static ci-sim lint lint-verilator lint-slang test test-model test-event test-verilator coverage elab mutants mutants-draw clean
+.PHONY: bler perf-full perf-bs formal all ci ci-static ci-sim lint lint-verilator lint-slang test test-model test-event test-verilator coverage elab mutants mutants-draw clean
 
 RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
 
@@ -92,6 +92,11 @@ coverage:
 # Error-rate run: 2 x 5,000 realizations through the instance against the floating-point baseline
 bler:
 	$(PYTHON) dv/bler/run_bler.py --sim event --jobs $(JOBS)
+
+# UCI targets of the base-station build in both simulators. Not in make test,
+# because the suite adds a Verilator build of the whole instance.
+perf-bs:
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) --sim event --sim verilator --suite dv/perf_bs
 
 # Reconfiguration stress at full length: 200 commits and 20 aborts
 perf-full:
