@@ -15,6 +15,9 @@ LATENCY_BASE = 1000
 SLOT_LIMIT = 45000
 ROW_PASS_MARGIN = 32
 PC_CORE_LIMIT = 450
+DCI_BUDGET_K64 = 650
+DCI_BUDGET_K164 = 800
+DCI_BUDGET_SPLIT = 64
 GUARD_BS = 5376
 
 # Codes of the latency test: A with a small E and a large one. A = 153 cannot
@@ -50,7 +53,7 @@ def core_limit(a, e):
     params = construct.uci_params(a, e)
     if params["n_pc"]:
         return PC_CORE_LIMIT
-    return 650 if params["k"] <= 64 else 800
+    return DCI_BUDGET_K64 if params["k"] <= DCI_BUDGET_SPLIT else DCI_BUDGET_K164
 
 
 class BsWriter(perf.PerfWriter):
@@ -137,7 +140,7 @@ def uci_slot(processes):
         # Rate recovery of a later UCI waits for the core, so only the first one
         # has the row-pass bound
         writer.measure(f"slot_32_u{item['index']}", item["index"], item["start"], SLOT_E, SLOT_A,
-                       latency=False, row_pass=item["index"] == 0)
+                       latency=False, row_pass=item["index"] == 0, order=item["index"])
 
     e = 8192
     item = {"index": 0, "start": 0, "e": e, "a": SLOT_A}
