@@ -316,9 +316,7 @@ Uplink control channel, base-station build
 The plan for the base-station build was reviewed in the same way by one
 reviewer working concrete cases through it (ordinary decodes, limits and mode
 changes, budgets). The NR rules it states, the job-list capacity, the
-expansion bound and the slot budget were recomputed and hold. Rows 25 and
-the latency half of rows 26 and 28 have no covering run yet, and the known
-issues say so.
+expansion bound and the slot budget were recomputed and hold.
 
 .. list-table::
    :header-rows: 1
@@ -348,8 +346,9 @@ issues say so.
      - medium
      - The interface specification gives DEADLINE_GUARD values for the
        base-station build that cover such a UCI.
-     - none yet (the instance test of a UCI of E = 8,192 starting just
-       before its deadline with the sink stalled is not written)
+     - perf_bs: uci_deadline and uci_deadline_l16 (a UCI of E = 8,192 that
+       reads its first soft bit one cycle before its deadline, the sink held,
+       and the next slot opening, records against the model)
    * - 26
      - A = 53, E = 8,192, N = 512, T = 128. Nearly every row of the triangle
        starts off a multiple of eight, so without realignment the row pass
@@ -358,7 +357,8 @@ issues say so.
      - A realigning buffer hands the combining pass groups of e aligned to
        multiples of eight at eight per cycle.
      - rate: uci_cycles (row pass at E = 8,192 against ceil(E/8) + T + 32);
-       the instance latency test is not written
+       perf_bs: uci_latency (latency and rate recovery end at the instance,
+       E = 8,192 at A = 12, 19, 20 and 53), uci_slot
    * - 27
      - E = 8,192 gives a triangle of 8,256 cells. With banks skewed by row
        plus column the fullest bank holds 1,088 cells, so 8 x 1,024 entries
@@ -379,5 +379,5 @@ issues say so.
      - sched: uci_expand_order, uci_merge_fast (early core start); proofs
        sched (UCI tasks) and expand_uci; top_bs: the phone build's cases on
        the base-station build with no UCI descriptor (records and CYCLES of
-       the phone build); the UCI latency test with the UCI first and last of
-       32 descriptors is not written
+       the phone build); perf_bs: uci_latency (A = 153, E = 576 and the other
+       codes as descriptor 0 and 31 of 32 VALID descriptors)

@@ -1000,6 +1000,18 @@ METRIC is 0. Its CYCLES are as for any NOT_FOUND record. A UCI that was never
 received would otherwise decode as the all-zero CRC input, which passes
 because the uplink CRC has no leading ones.
 
+Latency
+~~~~~~~
+
+A UCI's latency runs from the cycle in which the beat that holds its last soft
+bit (soft bit 4 x START + E - 1) is transferred to the cycle in which the last
+beat of its record is transferred. At L = 8, with the instance idle and the
+sink ready, it is at most 1,000 + ceil(E/8) cycles for every in-range A and E,
+whichever of the 32 descriptors the UCI comes from. The ceil(E/8) term allows
+for the row pass of the channel deinterleaving, which can only begin once the
+last soft bit has arrived. A DCI has no such term, and its latency is counted
+in the same way.
+
 UCI record
 ~~~~~~~~~~
 

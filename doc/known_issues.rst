@@ -109,16 +109,12 @@ Not built or not proved
 * No KLayout DRC, LVS or power analysis was run on the routed units.
 * The base-station build is not complete. Its units, the top's wiring, the
   model of the uplink chain and the instance suite ``dv/top_bs`` are in place,
-  and ``make test`` runs that suite in both simulators, but these parts of the
-  feature have not run yet:
+  and ``make test`` runs that suite in both simulators. The UCI latency, row
+  pass, core, slot and deadline targets are measured by ``dv/perf_bs``
+  (``make perf-bs``), which ``make test`` and CI do not run, because its
+  Verilator build of the whole instance would add about as much time as the
+  build of ``dv/top_bs``. These parts of the feature have not run yet:
 
-  * the UCI latency target (at most 1,000 + ceil(E/8) cycles, UCI first and
-    last of 32 descriptors), the row-pass bound at the instance, the slot of
-    32 UCI jobs of A = 53 and E = 320 (at most 45,000 cycles) and the slot with
-    one UCI of E = 8,192. The UCI cases of ``dv/top_bs`` mask CYCLES;
-  * the instance test of a UCI of E = 8,192 that starts just before its
-    deadline with the sink stalled (review row 25), so the base-station
-    DEADLINE_GUARD values (5,376 and 6,912) are derived, not measured;
   * the error rate of the UCI points against the float baseline with PC bits
     through the instance (``make bler`` has no UCI points yet), and the full
     reconfiguration stress with UCI descriptors (``make perf-full``);
@@ -179,8 +175,29 @@ Weaknesses
   no decoded UCI record posted yet, only RANGE records at the head of the job
   list. This follows from the specification's timing and has been seen on the
   base-station build only in ``uci_abort``.
-* The UCI cases compare every record field with the model except CYCLES, and
-  the UCI latency and slot targets are not checked by them.
+* The model gives no cycle count for a UCI record, so the UCI cases of
+  ``dv/top_bs`` and ``dv/perf_bs`` compare every record field with the model
+  except CYCLES. ``dv/perf_bs`` checks a decoded UCI record's CYCLES against
+  the core budgets only, and holds a CRC11 code of N below 512 to the N = 512
+  budget of its K, because the budget table has no other N.
+* The end of a UCI's row pass is not seen at the ports. ``dv/perf_bs`` takes
+  rate recovery's ``o_done`` through a bound probe, which follows the row pass
+  by the combining pass, and ties each ``o_done`` to its job by the order in
+  which rate recovery takes jobs. The bound is checked only for UCIs whose
+  rate recovery is not held by the core (22 UCIs, least slack 7 cycles).
+* In ``uci_latency`` the 31 other descriptors are out of range, so that the
+  instance stays idle while expansion takes its eight groups. The latency of a
+  UCI behind decoding UCIs is not measured beyond the slot figure.
+* The deadline cases of ``dv/perf_bs`` place the expiry from the large UCI's
+  read start, which was read from a run of the design (1,685 cycles after its
+  strobe at L = 8, 1,996 at L = 16). A change of the design's timing moves
+  that start, and the test then fails until the case is placed again with
+  ``perf_bs.py --calibrate``. The sink is held to the expiry or to 4,096
+  cycles after it, and no longer hold was run. At the held 4,096 cycles the
+  summary ended 4,161 cycles after the read start, against a guard of 5,376,
+  and the slot after next still opened. The figure is at the port, not the
+  cycle in which the context is freed. The guard was measured with a UCI of
+  A = 53 (N = 512) only, with 20 FOUND records ahead of it.
 * The wider job token (E of 14 bits and the UCI fields) and the 3-bit node kind
   add flops to every token copy and node list of the phone build. Their own
   area has not been measured. The whole phone build as integrated

@@ -85,6 +85,9 @@ dv/top_bs           the base-station build (``UCI_EN`` = 1) through its ports:
                     ``make test``, see below)
 dv/perf             the stated targets, the early-termination comparisons,
                     reconfiguration under traffic and an error-rate subset
+dv/perf_bs          the UCI targets of the base-station build (``make
+                    perf-bs``, not in ``make test``, see Base-station
+                    measurements)
 =================== =========================================================
 
 Base-station build
@@ -388,6 +391,85 @@ Each of them sets a ``covers`` mask, so that it fails when a cover point that
 it exists for is not hit: a block found at every L_max, a full list with four
 PBCH jobs, a PBCH record retired by the deadline or by ABORT, a partly applied
 mask, a slot with both a DCI and a PBCH block found, and a NOT_FOUND record.
+
+Base-station measurements
+-------------------------
+
+``dv/perf_bs`` measures the UCI targets on the base-station build. It runs the
+measurement testbench of ``dv/perf`` with ``+define+CMR_TB_UCI_EN`` and its own
+generator, ``dv/model/perf_bs.py``, which writes the scenarios through the
+slot model, so every record is compared with the model's, every field but
+CYCLES. The model gives no cycle count for a UCI record. Every test runs with
+``+strict_targets``, which makes a missed target fail the test, where
+``dv/perf`` only reports it. All slots are at L = 8 with early termination
+off unless the test says otherwise.
+
+================== ==========================================================
+Test               What it measures
+================== ==========================================================
+``uci_latency``    one UCI at A = 12, 19, 20, 53 and 153, each at a small E
+                   (24, 32, 32, 72, 176) and a large one (8,192, or 576 at
+                   A = 153, the largest E that keeps N at 512), once as
+                   descriptor 0 at the start of a full packet and once as
+                   descriptor 31 at its end. The other 31 descriptors are
+                   VALID and out of range (A = 1), so expansion takes all
+                   eight groups while the core stays idle. The sink is
+                   always ready.
+``uci_slot``       32 UCIs of A = 53 and E = 320 (N = 512) that fill 10,240
+                   soft bits of the packet, from TLAST to the summary, then a
+                   slot with one UCI of A = 53 and E = 8,192, reported
+``uci_deadline``   a UCI of A = 53 and E = 8,192 behind 20 UCIs of E = 64 at
+                   numerology 3, whose deadline expires one cycle after, or
+                   in, the cycle in which it reads its first soft bit, with
+                   DEADLINE_GUARD at 5,376
+``uci_deadline_``  the same at L = 16 with DEADLINE_GUARD at 6,912
+``l16``
+================== ==========================================================
+
+Latency follows the rule of the interface specification, from the beat that
+holds the UCI's last soft bit to the last beat of its record. Each decoded
+UCI record's CYCLES is also checked against the core budget, 450 cycles for a
+PC code and the DCI budget of N = 512 for the same K for a CRC11 code (650 up
+to K = 64, 800 up to 164). A CRC11 code with N below 512 is held to that
+budget too, because the budget table has only N = 512.
+
+The end of a UCI's row pass is not seen at the ports. A probe bound to the rate
+recovery unit (``dv/tb/cmr_tb_rate_probe.sv``) takes its ``o_done``, and the
+testbench counts the cycles from the beat that holds the UCI's last soft bit
+to that job's ``o_done`` against ceil(E/8) + T + 32, as the rate recovery
+testbench does. ``o_done`` follows the row pass by the combining pass, so the
+figure is above the row pass's own end. Rate recovery takes one job at a time
+in job order, so the testbench takes the job's own ``o_done`` as the n-th one
+after the packet's first beat, n being the job's place in the slot. Only a UCI
+whose rate recovery is not held by the core gets this bound, which in
+``uci_slot`` is the first of the 32.
+
+Each deadline test runs four trials of three slots. The first slot holds the
+UCIs and its packet, the second strobe comes 1,604 cycles after the first and
+loads the deadline, and the third comes one period later and must open its
+slot. The sink is held from the first strobe to the expiry, or to 4,096 cycles
+after it, so that the 20 small records (60 of the FIFO's 64 beats) wait in the
+FIFO when the large UCI starts. CYCLES_PER_MS places the expiry either in the
+cycle of the large UCI's read start, which retires it, or in the cycle after,
+which leaves it the last cycle in which it may start. The read start (1,685
+cycles after the strobe at L = 8, 1,996 at L = 16) was read from a run of the
+design with the deadline far away (``perf_bs.py --calibrate``) and is only
+stimulus timing. The model accepts DEADLINE or the decoded record for a job
+that races its deadline, and the testbench fails the test when no job read its
+first soft bit exactly one cycle before its expiry, when a job read it at or
+after its expiry, or when a summary is late enough to drop the third slot,
+which the record comparison shows. Its figure runs from that read start, taken
+through the soft-bit buffer's read probe, to the last beat of the slot's
+summary at the port, against DEADLINE_GUARD less one cycle.
+
+``make perf-bs`` runs the suite in both simulators, which give the same
+figures. With ``JOBS=2`` on a machine at a load average of 30 to 45 on eight
+cores, the event simulator took 2 min 56 s of wall time for the four tests.
+In Verilator the four tests took 5 min 53 s summed (about 4 minutes of wall
+time), and the build of the whole instance about 12 minutes, after a first
+build had stopped at the runner's 1,200 s limit and left part of its objects
+in the compiler cache. A build from an empty cache was not timed. The suite
+is therefore not in ``make test``.
 
 List size 16
 ------------

@@ -15,8 +15,9 @@ base-station build of the interface specification and the CAPS register that
 tells the builds apart; release 1.2 added list size 16 and release 1.1 the
 broadcast channel path to release 1.0). Release 1.3 is in development: the
 base-station build is built, its units pass their tests in both builds, and
-it decodes UCI jobs in the instance tests of `dv/top_bs`, but its latency,
-slot and error-rate targets are not measured and it is not laid out (see
+it decodes UCI jobs in the instance tests of `dv/top_bs`. Its latency, slot
+and deadline targets are measured by `make perf-bs`, outside `make test`, but
+its error-rate target is not measured and it is not laid out (see
 `doc/known_issues.rst`). Release 1.2
 is built, simulated, synthesized and laid out, and its layout sign-off
 (`make pnr`) met every check. Its known issues, among them the missed
@@ -117,7 +118,8 @@ table, 55 rows). It runs `lint`, `elab` and `formal` beside `test`, `coverage` a
 
 Outside CI, `make bler` runs the error-rate comparison (at L = 8, for PBCH, and
 at L = 16), `make perf-full` the
-full reconfiguration stress, `make synth` the synthesis of the instance or of
+full reconfiguration stress, `make perf-bs` the UCI measurements of the
+base-station build (`dv/perf_bs`), `make synth` the synthesis of the instance or of
 a unit, and `make pnr` the release sign-off: synthesis, layout with
 OpenROAD-flow-scripts on ASAP7, the equivalence proof of each routed netlist,
 and the synthesized instance in the simulator. All its blocks come from one
@@ -182,7 +184,14 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Code constructor cycles per UCI job, base-station build | 83 to 113 (113 at A = 153, E = 353) | at most 120 | `make test` (dv/unit/code, uci_cycles) |
 | SCL core cycles, base-station build, L = 8, early termination off: PC codes (K up to 25, N up to 256) / CRC11 at (512, 64) / CRC11 at (512, 164) | 227 to 314 / 498 / 758 to 790 | at most 450 / 650 / 800 | `make test` (dv/unit/scl, uci_budget) |
 | Core result to the record's last beat, UCI record of A = 153 | 19 cycles | at most 40 | `make test` (dv/unit/result, uci_latency) |
-| UCI latency, UCI slot of 32 jobs, slot with a UCI of E = 8,192, UCI error rate, reconfiguration stress with UCI descriptors, base-station layout | not measured yet | as the interface specification's targets | see the known issues |
+| UCI latency, base-station build, L = 8, last soft bit to the record's last beat, idle instance, UCI as descriptor 0 / 31 of 32 VALID ones: A = 12, 19, 20, 53 at E = 8,192 | 1,458 / 1,445, 1,466 / 1,453, 1,467 / 1,454, 1,664 / 1,651 cycles | at most 1,000 + ceil(E/8) = 2,024 | `make perf-bs` (dv/perf_bs, uci_latency) |
+| The same at small E: A = 12, E = 24 / A = 19, E = 32 / A = 20, E = 32 / A = 53, E = 72 / A = 153, E = 176 / A = 153, E = 576, descriptor 0 and 31 | 224 and 161 / 237 and 176 / 127 and 68 / 300 and 250 / 411 and 382 / 935 and 922 cycles | at most 1,003 / 1,004 / 1,004 / 1,009 / 1,022 / 1,072 | `make perf-bs` (dv/perf_bs, uci_latency) |
+| UCI rate recovery at the instance, last soft bit to the end of the job's rate recovery (bound probe, after the row pass), E = 8,192 | 1,143 to 1,156 cycles, least slack 7 cycles (E = 24 and 72) over the 22 UCIs measured | at most ceil(E/8) + T + 32 (1,184 at E = 8,192) | `make perf-bs` (dv/perf_bs, uci_latency and uci_slot) |
+| SCL core cycles of UCI records at the instance, L = 8, early termination off: PC codes (N = 32 to 256) / CRC11 at K = 31 to 64 / CRC11 at K = 164 | 131 to 302 / 37 to 498 / 314 to 790 | at most 450 / 650 / 800 | `make perf-bs` (dv/perf_bs, uci_latency and uci_slot) |
+| Slot of 32 UCI jobs, A = 53, E = 320, N = 512, L = 8, early termination off, last soft bit (TLAST) to summary | 14,825 cycles | at most 45,000 | `make perf-bs` (dv/perf_bs, uci_slot) |
+| Slot of one UCI, A = 53, E = 8,192, TLAST to summary / latency | 1,666 / 1,664 cycles | reported / at most 2,024 | `make perf-bs` (dv/perf_bs, uci_slot) |
+| UCI of A = 53, E = 8,192 reading its first soft bit one cycle before its deadline, numerology 3, sink held to the expiry / to 4,096 cycles after it: read start to the slot summary's last beat, L = 8 and L = 16 | 2,685 / 4,161 at L = 8 and 2,955 / 4,161 at L = 16 cycles, next slot opened, records as the model gives them | below DEADLINE_GUARD, 5,376 at L = 8 and 6,912 at L = 16 | `make perf-bs` (dv/perf_bs, uci_deadline and uci_deadline_l16) |
+| UCI error rate, reconfiguration stress with UCI descriptors, base-station layout | not measured yet | as the interface specification's targets | see the known issues |
 | Line / branch coverage over `rtl/`, lowest file | 94.9% (1,632 of 1,719) / 97.3% (5,799 of 5,959); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan hit | 169 of 169 (39 of them for list size 16) | all | `make coverage` |
 | Formal proofs | 32 tasks. The last whole run passed 25 of 25, at release 1.2, before the base-station tasks (scheduler with the list code of prepared and core tokens, expansion, close queue, result records and the 16-slot path pick, FIFO, generations with the refusal of LIST codes 0 and 5 to 7, the sorter at 16 slots at the package widths and at narrowed widths, tracker, and the SCL progress bound by k-induction at depth 6 for list sizes 2, 4, 8 and 16). Since then the scheduler's 7 tasks (3 of them for UCI jobs) and the expansion's UCI task passed when run by file, and the base-station tasks of the result, generation and staging-memory proofs have no run recorded in this table | every proof passes | `make formal` (`formal/run_formal.py --only sched` and `--only expand_uci` for the newer tasks) |
