@@ -111,9 +111,10 @@ Not built or not proved
   model of the uplink chain and the instance suite ``dv/top_bs`` are in place,
   and ``make test`` runs that suite in both simulators. The UCI latency, row
   pass, core, slot and deadline targets are measured by ``dv/perf_bs``
-  (``make perf-bs``), which ``make test`` and CI do not run, because its
-  Verilator build of the whole instance would add about as much time as the
-  build of ``dv/top_bs``. These parts of the feature have not run yet:
+  (``make perf-bs``), which ``make test`` and CI do not run, because it adds a
+  Verilator build of the whole instance, which took about 12 minutes on the
+  shared machine (see the verification page). These parts of the feature have
+  not run yet:
 
   * the error rate of the UCI points against the float baseline with PC bits
     through the instance (``make bler`` has no UCI points yet), and the full
