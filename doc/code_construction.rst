@@ -28,8 +28,9 @@ N = 2^n is chosen by the rule of section 5.3.1:
 * n2 = ceil(log2(8K)), from the minimum rate 1/8
 * n = max(min(n1, n2, 9), 5).
 
-The scheduler computes n with ``n_log_of`` in ``cmr_pkg`` and hands it over in
-``job_t.n_log``. The constructor uses that value and does not recompute it.
+The scheduler computes n with ``n_log_of`` in ``cmr_pkg``, with n_max given as
+``NLOG_MAX``, and hands it over in ``job_t.n_log``. The constructor uses that
+value and does not recompute it.
 Every comparison above is made exactly in integers (8E <= 9 x 2^(ceil(log2 E) - 1)
 and 16K < 9E).
 

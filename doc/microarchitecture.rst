@@ -489,7 +489,7 @@ Field            UCI job
 ``a``            A, or 0 when out of range
 ``k``            K = A + 6 or A + 11, or 0 when out of range
 ``e``            E (14 bits for every job)
-``n_log``        ``n_log_uci_of(k, e)``, 5 to 9 in range
+``n_log``        ``n_log_of(k, e, UCI_NLOG_MAX)``, 5 to 9 in range
 ``first_sb``     4 x START
 ``crc_kind``     ``CRC_6`` for A up to 19, ``CRC_11`` from 20 (``CRC_24`` for
                  PDCCH and PBCH jobs)
@@ -507,7 +507,7 @@ When the sequencer reaches it in job order it issues a close token of kind
 slot is past its deadline. When the context is aborted it retires the job as
 ABORTED instead, which gives the same record because the abort came before the
 record entered the FIFO. An out-of-range token carries ``n_log`` 5, the value
-of ``n_log_uci_of`` for K = 0.
+of ``n_log_of`` for K = 0.
 
 Code tables and node list
 ~~~~~~~~~~~~~~~~~~~~~~~~~

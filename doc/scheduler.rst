@@ -337,7 +337,7 @@ Stage     Work
 ========= ==================================================================
 0         pick the group, pack its VALID descriptors by rank
 1         K = A + 6 (A up to 19) or A + 11, n_PC, n_PC^wm, log2 N by
-          ``n_log_uci_of`` and the out-of-range tests
+          ``n_log_of`` with n_max 10 and the out-of-range tests
 2         append the group's jobs at count to count + 3, no compare
 ========= ==================================================================
 
@@ -379,7 +379,7 @@ size_idx, cinit  0
 rnti_mask        8'h01
 a, k             A and K, both 0 when out of range
 e                E
-n_log            ``n_log_uci_of(K, E)``, 5 when out of range
+n_log            ``n_log_of(K, E, UCI_NLOG_MAX)``, 5 when out of range
 first_sb         4 x START
 crc_kind         ``CRC_6`` for A up to 19, ``CRC_11`` from 20, also out of range
 n_pc, n_pc_wm    3 and the minimum-weight flag when 18 ≤ K ≤ 25, else 0
@@ -388,8 +388,9 @@ uci_a            the descriptor's A
 pbch, v          0
 ================ =============================================================
 
-The microarchitecture gives n_log as ``n_log_uci_of(k, e)`` with k = 0 out of
-range, which is 5, so we keep that value rather than leave the field open.
+The microarchitecture gives n_log as ``n_log_of(k, e, UCI_NLOG_MAX)`` with
+k = 0 out of range, which is 5, so we keep that value rather than leave the
+field open.
 
 The sequencer handles a UCI job like any other, with two differences. A
 prepared UCI token starts the core as soon as both preparation units are done

@@ -314,11 +314,9 @@ module cmr_code_constructor
   assert property (p_done_once);
 
   property p_n_log_rule;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_job.n_log == ((UCI_EN && i_job.uci) ? n_log_uci_of(
-        i_job.k, i_job.e
-    ) : n_log_of(
-        i_job.k, i_job.e
-    ));
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_job.n_log == n_log_of(
+        i_job.k, i_job.e, (UCI_EN && i_job.uci) ? UCI_NLOG_MAX : NLOG_MAX
+    );
   endproperty
   a_n_log_rule :
   assert property (p_n_log_rule);

@@ -414,38 +414,9 @@ package cmr_pkg;
     return (code == LIST_2) ? 2 : (code == LIST_4) ? 4 : (code == LIST_16) ? 16 : 8;
   endfunction
 
-  // Mother code length by the NR rule for downlink control, n_max = 9
-  function automatic n_log_t n_log_of(k_len_t k, e_len_t e);
-    logic [ 3:0] ceil_log_e;
-    logic [ 3:0] n1;
-    logic [ 3:0] n2;
-    logic [ 3:0] n;
-    logic [14:0] e_x8;
-    logic [14:0] nine_half;
-    logic [12:0] k_x8;
-    ceil_log_e = 4'd0;
-    for (int m = 11; m >= 0; m--) begin
-      if ({1'b0, e} <= ((E_W + 1)'(1) << m)) ceil_log_e = 4'(m);
-    end
-    e_x8 = 15'(e) << 3;
-    nine_half = 15'(9) << (ceil_log_e - 4'd1);
-    if ((e_x8 <= nine_half) && ((16 * 32'(k)) < (9 * 32'(e)))) n1 = ceil_log_e - 4'd1;
-    else n1 = ceil_log_e;
-    k_x8 = 13'(k) << 3;
-    n2   = 4'd0;
-    for (int m = 13; m >= 0; m--) begin
-      if ({1'b0, k_x8} <= (14'd1 << m)) n2 = 4'(m);
-    end
-    n = n1;
-    if (n2 < n) n = n2;
-    if (n > 4'(NLOG_MAX)) n = 4'(NLOG_MAX);
-    if (n < 4'(NLOG_MIN)) n = 4'(NLOG_MIN);
-    return n;
-  endfunction
-
-  // Mother code length by the NR rule for uplink control, n_max = 10. A result
-  // of 10 (N = 1024) is out of range for the decoder.
-  function automatic n_log_t n_log_uci_of(k_len_t k, e_len_t e);
+  // Mother code length by the NR rule, with n_max = 9 for DCI and PBCH and 10
+  // for UCI. A UCI result of 10 (N = 1024) is out of range for the decoder.
+  function automatic n_log_t n_log_of(k_len_t k, e_len_t e, int unsigned n_max);
     logic [ 3:0] ceil_log_e;
     logic [ 3:0] n1;
     logic [ 3:0] n2;
@@ -468,7 +439,7 @@ package cmr_pkg;
     end
     n = n1;
     if (n2 < n) n = n2;
-    if (n > 4'(UCI_NLOG_MAX)) n = 4'(UCI_NLOG_MAX);
+    if (int'(n) > n_max) n = 4'(n_max);
     if (n < 4'(NLOG_MIN)) n = 4'(NLOG_MIN);
     return n;
   endfunction

@@ -396,7 +396,7 @@ module cmr_sched_expand
 
     s1_e = e_len_t'(SB_PER_CCE) << s1_al_r;
     for (int s = 0; s < NUM_SIZE; s++) begin
-      s1_n_log[s] = n_log_of(s1_a_r[s] + k_len_t'(CRC_W), s1_e);
+      s1_n_log[s] = n_log_of(s1_a_r[s] + k_len_t'(CRC_W), s1_e, NLOG_MAX);
     end
   end
 

@@ -169,7 +169,7 @@ module cmr_sched_uci
       s1_calc[r].crc6 = crc6;
       s1_calc[r].pc = pc;
       s1_calc[r].pc_wm = pc && (e_plus > k_margin);
-      s1_calc[r].n_log = n_log_uci_of(k_len_t'(k_wide), s1_raw_r[r].e);
+      s1_calc[r].n_log = n_log_of(k_len_t'(k_wide), s1_raw_r[r].e, UCI_NLOG_MAX);
       s1_calc[r].bad[0] = (s1_raw_r[r].a < UCI_A_W'(UCI_A_MIN));
       s1_calc[r].bad[1] = (k_wide > wide_k_t'(UCI_K_MAX));
       s1_calc[r].bad[2] = (k_need > END_W'(s1_raw_r[r].e));

@@ -310,7 +310,7 @@ module tb_code;
     token.a = pay_len_t'(cases[c].a);
     token.k = k_len_t'(cases[c].k);
     token.e = e_len_t'(cases[c].e);
-    token.n_log = n_log_of(k_len_t'(cases[c].k), e_len_t'(cases[c].e));
+    token.n_log = n_log_of(k_len_t'(cases[c].k), e_len_t'(cases[c].e), NLOG_MAX);
     token.buf_sel = buf_sel;
     token.pbch = cases[c].pbch;
     if (cases[c].uci) begin
@@ -320,7 +320,7 @@ module tb_code;
       token.n_pc_wm = cases[c].n_pc_wm;
       token.uci_a = UCI_A_W'(cases[c].a);
       token.rnti_mask = rnti_mask_t'(1);
-      token.n_log = n_log_uci_of(k_len_t'(cases[c].k), e_len_t'(cases[c].e));
+      token.n_log = n_log_of(k_len_t'(cases[c].k), e_len_t'(cases[c].e), UCI_NLOG_MAX);
     end
     if (int'(token.n_log) != int'(cases[c].n_log)) begin
       errors++;
