@@ -276,7 +276,10 @@ Weaknesses
   but not the start cycles themselves. A design change that moves a job's
   start makes them fail until the case files get the new cycles.
 * The cover-point checkers and some proof harnesses read internal signal names
-  of the units, so a rename breaks their build.
+  of the units, so a rename breaks their build. The include shared by the two
+  expansion harnesses (``formal/cmr_fv_expand_env.svh``) also reads the
+  harness's own tables and parameters by name, so a harness that renames one
+  of them no longer builds.
 * Mutant waivers. Two survivors are waived (rows 44 and 48, with their
   reasons in ``dv/mutants/waivers.tsv``), which is the most the table allows.
   Both were drawn over the lines changed for list size 16. Row 44 writes two

@@ -619,7 +619,10 @@ property-directed reachability engine (``abc pdr``), and join them by contract:
   ``expand_uci.sby`` checks the real expansion with ``UCI_EN`` set against
   this: the growth and the walk length with G, UCI jobs first and in
   descriptor order, and a UCI entry that does not change once it is in the
-  list.
+  list. Both expansion harnesses include ``formal/cmr_fv_expand_env.svh``,
+  which holds the reset, the open rule, the expansion instance and the
+  contract's growth and bound properties, so that both builds are checked
+  against the same contract text.
 * The scheduler proof checks close tokens where the sequencer pushes them.
   ``close_queue.sby`` proves that the queue hands them on unchanged and in
   order, and that the decoded fields it gives beside the head are always

@@ -27,16 +27,7 @@ module cmr_fv_expand
 
   localparam int unsigned AGE_DONE = 2 * DESC_LEN + 3;
   localparam int unsigned AGE_W = 4;
-
-  // Reset in the first cycle
-  logic init_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-  end
-
-  a_init_reset :
-  assume property (@(posedge i_clk) !init_r || !i_rst_n);
+  localparam bit HARNESS_UCI_EN = 1'b0;
 
   // Descriptors, sizes and seeds from a small set
   desc_t [NUM_DESC-1:0] desc;
@@ -55,12 +46,7 @@ module cmr_fv_expand
       desc[d].rnti_mask = rnti_mask_t'(i_desc_rnti[d]);
     end
     for (int s = 0; s < NUM_SIZE; s++) begin
-      case (i_size_pick[s])
-        2'd0: size[s] = pay_len_t'(0);
-        2'd1: size[s] = pay_len_t'(20);
-        2'd2: size[s] = pay_len_t'(72);
-        default: size[s] = pay_len_t'(140);
-      endcase
+      size[s] = size_of_pick(i_size_pick[s]);
     end
     for (int s = 0; s < NUM_SEED; s++) begin
       cinit[s] = CINIT_W'(i_cinit[s]);
@@ -83,99 +69,19 @@ module cmr_fv_expand
     pbch_cfg.lmax = i_pbch_lmax;
   end
 
-  // Slots open alternately, never during expansion, as the scheduler opens them
-  logic open_ctx_r;
-  logic running;
-  job_entry_t [1:0][LIST_LEN-1:0] jobs;
-  job_cnt_t [1:0] count;
-  logic [1:0] done;
-  logic [1:0][SKIP_CNT_W-1:0] skipped;
-  logic skip_event;
-  uci_entry_t [1:0][NUM_UCI-1:0] uci_unused;
-  logic open;
+  // No UCI descriptors in the phone build
+  uci_bank_t uci;
 
-  assign open = i_rst_n && i_open;
+  assign uci = '0;
 
-  a_open_idle :
-  assume property (@(posedge i_clk) !open || !running);
+  `include "cmr_fv_expand_env.svh"
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_ctx_r <= 1'b0;
-    end else if (open) begin
-      open_ctx_r <= !open_ctx_r;
-    end
-  end
-
-  cmr_sched_expand #(
-      .LIST_LEN(LIST_LEN),
-      .DESC_LEN(DESC_LEN)
-  ) u_expand (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_open      (open),
-      .i_open_ctx  (open_ctx_r),
-      .i_desc      (desc),
-      .i_size      (size),
-      .i_cinit     (cinit),
-      .i_pbch_desc (pbch_desc),
-      .i_pbch_nid  (pbch_cfg.n_id),
-      .i_pbch_lmax (pbch_cfg.lmax),
-      .i_uci       ('0),
-      .o_running   (running),
-      .o_jobs      (jobs),
-      .o_count     (count),
-      .o_done      (done),
-      .o_skipped   (skipped),
-      .o_uci       (uci_unused),
-      .o_skip_event(skip_event)
-  );
-
-  // Cycles since each context opened
-  logic [1:0] opened_r;
-  logic [1:0][AGE_W-1:0] age_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      opened_r <= '0;
-      age_r <= '0;
-    end else begin
-      for (int c = 0; c < 2; c++) begin
-        if (open && (open_ctx_r == 1'(c))) begin
-          opened_r[c] <= 1'b1;
-          age_r[c] <= AGE_W'(1);
-        end else if (age_r[c] != '1) begin
-          age_r[c] <= age_r[c] + AGE_W'(1);
-        end
-      end
-    end
-  end
-
-  // Previous cycle
-  logic valid_r = 1'b0;
-  logic rst_n_r;
-  logic open_r;
-  logic open_ctx_prev_r;
-  logic s2_valid_r;
-  logic s2_ctx_r;
-  job_cnt_t [1:0] count_r;
+  // Previous cycle, beyond the shared registers
   logic [1:0] done_r;
-  job_entry_t [1:0][LIST_LEN-1:0] jobs_r;
 
   always_ff @(posedge i_clk) begin
-    valid_r <= 1'b1;
-    rst_n_r <= i_rst_n;
-    open_r <= open;
-    open_ctx_prev_r <= open_ctx_r;
-    s2_valid_r <= u_expand.s2_valid_r;
-    s2_ctx_r <= u_expand.s2_ctx_r;
-    count_r <= count;
     done_r <= done;
-    jobs_r <= jobs;
   end
-
-  logic step;
-  assign step = valid_r && rst_n_r && i_rst_n;
 
   a_pbch_stable :
   assume property (@(posedge i_clk)
@@ -234,19 +140,7 @@ module cmr_fv_expand
   // Contract, per context
   for (genvar c = 0; c < 2; c++) begin : g_ctx
     logic opened_now;
-    logic grown;
     assign opened_now = open_r && (open_ctx_prev_r == 1'(c));
-    assign grown = s2_valid_r && (s2_ctx_r == 1'(c));
-
-    // The list is emptied at its open and grows by at most four jobs in a stage-2 cycle
-    f_count_open :
-    assert property (@(posedge i_clk) !step || !opened_now || (count[c] == '0));
-
-    f_count_grow :
-    assert property (@(posedge i_clk)
-      !step || opened_now || (count[c] == count_r[c]) ||
-      (grown && (count[c] > count_r[c]) &&
-       (count[c] <= count_r[c] + job_cnt_t'(4) + (done[c] ? job_cnt_t'(NUM_PBCH) : '0))));
 
     // PDCCH jobs stay below the PBCH reservation during the walk
     f_pbch_reserved :
@@ -280,9 +174,6 @@ module cmr_fv_expand
         !step || !opened_r[c] || !done[c] || !in_list || !is_pbch ||
         (jobs[c][j] == walk_entry[c][rank[1:0]]));
     end
-
-    f_count_bound :
-    assert property (@(posedge i_clk) !i_rst_n || (count[c] <= job_cnt_t'(LIST_LEN)));
 
     // Done falls at the open and rises a fixed time after it
     f_done_time :

@@ -25,16 +25,7 @@ module cmr_fv_expand_uci
   localparam int unsigned UCI_AT[UCI_PICKS] = '{0, 1, 6, 29};
   localparam int unsigned AGE_W = 4;
   localparam int unsigned CNT_W = 3;
-
-  // Reset in the first cycle
-  logic init_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-  end
-
-  a_init_reset :
-  assume property (@(posedge i_clk) !init_r || !i_rst_n);
+  localparam bit HARNESS_UCI_EN = 1'b1;
 
   // Tables
   uci_bank_t uci;
@@ -42,6 +33,7 @@ module cmr_fv_expand_uci
   pay_len_t [NUM_SIZE-1:0] size;
   logic [NUM_SEED-1:0][CINIT_W-1:0] cinit;
   pbch_desc_t [NUM_PBCH-1:0] pbch_desc;
+  pbch_cfg_t pbch_cfg;
 
   always_comb begin
     uci = '0;
@@ -61,15 +53,12 @@ module cmr_fv_expand_uci
       desc[d].rnti_mask = rnti_mask_t'(1);
     end
     for (int s = 0; s < NUM_SIZE; s++) begin
-      case (i_size_pick[s])
-        2'd0: size[s] = pay_len_t'(0);
-        2'd1: size[s] = pay_len_t'(20);
-        2'd2: size[s] = pay_len_t'(72);
-        default: size[s] = pay_len_t'(140);
-      endcase
+      size[s] = size_of_pick(i_size_pick[s]);
     end
     cinit = '0;
     pbch_desc = '0;
+    pbch_cfg = '0;
+    pbch_cfg.lmax = LMAX_8;
     for (int i = 0; i < PBCH_PICKS; i++) begin
       pbch_desc[i].valid = i_pbch_valid[i];
       pbch_desc[i].cce   = cce_t'(8 * i);
@@ -96,69 +85,12 @@ module cmr_fv_expand_uci
   assume property (@(posedge i_clk)
     (JOB_CNT_W + 1)'(uci_total) + (JOB_CNT_W + 1)'(pbch_total) <= (JOB_CNT_W + 1)'(LIST_LEN));
 
-  // Slots open alternately, never during expansion, as the scheduler opens them
-  logic open_ctx_r;
-  logic running;
-  job_entry_t [1:0][LIST_LEN-1:0] jobs;
-  job_cnt_t [1:0] count;
-  logic [1:0] done;
-  logic [1:0][SKIP_CNT_W-1:0] skipped;
-  logic skip_event;
-  uci_entry_t [1:0][NUM_UCI-1:0] uci_jobs;
-  logic open;
-
-  assign open = i_rst_n && i_open;
-
-  a_open_idle :
-  assume property (@(posedge i_clk) !open || !running);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_ctx_r <= 1'b0;
-    end else if (open) begin
-      open_ctx_r <= !open_ctx_r;
-    end
-  end
-
-  cmr_sched_expand #(
-      .LIST_LEN(LIST_LEN),
-      .DESC_LEN(DESC_LEN),
-      .UCI_EN  (1'b1)
-  ) u_expand (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_open      (open),
-      .i_open_ctx  (open_ctx_r),
-      .i_desc      (desc),
-      .i_size      (size),
-      .i_cinit     (cinit),
-      .i_pbch_desc (pbch_desc),
-      .i_pbch_nid  ('0),
-      .i_pbch_lmax (LMAX_8),
-      .i_uci       (uci),
-      .o_running   (running),
-      .o_jobs      (jobs),
-      .o_count     (count),
-      .o_done      (done),
-      .o_skipped   (skipped),
-      .o_uci       (uci_jobs),
-      .o_skip_event(skip_event)
-  );
-
-  // Previous cycle
-  logic valid_r = 1'b0;
-  logic rst_n_r;
-  logic open_r;
-  logic open_ctx_prev_r;
-  job_cnt_t [1:0] count_r;
-  job_entry_t [1:0][LIST_LEN-1:0] jobs_r;
-  logic [1:0][LIST_LEN-1:0] flag_r;
-  uci_entry_t [1:0][LIST_LEN-1:0] uci_jobs_r;
-  logic s2_valid_r;
-  logic s2_ctx_r;
+  `include "cmr_fv_expand_env.svh"
 
   // UCI flags of the list entries
   logic [1:0][LIST_LEN-1:0] flag;
+  logic [1:0][LIST_LEN-1:0] flag_r;
+  uci_entry_t [1:0][LIST_LEN-1:0] uci_jobs_r;
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
@@ -169,22 +101,11 @@ module cmr_fv_expand_uci
   end
 
   always_ff @(posedge i_clk) begin
-    valid_r <= 1'b1;
-    rst_n_r <= i_rst_n;
-    open_r <= open;
-    open_ctx_prev_r <= open_ctx_r;
-    count_r <= count;
-    jobs_r <= jobs;
     flag_r <= flag;
     for (int c = 0; c < 2; c++) begin
       uci_jobs_r[c] <= uci_jobs[c][LIST_LEN-1:0];
     end
-    s2_valid_r <= u_expand.s2_valid_r;
-    s2_ctx_r   <= u_expand.s2_ctx_r;
   end
-
-  logic step;
-  assign step = valid_r && rst_n_r && i_rst_n;
 
   // The bank holds still from the first cycle of the walk, in which the UCI
   // pass takes its groups
@@ -204,26 +125,6 @@ module cmr_fv_expand_uci
   )) && (i_pbch_valid == $past(
       i_pbch_valid
   ))));
-
-  // Cycles since each context opened
-  logic [1:0] opened_r;
-  logic [1:0][AGE_W-1:0] age_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      opened_r <= '0;
-      age_r <= '0;
-    end else begin
-      for (int c = 0; c < 2; c++) begin
-        if (open && (open_ctx_r == 1'(c))) begin
-          opened_r[c] <= 1'b1;
-          age_r[c] <= AGE_W'(1);
-        end else if (age_r[c] != '1) begin
-          age_r[c] <= age_r[c] + AGE_W'(1);
-        end
-      end
-    end
-  end
 
   // Tables of each context's walk
   logic [1:0][ UCI_PICKS-1:0] walk_uci_r;
@@ -287,9 +188,6 @@ module cmr_fv_expand_uci
       !final_list ||
       ((JOB_CNT_W + 1)'(count[c]) >= uci_end + (JOB_CNT_W + 1)'(walk_pbch_cnt[c])));
 
-    f_uci_count_bound :
-    assert property (@(posedge i_clk) !i_rst_n || (count[c] <= job_cnt_t'(LIST_LEN)));
-
     for (genvar j = 0; j < LIST_LEN; j++) begin : g_entry
       logic in_list;
       logic is_uci;
@@ -318,17 +216,6 @@ module cmr_fv_expand_uci
         !step || opened_now || !(JOB_CNT_W'(j) < count_r[c]) || !flag_r[c][j] ||
         (flag[c][j] && (jobs[c][j] == jobs_r[c][j]) && (uci_jobs[c][j] == uci_jobs_r[c][j])));
     end
-
-    // The growth that the scheduler proof's model allows: four jobs in a
-    // stage-2 cycle, and the PBCH jobs on top in the last one
-    f_uci_count_grow :
-    assert property (@(posedge i_clk)
-      !step || opened_now || (count[c] == count_r[c]) ||
-      (s2_valid_r && (s2_ctx_r == 1'(c)) && (count[c] > count_r[c]) &&
-       (count[c] <= count_r[c] + job_cnt_t'(4) + (done[c] ? job_cnt_t'(NUM_PBCH) : '0))));
-
-    f_uci_count_open :
-    assert property (@(posedge i_clk) !step || !opened_now || (count[c] == '0));
   end
 
   // The walk takes 2 x DESC_LEN + G cycles after the open

@@ -18,3 +18,4 @@ rtl/common/cmr_pkg.sv
 rtl/sched/cmr_sched_pkg.sv
 rtl/sched/cmr_sched_expand.sv
 formal/cmr_fv_expand.sv
+formal/cmr_fv_expand_env.svh

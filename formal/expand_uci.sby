@@ -24,3 +24,4 @@ rtl/sched/cmr_sched_pkg.sv
 rtl/sched/cmr_sched_uci.sv
 rtl/sched/cmr_sched_expand.sv
 formal/cmr_fv_expand_uci.sv
+formal/cmr_fv_expand_env.svh
