@@ -4,7 +4,9 @@
 draw: picks lines with shuf (fixed random source) across the units' RTL, half in
 control logic and half in datapath, applies the first operator of the fixed list
 that fits, and appends the rows to dv/mutants/mutants.tsv. Existing rows are never
-redrawn. run: applies each selected row to a copy of the tree and runs the tests
+redrawn. With --spread the draw goes round the units in turn, so that every unit
+with a candidate line gets rows, and --uci-build keeps only lines that the
+base-station build elaborates. run: applies each selected row to a copy of the tree and runs the tests
 of the row's suite in the event simulator, those that execute the drawn line in
 the last coverage run first, until one fails. A mutant is killed when a test
 fails. A copy that does not build and a wall-clock time-out are reported as
@@ -42,6 +44,7 @@ UNITS = {
     "code": "dv/unit/code",
     "scl": "dv/unit/scl",
     "result": "dv/unit/result",
+    "top": "dv/top_bs",
 }
 SUITE_OF_FILE = {
     "cmr_path_sorter": "dv/unit/sorter",
@@ -106,7 +109,32 @@ def in_assertions(lines, index):
     return depth > 0
 
 
-def candidates(units):
+def phone_only(lines):
+    """Indexes of the lines that only the phone build elaborates: the branches of
+    a generate if on UCI_EN that its base-station value does not take."""
+    marked = set()
+    depth = 0
+    stack = []  # [depth inside the block, whether the current branch is built]
+    for index, text in enumerate(lines):
+        code = text.split("//")[0]
+        opened = re.match(r"^\s*if\s*\(\s*(!?)\s*UCI_EN\s*\)\s*begin\b", code)
+        branch = re.match(r"^\s*end\s+else\b.*\bbegin\b", code)
+        if branch and stack and depth == stack[-1][0]:
+            # The else arms of if (UCI_EN) are the phone build's, and the other
+            # way round for if (!UCI_EN)
+            stack[-1][1] = stack[-1][2]
+        if stack and not stack[-1][1]:
+            marked.add(index)
+        depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+        if opened:
+            built = opened.group(1) != "!"
+            stack.append([depth, built, not built])
+        while stack and depth < stack[-1][0]:
+            stack.pop()
+    return marked
+
+
+def candidates(units, uci_build=False):
     found = []
     for unit in units:
         folder = os.path.join(ROOT, "rtl", unit)
@@ -115,9 +143,12 @@ def candidates(units):
                 continue
             path = os.path.join(folder, name)
             lines = open(path).read().split("\n")
+            skipped = phone_only(lines) if uci_build else set()
             for number, text in enumerate(lines, 1):
                 code = text.split("//")[0]
                 if not code.strip() or SKIP.search(code) or in_assertions(lines, number - 1):
+                    continue
+                if number - 1 in skipped:
                     continue
                 if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                     continue
@@ -172,26 +203,55 @@ def changed_lines(revision):
     return changed
 
 
+def spread(pool, count, seed):
+    """Round the units in turn, one line each, alternating control and data
+    lines so that the kinds stay about even. A unit short of one kind gives the
+    other."""
+    units = sorted({c[0] for c in pool})
+    queues = {(u, k): shuffle([c for c in pool if c[0] == u and c[1] == k], seed)
+              for u in units for k in ("control", "data")}
+    picked = []
+    turn = 0
+    while len(picked) < count and any(queues.values()):
+        for position, unit in enumerate(units):
+            if len(picked) == count:
+                break
+            first = "control" if (position + turn) % 2 == 0 else "data"
+            second = "data" if first == "control" else "control"
+            for kind in (first, second):
+                if queues[(unit, kind)]:
+                    picked.append(queues[(unit, kind)].pop(0))
+                    break
+        turn += 1
+    return picked
+
+
 def draw(args):
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
-    pool = [c for c in candidates(list(UNITS)) if (c[2], str(c[3])) not in taken]
+    pool = [c for c in candidates(list(UNITS), args.uci_build) if (c[2], str(c[3])) not in taken]
     if args.changed_since:
         changed = changed_lines(args.changed_since)
         pool = [c for c in pool if c[3] in changed.get(c[2], ())]
-    want = {"control": args.count // 2, "data": args.count - args.count // 2}
+    if args.spread:
+        picked = spread(pool, args.count, args.seed)
+    else:
+        want = {"control": args.count // 2, "data": args.count - args.count // 2}
+        picked = []
+        for kind in ("control", "data"):
+            for line in shuffle([c for c in pool if c[1] == kind], args.seed):
+                if want[kind] == 0:
+                    break
+                picked.append(line)
+                want[kind] -= 1
     added = []
-    for kind in ("control", "data"):
-        for unit, line_kind, path, number, text in shuffle([c for c in pool if c[1] == kind], args.seed):
-            if want[kind] == 0:
-                break
-            operator, new = mutate(text)
-            if operator is None:
-                continue
-            added.append({"id": 0, "unit": unit, "kind": line_kind, "file": path, "line": number,
-                          "operator": operator, "old": text.strip(), "new": new.strip(),
-                          "suite": suite_for(path, unit)})
-            want[kind] -= 1
+    for unit, line_kind, path, number, text in picked:
+        operator, new = mutate(text)
+        added.append({"id": 0, "unit": unit, "kind": line_kind, "file": path, "line": number,
+                      "operator": operator, "old": text.strip(), "new": new.strip(),
+                      "suite": suite_for(path, unit)})
+    units = sorted({c[0] for c in pool})
+    print("units with candidate lines: " + (" ".join(units) or "none"))
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     for row in added:
         row["id"] = next_id
@@ -465,6 +525,10 @@ def main():
     draw_parser.add_argument("--seed", default="cormorant")
     draw_parser.add_argument("--changed-since", default=None,
                              help="draw only from RTL lines changed since this git revision")
+    draw_parser.add_argument("--spread", action="store_true",
+                             help="take the rows from the units in turn")
+    draw_parser.add_argument("--uci-build", action="store_true",
+                             help="only lines that the base-station build (UCI_EN = 1) elaborates")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--all", action="store_true", help="run every row of the table")
     run_parser.add_argument("--unit", action="append", default=[])
