@@ -220,6 +220,7 @@ module tb_rate_recovery;
   longint unsigned last_sb_cycle;
   bit last_sb_seen;
   longint unsigned done_cycle;
+  bit restart_after_abort;
   longint unsigned start_cycle;
   bit packet_done;
 
@@ -259,9 +260,11 @@ module tb_rate_recovery;
     packet_done = 1'b1;
   endtask
 
-  task automatic run_job(output bit was_aborted);
+  task automatic run_job(output bit was_aborted, output bit restarted);
     int unsigned delay;
+    job_t first_job;
     was_aborted = 1'b0;
+    restarted = 1'b0;
     if (case_late != 0) wait (packet_done);
     @(negedge clk);
     while (!(ready && uci_ready)) @(negedge clk);
@@ -290,6 +293,7 @@ module tb_rate_recovery;
       job.a = pay_len_t'(PBCH_A);
       job.rnti_mask = rnti_mask_t'(1);
     end
+    first_job = job;
     @(posedge clk);
     start_cycle = cycle;
     @(negedge clk);
@@ -308,8 +312,33 @@ module tb_rate_recovery;
       if ((case_abort != 0) && (delay == 0)) begin
         ctx_aborted[next_ctx^1'b1] = 1'b1;
         was_aborted = 1'b1;
+        if (restart_after_abort && (case_uci != 0)) break;
       end
       if (delay != 0) delay--;
+    end
+
+    // The same UCI again, started in the first cycle that rate recovery is
+    // ready after the abort, with the context no longer aborted
+    if (was_aborted && restart_after_abort && (case_uci != 0)) begin
+      @(negedge clk);
+      while (!uci_ready) begin
+        if (done) fail("the phone build finished a job it never took");
+        @(negedge clk);
+      end
+      ctx_aborted = '0;
+      start = 1'b1;
+      job = first_job;
+      @(posedge clk);
+      start_cycle = cycle;
+      @(negedge clk);
+      start = 1'b0;
+      job = job_t'($urandom);
+      do begin
+        @(posedge clk);
+        if (done) fail("the phone build finished a job it never took");
+      end while (!uci_done);
+      was_aborted = 1'b0;
+      restarted = 1'b1;
     end
     done_cycle = cycle;
     @(negedge clk);
@@ -373,6 +402,8 @@ module tb_rate_recovery;
     int overhead_jobs[2];
     longint unsigned worst;
     bit was_aborted;
+    bit restarted;
+    int restarts;
     int unsigned mark;
     longint unsigned al8_cycles[int unsigned];
     longint unsigned job_cycles;
@@ -406,6 +437,7 @@ module tb_rate_recovery;
     if (!$value$plusargs("build=%s", build)) build = "build/rate";
     if (!$value$plusargs("cases=%s", cases)) cases = "al";
     if (!$value$plusargs("min_pairs=%d", min_pairs)) min_pairs = 0;
+    restart_after_abort = $test$plusargs("restart_after_abort");
     path = {build, "/rate_", cases, ".txt"};
     fd   = $fopen(path, "r");
     if (fd == 0) fail({"cannot open ", path});
@@ -417,6 +449,7 @@ module tb_rate_recovery;
     count = 0;
     checked = 0;
     aborted = 0;
+    restarts = 0;
     measured = 0;
     worst = 0;
     overhead = '{0, 0};
@@ -472,16 +505,17 @@ module tb_rate_recovery;
           // A packet without TLAST is ended by a strobe that drops its slot
           if (case_end != 0) strobe(1'b0);
         end
-        run_job(was_aborted);
+        run_job(was_aborted, restarted);
       join
 
+      if (restarted) restarts++;
       if (was_aborted) begin
         aborted++;
       end else begin
         check_buffer(count);
         checked++;
         // A UCI ends within ceil(E/8) + T + 32 cycles of its last soft bit
-        if ((case_uci != 0) && last_sb_seen && (case_late == 0)) begin
+        if ((case_uci != 0) && last_sb_seen && (case_late == 0) && !restarted) begin
           side = 0;
           while (side * (side + 1) / 2 < case_e) side++;
           budget = longint'((case_e + 7) / 8 + side + UCI_BUDGET_SLACK);
@@ -505,7 +539,8 @@ module tb_rate_recovery;
           end
         end
         // With its soft bits in the bank, a UCI of E = 8,192 holds rate recovery for E/4 + 2T cycles
-        if ((case_uci != 0) && (case_late != 0) && (case_e == UCI_E_MAX) && (case_throttle == 0)) begin
+        if ((case_uci != 0) && (case_late != 0) && (case_e == UCI_E_MAX) && (case_throttle == 0) &&
+            !restarted) begin
           uci_hold_measured++;
           if (done_cycle - start_cycle > uci_hold_worst) uci_hold_worst = done_cycle - start_cycle;
         end
@@ -545,6 +580,10 @@ module tb_rate_recovery;
     $fclose(fd);
 
     $display("cases %0d, buffers checked %0d, aborted %0d", count, checked, aborted);
+    if (restart_after_abort) begin
+      $display("UCI jobs restarted right after their abort: %0d", restarts);
+      if (restarts == 0) fail("no UCI job was restarted after an abort");
+    end
     for (int size = 0; size < 2; size++) begin
       if (overhead_jobs[size] != 0)
         $display(
