@@ -6,11 +6,11 @@ control logic and half in datapath, applies the first operator of the fixed list
 that fits, and appends the rows to dv/mutants/mutants.tsv. Existing rows are never
 redrawn. With --spread the draw goes round the units in turn, so that every unit
 with a candidate line gets rows, and --uci-build keeps only lines that the
-base-station build elaborates. run: applies each selected row to a copy of the tree and runs the tests
-of the row's suite in the event simulator, those that execute the drawn line in
-the last coverage run first, until one fails. A mutant is killed when a test
-fails. A copy that does not build and a wall-clock time-out are reported as
-such, never as killed. Tests listed as known issues fail on the design too, so
+base-station build elaborates. run: applies each selected row to a copy of the
+tree and runs the tests of the row's suite in the event simulator, those that
+execute the drawn line in the last coverage run first, until one fails. A
+mutant is killed when a test fails. A copy that does not build and a
+wall-clock time-out are reported as such, never as killed. Tests listed as known issues fail on the design too, so
 they are not run on a mutant. The run prints how many rows were killed, proved
 equivalent, waived and left surviving, and fails on any row that is not killed,
 proved or waived, and on more than two waived rows.
