@@ -122,8 +122,7 @@ Not built or not proved
   * the error rate of the UCI points against the float baseline with PC bits
     through the instance (``make bler`` has no UCI points yet), and the full
     reconfiguration stress with UCI descriptors (``make perf-full``);
-  * mutant rows drawn over the lines changed for the base-station build, and
-    cover points of the UCI test plan;
+  * cover points of the UCI test plan;
   * ``make pnr`` of the base-station build, and of the phone build's units
     whose RTL changed (every unit but the soft-bit buffer, through the wider
     job token, the 3-bit node kind and the sorter's prefix subtract). The
@@ -294,12 +293,33 @@ Weaknesses
   (row 54, by the four-state test ``l16_unknown_start``) or proved equivalent
   by eqy (rows 41 and 27, ``dv/mutants/eqy/m41`` and ``m27``), each in a run of
   ``scripts/mutants.py run --id N``.
-* The mutant counts (50 killed, 3 proved equivalent and 2 waived of 55 rows)
-  do not come from one run of the whole table. They join a whole-table
-  ``make mutants`` run over 54 rows, made before row 27's proof was added,
-  with runs by id of rows 27, 56, 20, 25 and 19 and of the result unit's rows.
-  ``doc/verification.rst`` lists each run. No whole-table run has been made
-  with row 56 in the table and row 20 on its own line.
+* Mutant row 70 survives, so ``make mutants`` fails. The row sets the UCI
+  staging memory's second read stage (``r2_valid_r``) valid during reset
+  instead of clear. That writes junk into the realigning buffer and its write
+  count in the cycle after reset, and the start of the next UCI clears the
+  count before the buffer is read, so we take the row to be equivalent at the
+  ports, by that argument alone. An eqy proof of the staging memory with
+  reset in the first cycle could not be built. With the bank wrappers as
+  black boxes their read data was undriven in the partitioner, and with the
+  RAM models the proof engine did not take their memories. Both waivers are
+  used (rows 44 and 48), so the row is neither waived nor proved. Its run by
+  id passed all 12 tests of ``dv/unit/rate``, ``uci_restart`` among them.
+* Mutant row 64 survived the rate suite until ``uci_restart`` was added. A
+  UCI aborted in rate recovery and followed in the next cycle by another job
+  was not tested in the rate suite before. Whether an instance test makes that
+  timing was not checked.
+* The mutant counts (67 killed, 3 proved equivalent, 2 waived and 1 surviving
+  of 73 rows) do not come from one run of the whole table. They join a
+  whole-table ``make mutants`` run over 54 rows, made before row 27's proof
+  was added, with runs by id of rows 27, 56, 20, 25 and 19, of the result
+  unit's rows and of rows 57 to 74, 64 and 70. ``doc/verification.rst`` lists
+  each run. No whole-table run has been made with row 56 in the table, row 20
+  on its own line or the base-station rows, and rows 1 to 56 were not run
+  again on the base-station RTL for these counts.
+* The base-station rows 57 to 74 cover six units. The top's changed lines
+  only pass ``UCI_EN`` and connect ports, which no operator of the mutant list
+  changes, so no row tests the top's wiring of the base-station build, and
+  ``rtl/common`` did not change.
 * Mutant row 22 was dropped while the line doing its job was still in the
   node unit, and a new row was drawn in its place. Its fault is back as row 56
   on that line and is killed (test ``k64``). We do not know whether row 22
@@ -323,7 +343,9 @@ Weaknesses
   15 follows its line in ``cmr_code_crc_table`` to the stage that the PBCH
   path inserted, where the same sum is now guarded by ``cut_valid_r``. The
   register file's rows (4, 13, 20, 30, 31, 32, 35 and 41) and row 27 got new
-  line numbers when their lines moved, with the text unchanged.
+  line numbers when their lines moved, with the text unchanged, and so did
+  every row whose text is unique in its file when the base-station build moved
+  its lines (48 rows of 1 to 56).
 * The reference model's PBCH encoder is compared with py3gpp's at every
   L_max, but only with a_29 to a_31 at zero, because py3gpp's BCH encoder
   leaves them zero. Where these bits are placed and, at L_max 64, left

@@ -70,7 +70,9 @@ dv/unit/regs        register map, reset values, PSLVERR rules, commit timing,
 dv/unit/sched       expansion, merging, issue order, deadline, abort, overrun
 dv/unit/softbit     stream framing, discards, read stream behind the writer
 dv/unit/rate        descrambling, combining, puncturing, shortening, PBCH
-                    second descrambling at every v
+                    second descrambling at every v, and in the base-station
+                    build the UCI staging memory, its aborts and a UCI
+                    restarted in the first ready cycle after its abort
 dv/unit/code        N, pre-freezing, information set, node list, CRC tables
 dv/unit/sorter      2L-to-L selection, ties, normalization
 dv/unit/tracker     syndromes, RNTI hypotheses, path deaths
@@ -1230,7 +1232,7 @@ in the file, the row is taken only at its own line number and is reported as
 ``LINE-AMBIGUOUS`` (not killed) anywhere else, so such a row must get its new
 line number whenever its file changes above it.
 
-The table holds 55 rows, numbered 1 to 56 without 22. Row 22 put ``-=`` for
+The table holds 73 rows, numbered 1 to 74 without 22. Row 22 put ``-=`` for
 ``+=`` on the sum of positive LLR magnitudes of the node unit
 (``else beat_sum1[q] += ...``). It was dropped when the timing change of that
 unit split the sum into two half-beat sums, although the line that now does
@@ -1246,7 +1248,18 @@ channel path with ``scripts/mutants.py draw --count 12 --seed pbch
 release 1.0. Rows 44 to 55 were drawn for list size 16 with
 ``scripts/mutants.py draw --count 12 --seed l16 --changed-since fdce4f8``,
 over the RTL lines that differ from release 1.1 as it landed, before any of
-them was run.
+them was run. Rows 57 to 74 were drawn for the base-station build with
+``scripts/mutants.py draw --count 18 --seed uci --changed-since 5525157
+--spread --uci-build``, over the RTL lines that differ from release 1.2.
+``--spread`` takes one line from each unit in turn, alternating control and
+datapath lines, and ``--uci-build`` leaves out the lines that only the phone
+build elaborates (the arms of a generate ``if`` on ``UCI_EN`` that
+``UCI_EN`` = 1 does not take). Six units had candidate lines and got three
+rows each: regs, sched, rate, code, scl and result. The top's changed lines
+only pass ``UCI_EN`` and connect the new ports, so no operator of the list
+applies to them, and no file of ``rtl/common`` changed. Every unit suite of
+these rows runs the phone build and the base-station build side by side, so
+each row is run against both.
 
 Some rows were edited after their draw, and no other row was dropped or had
 its fault changed:
@@ -1279,6 +1292,11 @@ Rows                             Edit
 25                               Its text occurs twice, so it now gives its
                                  current line (150), the same statement as
                                  drawn.
+1 to 56, except 8, 14, 18, 19,   New line numbers after the base-station
+20, 25 and 29                    build moved their lines, with the text
+                                 unchanged. Rows 19, 20 and 25, whose texts
+                                 occur more than once, were still on their
+                                 own lines.
 ================================ ============================================
 
 Rows 44, 48 and 54 survived the two-state runs of their suite. Row 54 indexes
@@ -1305,6 +1323,21 @@ and were proved equivalent by eqy under stated conditions
 its proof stays in the tree. A row whose tests all pass runs its proof again,
 so row 1 is proved again if a later change lets it survive.
 
+Of the base-station rows, 16 were killed in their first run and rows 64 and 70
+survived. Row 64 moves the flush of the UCI staging memory from the abort of a
+UCI job (rate recovery leaving its read state for idle) to the idle cycles
+after it. The flush then comes one cycle late, and not at all when the next
+job starts in the first cycle that rate recovery is ready, which no test did.
+The staging memory then keeps the aborted job's state. The rate suite's new test
+``uci_restart`` (the UCI cases of ``uci``, with every aborted UCI started again
+in that cycle and its LLR buffer compared with the reference of
+``gen_cases.py``) kills it with an assertion of the staging memory and the
+watchdog. Row 70 sets the staging memory's second read stage valid during
+reset. It writes its junk into the realigning buffer and its write count in
+the cycle after reset, and the start of the next UCI clears the count before
+anything is read, so we take it to be equivalent at the ports. It has no proof
+and no waiver, because the two waivers are used (see the known issues).
+
 The counts below do not come from one run of the whole table:
 
 =================================================== ===========================
@@ -1328,12 +1361,20 @@ Run                                                 Result
                                                     killed, after the change
                                                     of the result unit's
                                                     payload beat count
+``scripts/mutants.py run --id N --jobs 2``,         16 killed, rows 64 and 70
+N = 57 to 74                                        survived
+``scripts/mutants.py run --id 64 --jobs 2``         killed by ``uci_restart``
+``scripts/mutants.py run --id 70 --jobs 2``         survived all 12 tests,
+                                                    ``uci_restart`` among them
 =================================================== ===========================
 
-Together these give 50 killed, 3 proved equivalent (rows 3, 27 and 41) and 2
-waived (rows 44 and 48) of 55, which the next whole run of ``make mutants``
-must confirm. No whole run has been made since row 56 came in and row 20 went
-back to its own line.
+Together these give 67 killed, 3 proved equivalent (rows 3, 27 and 41), 2
+waived (rows 44 and 48) and 1 surviving (row 70) of 73, so ``make mutants``
+fails on row 70. The results of rows 1 to 56 are those of the earlier runs
+above. These rows were not run again on the RTL of this page, nor after their
+new line numbers. The next whole run of ``make mutants`` must confirm them. No
+whole run has been made since row 56 came in and row 20 went back to its own
+line.
 
 Continuous integration
 ----------------------
