@@ -328,6 +328,34 @@ class Scheduler:
             thread.join()
 
 
+def leave_out(suites, sims, single, shared):
+    """{(suite name, simulator): {test: reason}} of the tests that the
+    --single-sim options keep out of a simulator. An option that names a suite
+    or simulator that is not in the run is an error."""
+    by_path = {s.path: s for s in suites}
+    left_out = {}
+    for option, specs in (("--single-sim", single), ("--single-sim-shared", shared)):
+        for spec in specs:
+            path, _, sim = spec.rpartition("=")
+            path = path.rstrip("/")
+            if path not in by_path:
+                raise SuiteError(f"{option} {spec}: {path} is not a suite of this run")
+            if sim not in sims:
+                raise SuiteError(f"{option} {spec}: {sim} is not a simulator of this run")
+            suite = by_path[path]
+            tests = suite.spec["tests"]
+            if option == "--single-sim-shared":
+                others = {(t, tuple(p)) for s in suites if s is not suite
+                          for t, p in s.spec["tests"]}
+                tests = [(t, p) for t, p in tests if (t, tuple(p)) in others]
+            for other in sims:
+                if other != sim:
+                    entry = left_out.setdefault((suite.name, other), {})
+                    for test, _ in tests:
+                        entry[test] = f"{option} {spec}"
+    return left_out
+
+
 def load_times(build_root):
     path = os.path.join(build_root, "times.json")
     try:
@@ -346,6 +374,11 @@ def main():
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--known", default=KNOWN)
     parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "tests"))
+    parser.add_argument("--single-sim", action="append", default=[], metavar="SUITE=SIM",
+                        help="run the tests of SUITE in SIM only")
+    parser.add_argument("--single-sim-shared", action="append", default=[], metavar="SUITE=SIM",
+                        help="run the tests of SUITE that another suite of this run also holds, "
+                             "with the same plusargs, in SIM only")
     args = parser.parse_args()
     sims = list(dict.fromkeys(args.sim))
 
@@ -375,6 +408,11 @@ def main():
         return 1
     if len({s.name for s in suites}) != len(suites):
         print("FAIL  two suites share a folder name")
+        return 1
+    try:
+        left_out = leave_out(suites, sims, args.single_sim, args.single_sim_shared)
+    except SuiteError as error:
+        print(f"FAIL  {error}")
         return 1
 
     lock = threading.Lock()
@@ -411,11 +449,13 @@ def main():
             return new_times[key[:-9] + "event"]
         return suite.weight / 1000.0
 
-    def selected(suite):
-        return [(t, p) for t, p in suite.spec["tests"] if not args.only or t == args.only]
+    def selected(suite, sim):
+        skip = left_out.get((suite.name, sim), {})
+        return [(t, p) for t, p in suite.spec["tests"]
+                if (not args.only or t == args.only) and t not in skip]
 
     def add_tests(suite, sim, manifest):
-        for test, plusargs in selected(suite):
+        for test, plusargs in selected(suite, sim):
             label = f"{suite.name}/{test}"
             priority = (1, -estimate(suite, f"{label}/{sim}"))
             scheduler.add(priority, lambda t=test, p=plusargs, l=label:
@@ -450,7 +490,7 @@ def main():
         with lock:
             new_times[f"{suite.name}/build"] = round(seconds, 1)
         if code != 0:
-            for test, _ in selected(suite):
+            for test, _ in selected(suite, "verilator"):
                 report(f"{suite.name}/{test}", "verilator", "FAIL", "build", 0.0, log)
             with lock:
                 print(f"FAIL  {suite.name}/build ({seconds:.0f} s), see {log}", flush=True)
@@ -475,13 +515,13 @@ def main():
                 print(f"FAIL  {suite.name}/gen: {error}", flush=True)
                 results.append((f"{suite.name}/gen", "*", "FAIL"))
             for sim in sims:
-                for test, _ in selected(suite):
+                for test, _ in selected(suite, sim):
                     report(f"{suite.name}/{test}", sim, "FAIL", "gen", 0.0,
                            os.path.join(suite.gen_dir, "gen.log"))
             return
-        if "event" in sims:
+        if "event" in sims and selected(suite, "event"):
             add_tests(suite, "event", None)
-        if "verilator" in sims:
+        if "verilator" in sims and selected(suite, "verilator"):
             scheduler.add((0, -estimate(suite, f"{suite.name}/build")), lambda: build(suite))
 
     for suite in suites:
@@ -516,7 +556,8 @@ def main():
             failed += 1
             unexpected += result == "XPASS"
     steps = [r for r in results if r[0].endswith(("/build", "/gen"))]
-    missing = sum(len(selected(s)) for s in suites) * len(sims) - (passed + failed + expected)
+    missing = (sum(len(selected(s, sim)) for s in suites for sim in sims)
+               - (passed + failed + expected))
     if missing or scheduler.errors:
         print(f"FAIL  {missing} tests have no result, {scheduler.errors} runner errors")
         failed += missing
@@ -529,6 +570,10 @@ def main():
                 print(f"FAIL  {name} is listed in {os.path.relpath(args.known, ROOT)} "
                       f"but is not a test of {suite}")
                 failed += 1
+    for (name, sim), tests in sorted(left_out.items()):
+        if tests:
+            reason = next(iter(tests.values()))
+            print(f"not run in {sim}: {len(tests)} tests of {name} ({reason})")
     if expected:
         print(f"{expected} known issues failed as listed in {os.path.relpath(args.known, ROOT)}")
     if unexpected:
