@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import glob
+import json
 import os
 import re
 import shutil
@@ -36,6 +37,31 @@ def tasks_of(path):
             if section == "tasks" and line and not line.startswith("#"):
                 names.append(line.split()[0])
     return names or [None]
+
+
+def label_of(path, task):
+    name = os.path.splitext(os.path.basename(path))[0]
+    return f"{name}/{task}" if task else name
+
+
+def read_release_only():
+    """{task label: reason} of formal/release_only.txt."""
+    path = os.path.join(ROOT, "formal", "release_only.txt")
+    listed = {}
+    if not os.path.exists(path):
+        return listed
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 1)
+            if len(fields) < 2:
+                raise KnownError(f"formal/release_only.txt:{number}: no reason given")
+            if fields[0] in listed:
+                raise KnownError(f"formal/release_only.txt:{number}: {fields[0]} is listed twice")
+            listed[fields[0]] = fields[1]
+    return listed
 
 
 def run(sby, path, task, build, timeout, budget):
@@ -99,6 +125,8 @@ def main():
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.txt"))
     parser.add_argument("--known-timeout", type=int, default=120,
                         help="seconds of solving for a proof listed as undecided")
+    parser.add_argument("--skip-release-only", action="store_true",
+                        help="leave out the tasks listed in formal/release_only.txt")
     args = parser.parse_args()
     try:
         known = {name[len("formal/"):]: entry for (name, _), entry in read_known(args.known).items()
@@ -120,17 +148,40 @@ def main():
     os.makedirs(args.build, exist_ok=True)
 
     jobs = [(os.path.relpath(f, ROOT), task) for f in files for task in tasks_of(f)]
-    labels = {os.path.splitext(os.path.basename(p))[0] + (f"/{t}" if t else "") for p, t in jobs}
+    labels = {label_of(p, t) for p, t in jobs}
     failures = 0
     if not args.only:
         for label in sorted(set(known) - labels):
             print(f"FAIL  formal/{label} is listed in {os.path.relpath(args.known, ROOT)} "
                   f"but is no proof task")
             failures += 1
+    try:
+        release_only = read_release_only()
+    except KnownError as error:
+        print(f"FAIL  {error}")
+        return 1
+    for label in sorted(set(release_only) - labels):
+        if not args.only:
+            print(f"FAIL  formal/{label} is listed in formal/release_only.txt but is no proof task")
+            failures += 1
+    if args.skip_release_only:
+        for path, task in jobs:
+            if label_of(path, task) in release_only:
+                print(f"NOT RUN {label_of(path, task)}  release only: "
+                      f"{release_only[label_of(path, task)]}", flush=True)
+        jobs = [(p, t) for p, t in jobs if label_of(p, t) not in release_only]
+
+    # Longest first by the last run's times, so that the last task to start is a short one
+    times_path = os.path.join(args.build, "times.json")
+    try:
+        times = json.load(open(times_path))
+    except (OSError, ValueError):
+        times = {}
+    jobs.sort(key=lambda job: -times.get(label_of(*job), 0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = []
         for path, task in jobs:
-            label = os.path.splitext(os.path.basename(path))[0] + (f"/{task}" if task else "")
+            label = label_of(path, task)
             # A proof listed as undecided gets a short solving budget
             budget = args.known_timeout if known.get(label, ("",))[0] == "undecided" else None
             futures.append(pool.submit(run, sby, path, task, args.build, args.timeout, budget))
@@ -148,8 +199,12 @@ def main():
                 note = f"  ({kind}, but the known issue is {entry[0]})"
             if verdict in ("FAIL", "XPASS"):
                 failures += 1
+            times[label] = round(seconds)
             print(f"{verdict:5} {label} ({status}, {seconds:.0f} s) {log}{note}", flush=True)
-    print(f"{len(jobs)} formal tasks, {failures} failed")
+    with open(times_path, "w") as handle:
+        json.dump(times, handle, indent=1, sort_keys=True)
+    left = f", {len(labels) - len(jobs)} left to the release run" if len(labels) > len(jobs) else ""
+    print(f"{len(jobs)} formal tasks, {failures} failed{left}")
     return 1 if failures else 0
 
 
