@@ -9,9 +9,13 @@ of the row's suite in the event simulator, those that execute the drawn line in
 the last coverage run first, until one fails. A mutant is killed when a test
 fails. A copy that does not build and a wall-clock time-out are reported as
 such, never as killed. Tests listed as known issues fail on the design too, so
-they are not run on a mutant. The run prints how many rows were killed, proved
-equivalent, waived and left surviving, and fails on any row that is not killed,
-proved or waived, and on more than two waived rows.
+they are not run on a mutant. A row's test listed in dv/mutants/killers.tsv runs
+before all others. With --ci, a waived row is applied and built but its tests are
+left to the run without --ci, and a row with an equivalence proof and no listed
+test runs the proof first, and its tests only when the proof fails. The run
+prints how many rows were killed, proved equivalent, waived and left surviving,
+and fails on any row that is not killed, proved or waived, and on more than two
+waived rows.
 """
 import argparse
 import json
@@ -28,6 +32,7 @@ import run_tests
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+KILLERS = os.path.join(ROOT, "dv", "mutants", "killers.tsv")
 COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "suite"]
 
 # Most rows of the whole table that may end waived
@@ -211,6 +216,27 @@ def read_waivers():
     return waived
 
 
+def read_killers():
+    """{row id: test} of dv/mutants/killers.tsv."""
+    killers = {}
+    if os.path.exists(KILLERS):
+        with open(KILLERS) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, test = line.split()[:2]
+                    killers[ident] = test
+    return killers
+
+
+def write_killers(killers):
+    with open(KILLERS, "w") as handle:
+        handle.write("# The test that killed each row in a run of the table, which runs first on\n"
+                     "# that row: <id>\t<test>. scripts/mutants.py run --record-killers adds the\n"
+                     "# kills of its run.\n")
+        for ident in sorted(killers, key=int):
+            handle.write(f"{ident}\t{killers[ident]}\n")
+
+
 def coverage_reach(suite, path):
     """Per test of the suite, {line: hits} of the file from the coverage data
     of the last Verilator run, or None when that data is missing or stale."""
@@ -262,6 +288,7 @@ class Mutant:
         self.timeouts = []
         self.procs = set()
         self.line = None
+        self.proof_failed = False
 
     def prepare(self):
         """Applies the row to a copy of the tree and checks that the copy builds."""
@@ -294,9 +321,10 @@ class Mutant:
                                    cwd=self.work, stdout=out, stderr=subprocess.STDOUT)
         return "NO-BUILD" if check.returncode != 0 else None
 
-    def order(self, times, reach, known):
-        """Tests that execute the mutated line come first, the shortest first.
-        A test listed as a known issue fails on the design too, so it is left out."""
+    def order(self, times, reach, known, killer=None):
+        """The listed killing test comes first, then the tests that execute the
+        mutated line, the shortest first. A test listed as a known issue fails
+        on the design too, so it is left out."""
         hits = None
         if reach is not None and any(self.line in r for r in reach.values()):
             hits = {t: r.get(self.line, 0) for t, r in reach.items()}
@@ -304,6 +332,8 @@ class Mutant:
 
         def key(test):
             rank = 1 if hits is None else (0 if hits.get(test[0]) else 2)
+            if test[0] == killer:
+                rank = -1
             seconds = times.get(f"{self.suite.name}/{test[0]}/event", 1e9)
             return (rank, seconds, position[test[0]])
         tests = [t for t in self.suite.spec["tests"]
@@ -325,6 +355,7 @@ def run(args):
         print("no such row: " + " ".join(missing))
         return 1
     waived = read_waivers()
+    killers = read_killers()
     try:
         known = run_tests.read_known(run_tests.KNOWN)
     except run_tests.KnownError as error:
@@ -381,6 +412,8 @@ def run(args):
                 decide(mutant, "NO-BUILD", f"see {os.path.relpath(log, ROOT)}")
             else:
                 decide(mutant, "KILLED", f"by {test}")
+                with lock:
+                    kills[mutant.row["id"]] = test
             return
         with lock:
             if result == "TIMEOUT":
@@ -390,20 +423,31 @@ def run(args):
         if last:
             finish(mutant)
 
+    def proof_of(mutant):
+        path = os.path.join(ROOT, "dv", "mutants", "eqy", f"m{mutant.row['id']}", "run.sh")
+        return path if os.path.exists(path) else None
+
+    def prove(mutant):
+        """Runs the row's equivalence proof. Returns True when it passes."""
+        with open(os.path.join(mutant.work, "proof.log"), "w") as out:
+            code = subprocess.run(["sh", proof_of(mutant)], cwd=ROOT, stdout=out,
+                                  stderr=subprocess.STDOUT).returncode
+        return code == 0
+
     def finish(mutant):
         row = mutant.row
         if mutant.timeouts:
             decide(mutant, "TIME-OUT", "wall-clock limit in " + " ".join(mutant.timeouts))
             return
         result, note = "SURVIVED", ""
-        proof = os.path.join(ROOT, "dv", "mutants", "eqy", f"m{row['id']}", "run.sh")
-        if os.path.exists(proof):
+        proof = proof_of(mutant)
+        if proof and mutant.proof_failed:
+            note = f"proof {os.path.relpath(proof, ROOT)} failed"
+        elif proof:
             # A survivor with an equivalence proof passes only when the proof passes now
-            with open(os.path.join(mutant.work, "proof.log"), "w") as out:
-                code = subprocess.run(["sh", proof], cwd=ROOT, stdout=out,
-                                      stderr=subprocess.STDOUT).returncode
-            result = "EQUIVALENT" if code == 0 else "SURVIVED"
-            note = f"proof {os.path.relpath(proof, ROOT)}" + ("" if code == 0 else " failed")
+            passed = prove(mutant)
+            result = "EQUIVALENT" if passed else "SURVIVED"
+            note = f"proof {os.path.relpath(proof, ROOT)}" + ("" if passed else " failed")
         if result == "SURVIVED" and row["id"] in waived:
             result, note = "WAIVED", waived[row["id"]]
         decide(mutant, result, note)
@@ -416,16 +460,34 @@ def run(args):
         if result:
             decide(mutant, result)
             return
-        mutant.order(times, file_reach(mutant.suite, mutant.row["file"]), known)
+        ident = mutant.row["id"]
+        killer = killers.get(ident)
+        if killer and killer not in {t for t, _ in mutant.suite.spec["tests"]}:
+            decide(mutant, "NO-TESTS", f"{killer}, listed in "
+                   f"{os.path.relpath(KILLERS, ROOT)}, is not a test of {mutant.row['suite']}")
+            return
+        mutant.order(times, file_reach(mutant.suite, mutant.row["file"]), known, killer)
         if not mutant.tests:
             decide(mutant, "NO-TESTS", "every test of the suite is a known issue")
             return
+        if args.ci and ident in waived:
+            decide(mutant, "WAIVED", "applied and built, its tests are left to the run "
+                   "without --ci: " + waived[ident])
+            return
+        if args.ci and not killer and proof_of(mutant):
+            # The proof decides the row; the tests run only when it fails
+            if prove(mutant):
+                decide(mutant, "EQUIVALENT", f"proof {os.path.relpath(proof_of(mutant), ROOT)}, "
+                       "run before the tests, which are left to the run without --ci")
+                return
+            mutant.proof_failed = True
         mutant.waiting = len(mutant.tests)
         for rank, (test, plusargs) in enumerate(mutant.tests):
             scheduler.add((1, rank, int(mutant.row["id"])),
                           lambda t=test, p=plusargs: run_test(mutant, t, p))
 
     cache = {}
+    kills = {}
 
     def file_reach(suite, path):
         with lock:
@@ -451,6 +513,9 @@ def run(args):
           f"{counts.get('EQUIVALENT', 0)} proved equivalent, {counts.get('WAIVED', 0)} waived, "
           f"{counts.get('SURVIVED', 0)} survived"
           + "".join(f", {counts[k]} {k.lower()}" for k in others))
+    if args.record_killers:
+        write_killers({**read_killers(), **kills})
+        print(f"{len(kills)} killing tests written to {os.path.relpath(KILLERS, ROOT)}")
     too_many = counts.get("WAIVED", 0) > MAX_WAIVED
     if too_many:
         print(f"{counts['WAIVED']} rows waived, more than the {MAX_WAIVED} allowed")
@@ -472,6 +537,11 @@ def main():
                             help="also run this row, whatever its unit")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=1200)
+    run_parser.add_argument("--ci", action="store_true",
+                            help="leave the tests of waived rows, and of rows whose proof "
+                                 "passes, to a run without --ci")
+    run_parser.add_argument("--record-killers", action="store_true",
+                            help="write each killed row's test to dv/mutants/killers.tsv")
     run_parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "tests"),
                             help="where the suites' vectors and coverage data are kept")
     args = parser.parse_args()
