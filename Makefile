@@ -30,9 +30,15 @@ UNIT_SUITES := dv/unit/ram dv/unit/regs dv/unit/sched dv/unit/softbit dv/unit/ra
 TOP_SUITES := dv/top dv/top_bs dv/perf
 SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 
-.PHONY: bler perf-full formal all ci ci-static ci-sim lint lint-verilator lint-slang test test-model test-event test-verilator coverage elab mutants mutants-draw clean
+.PHONY: bler perf-full formal formal-full all ci ci-static ci-sim release release-static release-sim lint lint-verilator lint-slang test test-full test-model test-event test-verilator coverage elab mutants mutants-full mutants-draw clean
 
 RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
+
+# Tests that make test runs in Verilator only, and make test-full in both
+# simulators: dv/perf, and the cases of dv/top_bs that dv/top also runs.
+# Verilator keeps them because coverage merges its data of every test.
+ONE_SIM = $(if $(filter dv/perf,$(SUITES)),--single-sim dv/perf=verilator) \
+	$(if $(filter dv/top_bs,$(SUITES)),--single-sim-shared dv/top_bs=verilator)
 
 all: lint test elab
 
@@ -54,6 +60,17 @@ ci-sim:
 	$(MAKE) --no-print-directory coverage COVERAGE_RUN=never
 	$(MAKE) --no-print-directory mutants
 
+# The release run: the same lanes with what CI leaves out
+release:
+	$(MAKE) --no-print-directory -j$(CI_LANES) release-static release-sim
+
+release-static: lint elab formal-full
+
+release-sim:
+	$(MAKE) --no-print-directory test-full
+	$(MAKE) --no-print-directory coverage COVERAGE_RUN=never
+	$(MAKE) --no-print-directory mutants-full
+
 lint: lint-verilator lint-slang
 
 # Both builds: the phone build with the defaults and the base-station build
@@ -67,10 +84,10 @@ lint-slang:
 
 # The model's own tests run beside the suites, which run in both simulators
 # from one generation of their vectors
-test:
+test test-full:
 	@mkdir -p $(BUILD)
 	$(PYTHON) dv/model/tests/run_all.py > $(BUILD)/test-model.log 2>&1 & model=$$!; \
-	$(RUN_TESTS) --sim event --sim verilator; suites=$$?; \
+	$(RUN_TESTS) --sim event --sim verilator $(if $(filter test,$@),$(ONE_SIM)); suites=$$?; \
 	wait $$model; status=$$?; \
 	echo "Model tests ($(BUILD)/test-model.log):"; cat $(BUILD)/test-model.log; \
 	[ $$suites -eq 0 ] && [ $$status -eq 0 ]
@@ -108,11 +125,20 @@ elab:
 # without it took under 5 minutes at a load average of up to 28.
 FORMAL_TIMEOUT ?= 3600
 
+# make formal leaves the tasks of formal/release_only.txt to make formal-full
 formal:
+	$(PYTHON) formal/run_formal.py --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) --skip-release-only
+
+formal-full:
 	$(PYTHON) formal/run_formal.py --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
-# Every row of the mutant table, failing on a survivor or on more than two waived rows
+# Every row of the mutant table, failing on a survivor or on more than two waived rows.
+# make mutants leaves the tests of waived rows, and of rows whose proof passes,
+# to make mutants-full.
 mutants:
+	$(PYTHON) scripts/mutants.py run --all --ci --jobs $(JOBS) --build-root $(TEST_ROOT)
+
+mutants-full:
 	$(PYTHON) scripts/mutants.py run --all --jobs $(JOBS) --build-root $(TEST_ROOT)
 
 mutants-draw:
