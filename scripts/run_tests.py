@@ -186,14 +186,31 @@ class Suite:
                                       repr(self.spec["tests"]))
         # Source size stands in for run time when no earlier run has been timed
         self.weight = sum(os.path.getsize(os.path.join(ROOT, f)) for f in self.sources)
+        self.gen_cpu = 0.0
 
     def sim_dir(self, sim):
         return os.path.join(self.gen_dir, sim)
 
 
-def run(cmd, log, timeout, procs=None, cwd=ROOT):
-    """Runs cmd into log. Returns (exit code, seconds); a wall-clock time-out
-    gives None."""
+def wait_usage(proc, timeout):
+    """Popen.wait that also gives the CPU seconds (user and system) of the
+    process and of the children it waited for."""
+    deadline = None if timeout is None else time.time() + timeout
+    delay = 0.01
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return proc.returncode, usage.ru_utime + usage.ru_stime
+        if deadline is not None and time.time() > deadline:
+            raise subprocess.TimeoutExpired(proc.args, timeout)
+        time.sleep(delay)
+        delay = min(2 * delay, 0.2)
+
+
+def run_timed(cmd, log, timeout, procs=None, cwd=ROOT):
+    """Runs cmd into log. Returns (exit code, seconds, CPU seconds); a
+    wall-clock time-out gives None."""
     start = time.time()
     with open(log, "w") as out:
         proc = subprocess.Popen(cmd, shell=True, cwd=cwd, stdout=out,
@@ -201,16 +218,23 @@ def run(cmd, log, timeout, procs=None, cwd=ROOT):
         if procs is not None:
             procs.add(proc)
         try:
-            code = proc.wait(timeout=timeout)
+            code, cpu = wait_usage(proc, timeout)
         except subprocess.TimeoutExpired:
             os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
+            _, cpu = wait_usage(proc, None)
             out.write("\nTIME-OUT: wall-clock limit of the runner\n")
             code = None
         finally:
             if procs is not None:
                 procs.discard(proc)
-    return code, time.time() - start
+    return code, time.time() - start, cpu
+
+
+def run(cmd, log, timeout, procs=None, cwd=ROOT):
+    """Runs cmd into log. Returns (exit code, seconds); a wall-clock time-out
+    gives None."""
+    code, seconds, _ = run_timed(cmd, log, timeout, procs, cwd)
+    return code, seconds
 
 
 # Messages of a failed check in Verilator, and of any other error it reports
@@ -271,9 +295,11 @@ def prepare_gen(suite, timeout):
     if os.path.exists(stamp):
         os.remove(stamp)
     log = os.path.join(suite.gen_dir, "gen.log")
+    suite.gen_cpu = 0.0
     for command in suite.spec["gen"]:
         command = command.replace("{build}", suite.gen_dir)
-        code, _ = run(command, log, timeout)
+        code, _, cpu = run_timed(command, log, timeout)
+        suite.gen_cpu += cpu
         if code != 0:
             return f"'{command}' exited {code}, see {log}"
     with open(stamp, "w") as handle:
@@ -421,7 +447,9 @@ def main():
     procs = set()
     scheduler = Scheduler(args.jobs)
 
-    def report(label, sim, result, kind, seconds, log):
+    cpu_of = {}
+
+    def report(label, sim, result, kind, seconds, log, cpu=0.0):
         # Only the kind of failure that the list names is expected
         entry = known_entry(known, label, sim)
         note = f"  ({kind})" if kind else ""
@@ -437,7 +465,10 @@ def main():
         with lock:
             results.append((label, sim, result))
             new_times[f"{label}/{sim}"] = round(seconds, 1)
-            print(f"{result:5} {label} [{sim}] ({seconds:.1f} s) {log}{note}", flush=True)
+            key = (label.split("/")[0], sim)
+            cpu_of[key] = cpu_of.get(key, 0.0) + cpu
+            print(f"{result:5} {label} [{sim}] ({seconds:.1f} s, {cpu:.1f} s CPU) {log}{note}",
+                  flush=True)
         return result
 
     def estimate(suite, key):
@@ -467,8 +498,8 @@ def main():
         if os.path.exists(coverage):
             os.remove(coverage)
         cmd = test_command(suite, sim, test, plusargs, run_template)
-        code, seconds = run(cmd, log, args.timeout, procs)
-        result = report(label, sim, *verdict(code, log, sim), seconds, log)
+        code, seconds, cpu = run_timed(cmd, log, args.timeout, procs)
+        result = report(label, sim, *verdict(code, log, sim), seconds, log, cpu)
         if manifest is not None:
             with lock:
                 manifest["tests"][test] = {"result": result,
@@ -486,9 +517,10 @@ def main():
         log = os.path.join(sim_dir, "build.log")
         cmd = (f"{suite.build_cmd} -j {build_jobs}{make_flags} "
                f"-Mdir {os.path.join(sim_dir, 'obj')} -o sim")
-        code, seconds = run(cmd, log, args.timeout, procs)
+        code, seconds, cpu = run_timed(cmd, log, args.timeout, procs)
         with lock:
             new_times[f"{suite.name}/build"] = round(seconds, 1)
+            cpu_of[(suite.name, "build")] = cpu
         if code != 0:
             for test, _ in selected(suite, "verilator"):
                 report(f"{suite.name}/{test}", "verilator", "FAIL", "build", 0.0, log)
@@ -510,6 +542,7 @@ def main():
         error = prepare_gen(suite, args.timeout)
         with lock:
             new_times[f"{suite.name}/gen"] = round(time.time() - start, 1)
+            cpu_of[(suite.name, "gen")] = suite.gen_cpu
         if error:
             with lock:
                 print(f"FAIL  {suite.name}/gen: {error}", flush=True)
@@ -570,6 +603,12 @@ def main():
                 print(f"FAIL  {name} is listed in {os.path.relpath(args.known, ROOT)} "
                       f"but is not a test of {suite}")
                 failed += 1
+    # CPU seconds of each step, for the budget of make ci
+    steps_cpu = ", ".join(f"{name} {step} {cpu:.0f}" for (name, step), cpu in sorted(cpu_of.items()))
+    print(f"CPU seconds: {steps_cpu}; {sum(cpu_of.values()):.0f} in all")
+    with open(os.path.join(build_root, "cpu.json"), "w") as handle:
+        json.dump({f"{name}/{step}": round(cpu, 1) for (name, step), cpu in cpu_of.items()},
+                  handle, indent=1, sort_keys=True)
     for (name, sim), tests in sorted(left_out.items()):
         if tests:
             reason = next(iter(tests.values()))
