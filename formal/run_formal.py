@@ -82,11 +82,12 @@ def run(sby, path, task, build, timeout, budget):
                                 start_new_session=True)
         with open(log, errors="replace") as reader:
             while True:
-                try:
-                    code = proc.wait(timeout=1)
+                # wait4 gives the CPU time of the task with its engines
+                pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+                if pid:
+                    code = os.waitstatus_to_exitcode(status)
                     break
-                except subprocess.TimeoutExpired:
-                    pass
+                time.sleep(1)
                 now = time.time()
                 if solving is None:
                     text += reader.read()
@@ -97,11 +98,12 @@ def run(sby, path, task, build, timeout, budget):
                     stopped = f"FORMAL TIME-OUT after {timeout} s"
                 if stopped:
                     os.killpg(proc.pid, signal.SIGKILL)
-                    proc.wait()
+                    _, _, usage = os.wait4(proc.pid, 0)
                     out.write(f"\n{stopped}, stopped by the runner\n")
                     code = None
                     break
     seconds = time.time() - start
+    cpu = usage.ru_utime + usage.ru_stime
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", open(log, errors="replace").read())
     status = done[-1][0] if done else "NO-STATUS"
     if stopped:
@@ -113,7 +115,7 @@ def run(sby, path, task, build, timeout, budget):
         kind = KIND_OF_STATUS[status]
     else:
         kind = "error"
-    return label, "FAIL" if kind else "PASS", kind, status, seconds, log
+    return label, "FAIL" if kind else "PASS", kind, status, seconds, cpu, log
 
 
 def main():
@@ -178,6 +180,7 @@ def main():
     except (OSError, ValueError):
         times = {}
     jobs.sort(key=lambda job: -times.get(label_of(*job), 0))
+    total_cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = []
         for path, task in jobs:
@@ -186,7 +189,8 @@ def main():
             budget = args.known_timeout if known.get(label, ("",))[0] == "undecided" else None
             futures.append(pool.submit(run, sby, path, task, args.build, args.timeout, budget))
         for future in concurrent.futures.as_completed(futures):
-            label, verdict, kind, status, seconds, log = future.result()
+            label, verdict, kind, status, seconds, cpu, log = future.result()
+            total_cpu += cpu
             entry = known.get(label)
             note = f"  ({kind})" if kind else ""
             if entry and verdict == "PASS":
@@ -200,11 +204,12 @@ def main():
             if verdict in ("FAIL", "XPASS"):
                 failures += 1
             times[label] = round(seconds)
-            print(f"{verdict:5} {label} ({status}, {seconds:.0f} s) {log}{note}", flush=True)
+            print(f"{verdict:5} {label} ({status}, {seconds:.0f} s, {cpu:.0f} s CPU) {log}{note}",
+                  flush=True)
     with open(times_path, "w") as handle:
         json.dump(times, handle, indent=1, sort_keys=True)
     left = f", {len(labels) - len(jobs)} left to the release run" if len(labels) > len(jobs) else ""
-    print(f"{len(jobs)} formal tasks, {failures} failed{left}")
+    print(f"{len(jobs)} formal tasks, {failures} failed{left}, {total_cpu:.0f} CPU seconds")
     return 1 if failures else 0
 
 
