@@ -35,9 +35,9 @@ SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
 
 # Tests that make test runs in Verilator only, and make test-full in both
-# simulators: dv/perf, and the cases of dv/top_bs that dv/top also runs.
-# Verilator keeps them because coverage merges its data of every test.
-ONE_SIM = $(if $(filter dv/perf,$(SUITES)),--single-sim dv/perf=verilator) \
+# simulators: the performance suites, and the cases of dv/top_bs that dv/top
+# also runs. Verilator keeps them because coverage merges its data of every test.
+ONE_SIM = $(foreach suite,dv/perf dv/perf_bs,$(if $(filter $(suite),$(SUITES)),--single-sim $(suite)=verilator)) \
 	$(if $(filter dv/top_bs,$(SUITES)),--single-sim-shared dv/top_bs=verilator)
 
 all: lint test elab
