@@ -109,7 +109,7 @@ Not built or not proved
 * No KLayout DRC, LVS or power analysis was run on the routed units.
 * The base-station build is not complete. Its units, the top's wiring, the
   model of the uplink chain and the instance suite ``dv/top_bs`` are in place,
-  and ``make test`` runs that suite in both simulators, but these parts of the
+  and ``make test`` runs that suite (its UCI cases in both simulators), but these parts of the
   feature have not run yet:
 
   * the UCI latency target (at most 1,000 + ceil(E/8) cycles, UCI first and
@@ -132,6 +132,21 @@ Not built or not proved
     synthesis page);
   * a run of ``.ci/run`` pinned to two CPUs since the base-station suite and
     proofs were added.
+* ``make ci`` does not fit its time. Its aim is about 9,000 CPU seconds and
+  its limit 120 minutes on two CPUs. From the log of the last ``.ci/run`` we
+  estimate about 22,900 CPU seconds for ``make ci`` as it now stands, some
+  three hours on two CPUs, with the formal proofs (about 5,200), the Verilator
+  builds (about 4,100) and ``dv/top`` in both simulators (about 3,400) as the
+  largest steps. No whole ``make ci`` has been run since CI began to leave runs
+  to ``make release``, so these figures are estimates (verification page,
+  section Continuous integration). Meeting the aim needs more runs moved from
+  CI to ``make release`` than those listed there.
+* ``make ci`` leaves these runs to ``make release``: ``dv/perf`` and the 71
+  cases of ``dv/top_bs`` that ``dv/top`` also runs in the event simulator, the
+  ``sorter_select`` tasks at narrowed widths, the tests of the two waived
+  mutant rows (44 and 48), and the tests of every mutant row whose
+  equivalence proof passes (3, 27 and 41 in the last whole run). ``make
+  release`` has not been run yet.
 * ``scripts/compare_builds.py``, which compares the records of the phone cases
   between ``dv/top`` and ``dv/top_bs``, is not run by ``make test``. The
   base-station suite checks the same records against the same expected files,

@@ -127,7 +127,9 @@ Test              What it checks
                   mixed slots with backpressure and stream gaps
 ================= ============================================================
 
-``make test`` runs the suite in both simulators.
+``make test`` runs the UCI cases in both simulators and the cases shared with
+``dv/top`` in Verilator only, and ``make test-full`` runs every case in both
+(see Continuous integration).
 
 The unit testbenches share their failed-check task through
 ``dv/tb/cmr_tb_pkg.sv``. The sched row also covers a summary presented in the
@@ -1346,11 +1348,107 @@ order, because coverage merges the data of the Verilator pass of ``make test``
 and the mutants reuse its vectors and coverage. ``JOBS`` sets the number of
 parallel jobs of each lane and defaults to the number of cores, so the lanes
 share the cores while both run, and the proofs can use the cores that the
-last long tests of ``make test`` leave idle. A failing step stops its own lane, and
-``make ci`` fails when either lane fails.
+last long tests of ``make test`` leave idle. On two CPUs or fewer the lanes
+run one after the other, because there the longest proof ran past its time
+limit while it shared the CPUs with the simulations. A failing step stops its
+own lane, and ``make ci`` fails when either lane fails.
+
+CI has a limit of 120 minutes on a machine of two CPUs, and we aim at about
+9,000 CPU seconds for the whole of ``make ci``, which is about 80 minutes
+there. ``make ci`` therefore leaves some runs to ``make release``, which runs
+the same lanes with ``make test-full``, ``make formal-full`` and ``make
+mutants-full`` in place of ``make test``, ``make formal`` and ``make
+mutants``. A release must pass ``make release``. Nothing else differs:
+
+=============================== =============================== =========================
+Run                             ``make ci``                     ``make release``
+=============================== =============================== =========================
+``dv/perf``                     Verilator only                  both simulators
+The 71 cases of ``dv/top_bs``   Verilator only                  both simulators
+that ``dv/top`` also runs
+``sorter_select`` tasks         not run                         run
+``stage1``, ``stage2`` and
+``pipeline``
+Waived mutant rows              applied and built, tests not    every test of the suite
+                                run
+Mutant rows with an             the proof first, and the tests  the tests first, and the
+equivalence proof and no        only when it fails              proof when all pass
+listed killing test
+=============================== =============================== =========================
+
+The reasons are these:
+
+* Verilator keeps the tests that run in one simulator, because ``make
+  coverage`` merges the Verilator data of every test and the event simulator
+  counts no coverage. The 71 shared cases still run on the phone build in both
+  simulators in ``dv/top``, so CI loses only their four-state run on the
+  base-station build. The UCI cases of ``dv/top_bs`` run in both simulators.
+  ``make test`` prints how many tests it left out of each simulator and by
+  which option (``--single-sim`` and ``--single-sim-shared`` of
+  ``scripts/run_tests.py``).
+* The three ``sorter_select`` tasks prove the sorter's selection with the
+  metrics narrowed to 3 bits. ``stage1_full``, ``norm_full``, ``stage2_full``
+  and ``pipeline_full`` prove the same properties at the package widths, which
+  are the widths that are built. The list is ``formal/release_only.txt``, and
+  ``make formal`` prints each task that it leaves out with its reason.
+* A waived row ends as waived or killed, whatever its tests do, so its tests
+  can fail CI only by a time-out. CI still applies the row and builds the copy,
+  which fails on a moved line or a copy that does not build.
+* A row with an equivalence proof passes when a test kills it or when its
+  proof passes, so the order does not change whether it passes. A row decided
+  by its proof in CI is reported as
+  equivalent, with a note that its tests were not run.
+  ``dv/mutants/killers.tsv`` holds the killing test of each row killed in the
+  last whole run of the table. Row 1 has a proof but is killed by ``abort``,
+  so CI runs that test first and never reaches its proof.
+
+The CPU time of each step is in the table below. The test and proof runners
+print the CPU seconds (user and system, with the children they waited for) of
+every test, build, generator and proof task, and their sums
+(``build/tests/cpu.json`` for the tests). The "before" column is derived from
+the log of one ``.ci/run`` of the base-station build on eight cores shared
+with other jobs (3,885 s of wall time, 27,361 CPU seconds in all), before the race
+of the two ``pdr`` forms in ``tracker_spacing``. That log gives the wall time
+of every test and proof, and we split the CPU total over the steps in
+proportion to their wall times. That run stopped at coverage, before the
+mutants, and the mutant run made after it printed no times, so the mutant
+figures are estimates: in the old order the three surviving rows of
+``dv/unit/scl`` (3, 44 and 48) each ran the whole suite in the event
+simulator, about 1,100 CPU seconds each. The "after" column
+takes the same figures without the runs that CI now leaves out. Neither column
+is a measurement of a whole ``make ci``, which has not been run on two CPUs
+with these changes.
+
+=============================================== ============= =============
+Step                                            Before, CPU s After, CPU s
+=============================================== ============= =============
+``make lint`` and ``make elab``                 112           112
+Model tests                                     572           572
+Vector generators                               1,291         1,291
+Verilator builds                                4,118         4,118
+Unit suites, both simulators                    2,902         2,902
+``dv/top``, both simulators                     3,392         3,392
+``dv/top_bs``, shared cases                     4,103         1,991
+``dv/top_bs``, UCI cases                        1,267         about 800
+``dv/perf``                                     2,141         1,161
+``make formal``, ``tracker_spacing``            2,080         about 200
+``make formal``, narrowed ``sorter_select``     363           0
+``make formal``, the other 29 tasks             5,023         5,023
+``make mutants`` (estimate)                     about 4,500   about 1,300
+In all                                          about 31,900  about 22,900
+=============================================== ============= =============
+
+``dv/top_bs``'s UCI cases cost less after because ``uci_short`` no longer hangs
+until the testbench's watchdog (828 s of wall time in Verilator in that log).
+Measured on this tree with ``JOBS=2`` at a load average of up to 13 on eight
+cores: ``make lint`` took 80 CPU seconds and ``make elab`` 11.
+
+At about 22,900 CPU seconds ``make ci`` still needs some three hours on two
+CPUs at the efficiency of that run, so it does not meet the aim of 9,000 CPU
+seconds or the limit of 120 minutes. The known issues list this.
 
 ``make test`` runs the model's own tests beside one call of the test runner,
-which runs every suite in both simulators. The runner keeps a queue of jobs
+which runs every suite in both simulators but for the tests above. The runner keeps a queue of jobs
 across all suites: each suite's generator runs once and feeds both simulators,
 the generators and Verilator builds of different suites run in parallel, and a
 test starts as soon as its vectors (and, for Verilator, its build) are ready.
@@ -1368,9 +1466,14 @@ run of its own.
 
 ``make mutants`` generates each suite's vectors once, in the same folder as
 ``make test``, and runs every row's tests in the event simulator until one
-fails. Tests that executed the drawn line in the last coverage run go first,
-the shortest first, and the rows share one queue of parallel jobs. A row whose
+fails. The row's test in ``dv/mutants/killers.tsv`` goes first, then the tests
+that executed the drawn line in the last coverage run, the shortest first, and
+the rows share one queue of parallel jobs. Each row's first test runs before
+any row's second test, and a kill cancels the row's other tests. A row whose
 tests all pass runs all of them, and then its equivalence proof if it has one.
+``make mutants`` differs from ``make mutants-full`` for waived rows and rows
+with a proof, as the table above says. ``scripts/mutants.py run
+--record-killers`` adds the kills of its run to ``dv/mutants/killers.tsv``.
 
 Verilator compiles the model code of every build at ``-O1`` (``OPT_FAST``)
 instead of its default ``-Os``. The builds of ``dv/top`` and ``dv/perf`` hold

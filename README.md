@@ -106,14 +106,28 @@ slang, SymbiYosys with Yosys, and the simulator and synthesis tool named in
 
 runs what continuous integration runs: `make lint` (Verilator -Wall and slang
 on `rtl/top/top.f`, for the phone and the base-station build), `make test`
-(the reference model's own tests and every suite in both simulators, with the
-Verilator runs built for coverage; `dv/top` runs the phone build and
-`dv/top_bs` the base-station build), `make elab` (the synthesis lint of the
-whole design in both builds), `make coverage` (line,
-branch and cover-point coverage of those Verilator runs), `make formal` (the
-SymbiYosys proofs of `formal/`) and `make mutants` (every row of the mutant
-table, 55 rows). It runs `lint`, `elab` and `formal` beside `test`, `coverage` and
-`mutants`. `.ci/run` installs the packages and calls `make ci`.
+(the reference model's own tests and the suites, with the Verilator runs built
+for coverage; `dv/top` runs the phone build and `dv/top_bs` the base-station
+build), `make elab` (the synthesis lint of the whole design in both builds),
+`make coverage` (line, branch and cover-point coverage of those Verilator
+runs), `make formal` (the SymbiYosys proofs of `formal/`) and `make mutants`
+(every row of the mutant table, 55 rows). It runs `lint`, `elab` and `formal`
+beside `test`, `coverage` and `mutants`. `.ci/run` installs the packages and
+calls `make ci`.
+
+To stay within the CI time limit, `make ci` leaves some runs to
+
+    make release
+
+which runs the same steps with `make test-full`, `make formal-full` and
+`make mutants-full` and must pass before a release. `make test` runs `dv/perf`
+and the cases of `dv/top_bs` that `dv/top` also runs in Verilator only, and
+every other suite in both simulators. `make formal` leaves out the three
+sorter tasks at narrowed widths, which the tasks at the package widths prove
+again. `make mutants` builds the waived rows without running their tests, and
+decides a row with an equivalence proof by that proof before its tests. The
+verification page (`doc/verification.rst`, section Continuous integration)
+gives the reasons and the CPU time of each step.
 
 Outside CI, `make bler` runs the error-rate comparison (at L = 8, for PBCH, and
 at L = 16), `make perf-full` the
