@@ -83,7 +83,8 @@ lint-slang:
 	$(SLANG) -q -f $(TOP_F) --top $(TOP) -G UCI_EN=1
 
 # The model's own tests run beside the suites, which run in both simulators
-# from one generation of their vectors
+# from one generation of their vectors. make test keeps the tests of ONE_SIM
+# to Verilator.
 test test-full:
 	@mkdir -p $(BUILD)
 	$(PYTHON) dv/model/tests/run_all.py > $(BUILD)/test-model.log 2>&1 & model=$$!; \
