@@ -125,7 +125,8 @@ and the cases of `dv/top_bs` that `dv/top` also runs in Verilator only, and
 every other suite in both simulators. `make formal` leaves out the three
 sorter tasks at narrowed widths, which the tasks at the package widths prove
 again. `make mutants` builds the waived rows without running their tests, and
-decides a row with an equivalence proof by that proof before its tests. The
+decides a row with an equivalence proof by that proof before its tests, unless
+`dv/mutants/killers.tsv` lists a test that killed the row. The
 verification page (`doc/verification.rst`, section Continuous integration)
 gives the reasons and the CPU time of each step.
 
