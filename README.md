@@ -115,7 +115,7 @@ runs), `make formal` (the SymbiYosys proofs of `formal/`) and `make mutants`
 beside `test`, `coverage` and `mutants`. `.ci/run` installs the packages and
 calls `make ci`.
 
-To stay within the CI time limit, `make ci` leaves some runs to
+To shorten CI, `make ci` leaves some runs to
 
     make release
 
@@ -128,7 +128,8 @@ again. `make mutants` builds the waived rows without running their tests, and
 decides a row with an equivalence proof by that proof before its tests, unless
 `dv/mutants/killers.tsv` lists a test that killed the row. The
 verification page (`doc/verification.rst`, section Continuous integration)
-gives the reasons and the CPU time of each step.
+gives the reasons and the CPU time of each step. `make ci` still needs more
+than its 120 minutes on two CPUs (see the known issues).
 
 Outside CI, `make bler` runs the error-rate comparison (at L = 8, for PBCH, and
 at L = 16), `make perf-full` the
