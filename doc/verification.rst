@@ -1468,8 +1468,9 @@ run of its own.
 ``make test``, and runs every row's tests in the event simulator until one
 fails. The row's test in ``dv/mutants/killers.tsv`` goes first, then the tests
 that executed the drawn line in the last coverage run, the shortest first, and
-the rows share one queue of parallel jobs. Each row's first test runs before
-any row's second test, and a kill cancels the row's other tests. A row whose
+the rows share one queue of parallel jobs. In that queue a row's second test
+waits behind every queued first test, and a kill cancels the row's other
+tests. A row whose
 tests all pass runs all of them, and then its equivalence proof if it has one.
 ``make mutants`` differs from ``make mutants-full`` for waived rows and rows
 with a proof, as the table above says. ``scripts/mutants.py run
