@@ -134,7 +134,7 @@ Not built or not proved
     proofs were added.
 * ``make ci`` does not fit its time. Its aim is about 9,000 CPU seconds and
   its limit 120 minutes on two CPUs. From the log of the last ``.ci/run`` we
-  estimate about 22,900 CPU seconds for ``make ci`` as it now stands, some
+  estimate about 24,100 CPU seconds for ``make ci`` as it now stands, some
   three hours on two CPUs, with the formal proofs (about 5,200), the Verilator
   builds (about 4,100) and ``dv/top`` in both simulators (about 3,400) as the
   largest steps. No whole ``make ci`` has been run since CI began to leave runs

@@ -1414,7 +1414,11 @@ proportion to their wall times. That run stopped at coverage, before the
 mutants, and the mutant run made after it printed no times, so the mutant
 figures are estimates: in the old order the three surviving rows of
 ``dv/unit/scl`` (3, 44 and 48) each ran the whole suite in the event
-simulator, about 1,100 CPU seconds each. The "after" column
+simulator, about 1,100 CPU seconds each, and every other row builds its copy
+(about 30 CPU seconds for ``dv/unit/scl``) and runs at least one test. The
+proofs cost the same in both orders: ``scripts/mutants.py run --id 41 --id 4
+--ci`` took 469 CPU seconds, most of them in row 41's proof, at a load
+average near 50 on eight cores. The "after" column
 takes the same figures without the runs that CI now leaves out. Neither column
 is a measurement of a whole ``make ci``, which has not been run on two CPUs
 with these changes.
@@ -1434,8 +1438,8 @@ Unit suites, both simulators                    2,902         2,902
 ``make formal``, ``tracker_spacing``            2,080         about 200
 ``make formal``, narrowed ``sorter_select``     363           0
 ``make formal``, the other 29 tasks             5,023         5,023
-``make mutants`` (estimate)                     about 4,500   about 1,300
-In all                                          about 31,900  about 22,900
+``make mutants`` (estimate)                     about 5,900   about 2,500
+In all                                          about 33,300  about 24,100
 =============================================== ============= =============
 
 ``dv/top_bs``'s UCI cases cost less after because ``uci_short`` no longer hangs
@@ -1443,7 +1447,7 @@ until the testbench's watchdog (828 s of wall time in Verilator in that log).
 Measured on this tree with ``JOBS=2`` at a load average of up to 13 on eight
 cores: ``make lint`` took 80 CPU seconds and ``make elab`` 11.
 
-At about 22,900 CPU seconds ``make ci`` still needs some three hours on two
+At about 24,100 CPU seconds ``make ci`` still needs some three hours on two
 CPUs at the efficiency of that run, so it does not meet the aim of 9,000 CPU
 seconds or the limit of 120 minutes. The known issues list this.
 
