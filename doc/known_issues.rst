@@ -141,6 +141,11 @@ Not built or not proved
   to ``make release``, so these figures are estimates (verification page,
   section Continuous integration). Meeting the aim needs more runs moved from
   CI to ``make release`` than those listed there.
+* ``tracker_spacing`` can still run into the formal runner's limit of 3,600 s.
+  Run alone on the tree of the CI change at a load average of 30 to 60 on
+  eight cores, neither of its two racing ``pdr`` engines had an answer at that
+  limit (about 16 minutes of CPU time each), so ``make formal`` would have
+  failed on it there.
 * ``make ci`` leaves these runs to ``make release``: ``dv/perf`` and the 71
   cases of ``dv/top_bs`` that ``dv/top`` also runs in the event simulator, the
   ``sorter_select`` tasks at narrowed widths, the tests of the two waived

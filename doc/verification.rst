@@ -1444,6 +1444,12 @@ In all                                          about 33,300  about 24,100
 
 ``dv/top_bs``'s UCI cases cost less after because ``uci_short`` no longer hangs
 until the testbench's watchdog (828 s of wall time in Verilator in that log).
+The ``tracker_spacing`` figure after is the 150 s in which the form with the
+anytime schedule ended once, for each of the two racing engines. It is not
+reliable: run alone on this tree (``formal/run_formal.py --only
+tracker_spacing``) at a load average of 30 to 60 on eight cores, neither
+engine had an answer at the runner's limit of 3,600 s, when each had used
+about 16 minutes of CPU time.
 Measured on this tree with ``JOBS=2`` at a load average of up to 13 on eight
 cores: ``make lint`` took 80 CPU seconds and ``make elab`` 11.
 
