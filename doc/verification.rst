@@ -1405,7 +1405,9 @@ The reasons are these:
 The CPU time of each step is in the table below. The test and proof runners
 print the CPU seconds (user and system, with the children they waited for) of
 every test, build, generator and proof task, and their sums
-(``build/tests/cpu.json`` for the tests). The "before" column is derived from
+(``build/tests/cpu.json`` for the tests). A proof or test that the runner
+stops at its time limit is undercounted, because the processes it killed were
+not waited for by their parent. The "before" column is derived from
 the log of one ``.ci/run`` of the base-station build on eight cores shared
 with other jobs (3,885 s of wall time, 27,361 CPU seconds in all), before the race
 of the two ``pdr`` forms in ``tracker_spacing``. That log gives the wall time
