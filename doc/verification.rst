@@ -1453,7 +1453,10 @@ tracker_spacing``) at a load average of 30 to 60 on eight cores, neither
 engine had an answer at the runner's limit of 3,600 s, when each had used
 about 16 minutes of CPU time.
 Measured on this tree with ``JOBS=2`` at a load average of up to 13 on eight
-cores: ``make lint`` took 80 CPU seconds and ``make elab`` 11.
+cores, ``make lint`` took 80 CPU seconds and ``make elab`` 11. The event runs
+of ``dv/unit/sched`` and ``dv/unit/code`` (``make test-event``, load average
+near 40) took 172 and 99 CPU seconds, where the split of that log gives 155
+and 92, so the split holds for these suites to about a tenth.
 
 At about 24,100 CPU seconds ``make ci`` still needs some three hours on two
 CPUs at the efficiency of that run, so it does not meet the aim of 9,000 CPU
