@@ -186,14 +186,31 @@ class Suite:
                                       repr(self.spec["tests"]))
         # Source size stands in for run time when no earlier run has been timed
         self.weight = sum(os.path.getsize(os.path.join(ROOT, f)) for f in self.sources)
+        self.gen_cpu = 0.0
 
     def sim_dir(self, sim):
         return os.path.join(self.gen_dir, sim)
 
 
-def run(cmd, log, timeout, procs=None, cwd=ROOT):
-    """Runs cmd into log. Returns (exit code, seconds); a wall-clock time-out
-    gives None."""
+def wait_usage(proc, timeout):
+    """Popen.wait that also gives the CPU seconds (user and system) of the
+    process and of the children it waited for."""
+    deadline = None if timeout is None else time.time() + timeout
+    delay = 0.01
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return proc.returncode, usage.ru_utime + usage.ru_stime
+        if deadline is not None and time.time() > deadline:
+            raise subprocess.TimeoutExpired(proc.args, timeout)
+        time.sleep(delay)
+        delay = min(2 * delay, 0.2)
+
+
+def run_timed(cmd, log, timeout, procs=None, cwd=ROOT):
+    """Runs cmd into log. Returns (exit code, seconds, CPU seconds); a
+    wall-clock time-out gives None."""
     start = time.time()
     with open(log, "w") as out:
         proc = subprocess.Popen(cmd, shell=True, cwd=cwd, stdout=out,
@@ -201,16 +218,23 @@ def run(cmd, log, timeout, procs=None, cwd=ROOT):
         if procs is not None:
             procs.add(proc)
         try:
-            code = proc.wait(timeout=timeout)
+            code, cpu = wait_usage(proc, timeout)
         except subprocess.TimeoutExpired:
             os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
+            _, cpu = wait_usage(proc, None)
             out.write("\nTIME-OUT: wall-clock limit of the runner\n")
             code = None
         finally:
             if procs is not None:
                 procs.discard(proc)
-    return code, time.time() - start
+    return code, time.time() - start, cpu
+
+
+def run(cmd, log, timeout, procs=None, cwd=ROOT):
+    """Runs cmd into log. Returns (exit code, seconds); a wall-clock time-out
+    gives None."""
+    code, seconds, _ = run_timed(cmd, log, timeout, procs, cwd)
+    return code, seconds
 
 
 # Messages of a failed check in Verilator, and of any other error it reports
@@ -271,9 +295,11 @@ def prepare_gen(suite, timeout):
     if os.path.exists(stamp):
         os.remove(stamp)
     log = os.path.join(suite.gen_dir, "gen.log")
+    suite.gen_cpu = 0.0
     for command in suite.spec["gen"]:
         command = command.replace("{build}", suite.gen_dir)
-        code, _ = run(command, log, timeout)
+        code, _, cpu = run_timed(command, log, timeout)
+        suite.gen_cpu += cpu
         if code != 0:
             return f"'{command}' exited {code}, see {log}"
     with open(stamp, "w") as handle:
@@ -328,6 +354,34 @@ class Scheduler:
             thread.join()
 
 
+def leave_out(suites, sims, single, shared):
+    """{(suite name, simulator): {test: reason}} of the tests that the
+    --single-sim options keep out of a simulator. An option that names a suite
+    or simulator that is not in the run is an error."""
+    by_path = {s.path: s for s in suites}
+    left_out = {}
+    for option, specs in (("--single-sim", single), ("--single-sim-shared", shared)):
+        for spec in specs:
+            path, _, sim = spec.rpartition("=")
+            path = path.rstrip("/")
+            if path not in by_path:
+                raise SuiteError(f"{option} {spec}: {path} is not a suite of this run")
+            if sim not in sims:
+                raise SuiteError(f"{option} {spec}: {sim} is not a simulator of this run")
+            suite = by_path[path]
+            tests = suite.spec["tests"]
+            if option == "--single-sim-shared":
+                others = {(t, tuple(p)) for s in suites if s is not suite
+                          for t, p in s.spec["tests"]}
+                tests = [(t, p) for t, p in tests if (t, tuple(p)) in others]
+            for other in sims:
+                if other != sim:
+                    entry = left_out.setdefault((suite.name, other), {})
+                    for test, _ in tests:
+                        entry[test] = f"{option} {spec}"
+    return left_out
+
+
 def load_times(build_root):
     path = os.path.join(build_root, "times.json")
     try:
@@ -346,6 +400,11 @@ def main():
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--known", default=KNOWN)
     parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "tests"))
+    parser.add_argument("--single-sim", action="append", default=[], metavar="SUITE=SIM",
+                        help="run the tests of SUITE in SIM only")
+    parser.add_argument("--single-sim-shared", action="append", default=[], metavar="SUITE=SIM",
+                        help="run the tests of SUITE that another suite of this run also holds, "
+                             "with the same plusargs, in SIM only")
     args = parser.parse_args()
     sims = list(dict.fromkeys(args.sim))
 
@@ -376,6 +435,11 @@ def main():
     if len({s.name for s in suites}) != len(suites):
         print("FAIL  two suites share a folder name")
         return 1
+    try:
+        left_out = leave_out(suites, sims, args.single_sim, args.single_sim_shared)
+    except SuiteError as error:
+        print(f"FAIL  {error}")
+        return 1
 
     lock = threading.Lock()
     results = []
@@ -383,7 +447,9 @@ def main():
     procs = set()
     scheduler = Scheduler(args.jobs)
 
-    def report(label, sim, result, kind, seconds, log):
+    cpu_of = {}
+
+    def report(label, sim, result, kind, seconds, log, cpu=0.0):
         # Only the kind of failure that the list names is expected
         entry = known_entry(known, label, sim)
         note = f"  ({kind})" if kind else ""
@@ -399,7 +465,10 @@ def main():
         with lock:
             results.append((label, sim, result))
             new_times[f"{label}/{sim}"] = round(seconds, 1)
-            print(f"{result:5} {label} [{sim}] ({seconds:.1f} s) {log}{note}", flush=True)
+            key = (label.split("/")[0], sim)
+            cpu_of[key] = cpu_of.get(key, 0.0) + cpu
+            print(f"{result:5} {label} [{sim}] ({seconds:.1f} s, {cpu:.1f} s CPU) {log}{note}",
+                  flush=True)
         return result
 
     def estimate(suite, key):
@@ -411,11 +480,13 @@ def main():
             return new_times[key[:-9] + "event"]
         return suite.weight / 1000.0
 
-    def selected(suite):
-        return [(t, p) for t, p in suite.spec["tests"] if not args.only or t == args.only]
+    def selected(suite, sim):
+        skip = left_out.get((suite.name, sim), {})
+        return [(t, p) for t, p in suite.spec["tests"]
+                if (not args.only or t == args.only) and t not in skip]
 
     def add_tests(suite, sim, manifest):
-        for test, plusargs in selected(suite):
+        for test, plusargs in selected(suite, sim):
             label = f"{suite.name}/{test}"
             priority = (1, -estimate(suite, f"{label}/{sim}"))
             scheduler.add(priority, lambda t=test, p=plusargs, l=label:
@@ -427,8 +498,8 @@ def main():
         if os.path.exists(coverage):
             os.remove(coverage)
         cmd = test_command(suite, sim, test, plusargs, run_template)
-        code, seconds = run(cmd, log, args.timeout, procs)
-        result = report(label, sim, *verdict(code, log, sim), seconds, log)
+        code, seconds, cpu = run_timed(cmd, log, args.timeout, procs)
+        result = report(label, sim, *verdict(code, log, sim), seconds, log, cpu)
         if manifest is not None:
             with lock:
                 manifest["tests"][test] = {"result": result,
@@ -446,11 +517,12 @@ def main():
         log = os.path.join(sim_dir, "build.log")
         cmd = (f"{suite.build_cmd} -j {build_jobs}{make_flags} "
                f"-Mdir {os.path.join(sim_dir, 'obj')} -o sim")
-        code, seconds = run(cmd, log, args.timeout, procs)
+        code, seconds, cpu = run_timed(cmd, log, args.timeout, procs)
         with lock:
             new_times[f"{suite.name}/build"] = round(seconds, 1)
+            cpu_of[(suite.name, "build")] = cpu
         if code != 0:
-            for test, _ in selected(suite):
+            for test, _ in selected(suite, "verilator"):
                 report(f"{suite.name}/{test}", "verilator", "FAIL", "build", 0.0, log)
             with lock:
                 print(f"FAIL  {suite.name}/build ({seconds:.0f} s), see {log}", flush=True)
@@ -470,18 +542,19 @@ def main():
         error = prepare_gen(suite, args.timeout)
         with lock:
             new_times[f"{suite.name}/gen"] = round(time.time() - start, 1)
+            cpu_of[(suite.name, "gen")] = suite.gen_cpu
         if error:
             with lock:
                 print(f"FAIL  {suite.name}/gen: {error}", flush=True)
                 results.append((f"{suite.name}/gen", "*", "FAIL"))
             for sim in sims:
-                for test, _ in selected(suite):
+                for test, _ in selected(suite, sim):
                     report(f"{suite.name}/{test}", sim, "FAIL", "gen", 0.0,
                            os.path.join(suite.gen_dir, "gen.log"))
             return
-        if "event" in sims:
+        if "event" in sims and selected(suite, "event"):
             add_tests(suite, "event", None)
-        if "verilator" in sims:
+        if "verilator" in sims and selected(suite, "verilator"):
             scheduler.add((0, -estimate(suite, f"{suite.name}/build")), lambda: build(suite))
 
     for suite in suites:
@@ -516,7 +589,8 @@ def main():
             failed += 1
             unexpected += result == "XPASS"
     steps = [r for r in results if r[0].endswith(("/build", "/gen"))]
-    missing = sum(len(selected(s)) for s in suites) * len(sims) - (passed + failed + expected)
+    missing = (sum(len(selected(s, sim)) for s in suites for sim in sims)
+               - (passed + failed + expected))
     if missing or scheduler.errors:
         print(f"FAIL  {missing} tests have no result, {scheduler.errors} runner errors")
         failed += missing
@@ -529,6 +603,16 @@ def main():
                 print(f"FAIL  {name} is listed in {os.path.relpath(args.known, ROOT)} "
                       f"but is not a test of {suite}")
                 failed += 1
+    # CPU seconds of each step, for the budget of make ci
+    steps_cpu = ", ".join(f"{name} {step} {cpu:.0f}" for (name, step), cpu in sorted(cpu_of.items()))
+    print(f"CPU seconds: {steps_cpu}; {sum(cpu_of.values()):.0f} in all")
+    with open(os.path.join(build_root, "cpu.json"), "w") as handle:
+        json.dump({f"{name}/{step}": round(cpu, 1) for (name, step), cpu in cpu_of.items()},
+                  handle, indent=1, sort_keys=True)
+    for (name, sim), tests in sorted(left_out.items()):
+        if tests:
+            reason = next(iter(tests.values()))
+            print(f"not run in {sim}: {len(tests)} tests of {name} ({reason})")
     if expected:
         print(f"{expected} known issues failed as listed in {os.path.relpath(args.known, ROOT)}")
     if unexpected:
