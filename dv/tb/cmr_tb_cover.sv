@@ -264,8 +264,16 @@ module cmr_tb_cover (
   logic [2:0] switch_to = '0;
   int unsigned hits_list_switch[5][5];
 
+  // The same for decoded UCI records (FOUND or NOT_FOUND) among themselves
+  logic [2:0] decoded_uci_list = '0;
+  int unsigned hits_uci_list_switch[5][5];
+
   initial
-    for (int f = 0; f < 5; f++) for (int t = 0; t < 5; t++) hits_list_switch[f][t] = 0;
+    for (int f = 0; f < 5; f++)
+    for (int t = 0; t < 5; t++) begin
+      hits_list_switch[f][t] = 0;
+      hits_uci_list_switch[f][t] = 0;
+    end
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -288,6 +296,7 @@ module cmr_tb_cover (
       latest_gen = '0;
       gen_list[0] = LIST_RESET;
       decoded_list = '0;
+      decoded_uci_list = '0;
     end else if (record_done && !(done_beat0[63:60] == 4'd2 && done_beat0[57])) begin
       if (done_beat0[39:24] != latest_gen) begin
         latest_gen = done_beat0[39:24];
@@ -304,6 +313,12 @@ module cmr_tb_cover (
             hits_list_switch[decoded_list][record_list]++;
         end
         decoded_list = record_list;
+      end
+      if (done_beat0[63:60] == 4'd4 && done_beat0[59:57] <= 3'd1) begin
+        if (decoded_uci_list != '0 && decoded_uci_list != record_list &&
+            decoded_uci_list <= 3'd4 && record_list <= 3'd4)
+          hits_uci_list_switch[decoded_uci_list][record_list]++;
+        decoded_uci_list = record_list;
       end
     end
   end
@@ -350,6 +365,13 @@ module cmr_tb_cover (
     return seen;
   endfunction
 
+  function automatic int uci_list_switches_seen();
+    int seen = 0;
+    for (int f = 1; f <= 4; f++)
+    for (int t = 1; t <= 4; t++) if (f != t && hits_uci_list_switch[f][t] > 0) seen++;
+    return seen;
+  endfunction
+
   final begin
     string text = "";
     for (int f = 1; f <= 4; f++)
@@ -357,6 +379,12 @@ module cmr_tb_cover (
     if (f != t) text = {text, $sformatf(" %0d>%0d %0d", 1 << f, 1 << t, hits_list_switch[f][t])};
     $display("List cover: %0d of 12 switches followed by a decoded record:%s",
              list_switches_seen(), text);
+    text = "";
+    for (int f = 1; f <= 4; f++)
+    for (int t = 1; t <= 4; t++)
+    if (f != t) text = {text, $sformatf(" %0d>%0d %0d", 1 << f, 1 << t, hits_uci_list_switch[f][t])};
+    $display("UCI list cover: %0d of 12 switches between decoded UCI records:%s",
+             uci_list_switches_seen(), text);
   end
 
   final

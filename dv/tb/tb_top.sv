@@ -178,6 +178,19 @@ module tb_top;
       .i_res_tlast      (res_tlast)
   );
 
+  cmr_tb_uci_cover uci_cover_points (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pready     (pready),
+      .i_pslverr    (pslverr),
+      .i_slot_strobe(slot_strobe)
+  );
+
   // Test parameters
   string folder;
   string test_case;
@@ -1227,6 +1240,25 @@ module tb_top;
       fail("no DCI record with INCOMPLETE set");
     if ((covers_required & 32768) && cover_points.list_switches_seen() != 12)
       fail($sformatf("%0d of the 12 list size switches seen", cover_points.list_switches_seen()));
+    if ((covers_required & 131072) && cover_points.uci_list_switches_seen() != 12)
+      fail($sformatf("%0d of the 12 list size switches seen on UCI records",
+                     cover_points.uci_list_switches_seen()));
+    if ((covers_required & 262144) && uci_cover_points.hits_abort[0] == 0)
+      fail("no ABORT in the column pass of a UCI job");
+    if ((covers_required & 524288) && uci_cover_points.hits_abort[1] == 0)
+      fail("no ABORT in the row pass of a UCI job");
+    if ((covers_required & 1048576) && uci_cover_points.hits_abort[2] == 0)
+      fail("no ABORT seen by the core in a PC leaf of a UCI job");
+    if ((covers_required & 2097152) && uci_cover_points.hits_abort[3] == 0)
+      fail("no ABORT seen by the core in the last sort of a UCI job");
+    if ((covers_required & 4194304) && uci_cover_points.hits_reset[0] == 0)
+      fail("no reset in the column pass of a UCI job with an access in the first cycle after it");
+    if ((covers_required & 8388608) && uci_cover_points.hits_reset[1] == 0)
+      fail("no reset in the row pass of a UCI job with an access in the first cycle after it");
+    if ((covers_required & 16777216) && uci_cover_points.hits_reset[2] == 0)
+      fail("no reset in a PC leaf of a UCI job with an access in the first cycle after it");
+    if ((covers_required & 33554432) && uci_cover_points.hits_reset[3] == 0)
+      fail("no reset in the last sort of a UCI job with an access in the first cycle after it");
     if (record_log != 0) $fclose(record_log);
     $display("TEST PASSED");
     $finish;

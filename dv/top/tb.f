@@ -3,6 +3,8 @@
 dv/tb/cmr_tb_probe_pkg.sv
 dv/tb/cmr_tb_read_probe.sv
 dv/tb/cmr_tb_half_probe.sv
+dv/tb/cmr_tb_rate_probe.sv
+dv/tb/cmr_tb_core_probe.sv
 dv/tb/cmr_tb_apb.sv
 dv/tb/cmr_tb_sb_source.sv
 dv/tb/cmr_tb_res_sink.sv
@@ -10,4 +12,5 @@ dv/tb/cmr_tb_port_checks.sv
 dv/tb/cmr_tb_invariants.sv
 dv/tb/cmr_tb_decode_tap.sv
 dv/tb/cmr_tb_cover.sv
+dv/tb/cmr_tb_uci_cover.sv
 dv/tb/tb_top.sv

@@ -1,0 +1,49 @@
+// Phases of a UCI job in the SCL core, and the core's first sight of an abort
+module cmr_tb_core_probe
+  import cmr_pkg::*;
+  import cmr_scl_pkg::*;
+(
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_uci,
+    input logic                        i_node_start,
+    input node_type_e                  i_start_kind,
+    input logic                        i_node_busy,
+    input logic                        i_last_round,
+    input logic       [NODE_IDX_W-1:0] i_nodes_left,
+    input logic                        i_sort_stage2,
+    input logic                        i_aborted,
+    input logic                        i_abort_seen
+);
+
+  // Kind of the node in progress
+  node_type_e kind_r;
+  node_type_e kind;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) kind_r <= NODE_R0;
+    else if (i_node_start) kind_r <= i_start_kind;
+  end
+
+  assign kind = i_node_start ? i_start_kind : kind_r;
+
+  assign cmr_tb_probe_pkg::core_uci_pc_leaf = i_uci && i_node_busy && kind == NODE_PC;
+  assign cmr_tb_probe_pkg::core_uci_last_sort = i_uci && i_sort_stage2 && i_node_busy &&
+      i_last_round && i_nodes_left == '0;
+  assign cmr_tb_probe_pkg::core_abort_new = i_aborted && !i_abort_seen;
+
+endmodule
+
+bind cmr_scl_core cmr_tb_core_probe u_core_probe (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_uci        (job.uci),
+    .i_node_start (node_start),
+    .i_start_kind (start_kind),
+    .i_node_busy  (node_busy),
+    .i_last_round (u_node.last_round_r),
+    .i_nodes_left (u_ctrl.nodes_left_r),
+    .i_sort_stage2(u_sorter.s1_valid_r),
+    .i_aborted    (i_ctx_aborted[job.ctx]),
+    .i_abort_seen (u_ctrl.abort_r)
+);
