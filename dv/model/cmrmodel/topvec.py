@@ -315,7 +315,11 @@ def uci_soft_bits(spec, name):
     "content" is "codeword" (the default: a random payload of A bits, encoded
     by the model's uplink chain), "noise" (no UCI sent, AWGN only, as for a
     DTX), "zeros" or "constant" with "value". A codeword is noiseless at
-    "amplitude" unless "snr" (Es/N0 in dB) is given.
+    "amplitude" unless "snr" (Es/N0 in dB) is given. With "pick" and
+    "differs_from" as well, the noise is the first realization whose model
+    record at list size "pick" differs from its record at each list size of
+    "differs_from", so that a UCI decoded under another slot's list size shows
+    in its record.
     """
     e = spec["e"]
     content = spec.get("content", "codeword")
@@ -329,7 +333,9 @@ def uci_soft_bits(spec, name):
         return uci_noise(spec, name), None
     payload = payload_bits(spec["a"], channel.rng(f"{name}/payload"))
     bits = uci.encode_uci(payload, e)["f"]
-    if "snr" in spec:
+    if "snr" in spec and "pick" in spec:
+        soft = uci_picked_noise(spec, name, bits)
+    elif "snr" in spec:
         soft = channel.quantize(channel.qpsk_awgn_llr(bits, spec["snr"],
                                                       channel.rng(f"{name}/noise")))
     else:
@@ -337,20 +343,51 @@ def uci_soft_bits(spec, name):
     return soft, payload
 
 
+def uci_record(result):
+    payload = result["payload"]
+    return (result["status"], result["metric"],
+            None if payload is None else tuple(int(bit) for bit in payload))
+
+
+def uci_picked_noise(spec, name, bits):
+    a, e = spec["a"], spec["e"]
+    for attempt in range(PICK_TRIES):
+        llr = channel.qpsk_awgn_llr(bits, spec["snr"], channel.rng(f"{name}/noise{attempt}"))
+        soft = channel.quantize(llr)
+        wanted = uci_record(uci.decode_job(soft, a, e, list_size=spec["pick"]))
+        if all(uci_record(uci.decode_job(soft, a, e, list_size=other)) != wanted
+               for other in spec["differs_from"]):
+            return soft
+    raise ValueError(f"{name}: no realization in {PICK_TRIES} decodes differently at list "
+                     f"size {spec['pick']} than at {spec['differs_from']}")
+
+
 def uci_noise(spec, name):
     """Noise-only soft bits of a UCI. With "found" the first named realization whose
     model decode (list size "list", early termination off) is FOUND, or NOT_FOUND,
-    as asked is taken, so that a noise-only UCI that passes its CRC is certain."""
+    as asked is taken, so that a noise-only UCI that passes its CRC is certain.
+    With "pick" and "differs_from" it is the first whose record at list size
+    "pick" differs from its record at each list size of "differs_from"."""
     e = spec["e"]
-    tries = [""] if "found" not in spec else [str(t) for t in range(PICK_TRIES)]
+    picked = "found" in spec or "pick" in spec
+    tries = [""] if not picked else [str(t) for t in range(PICK_TRIES)]
     for suffix in tries:
         llr = channel.rng(f"{name}/noise{suffix}").normal(0.0, spec.get("sigma", 1.0), e)
         soft = channel.quantize(llr)
-        if "found" not in spec:
+        if not picked:
             return soft
+        if "pick" in spec:
+            wanted = uci_record(uci.decode_job(soft, spec["a"], e, list_size=spec["pick"]))
+            if all(uci_record(uci.decode_job(soft, spec["a"], e, list_size=other)) != wanted
+                   for other in spec["differs_from"]):
+                return soft
+            continue
         result = uci.decode_job(soft, spec["a"], e, list_size=spec.get("list", 8))
         if bool(result["found"]) == bool(spec["found"]):
             return soft
+    if "pick" in spec:
+        raise ValueError(f"{name}: no noise realization in {PICK_TRIES} decodes differently "
+                         f"at list size {spec['pick']} than at {spec['differs_from']}")
     raise ValueError(f"{name}: no noise realization in {PICK_TRIES} decodes as found = "
                      f"{spec['found']}")
 
@@ -600,7 +637,10 @@ def random_slot_events(name, spec):
     most candidates and a block on every PBCH range, half of them through noise
     at an SNR near each one's decoding threshold. "list", "et" and "guard" set
     CFG and DEADLINE_GUARD, and the strobe of every slot waits for the slots
-    before to end.
+    before to end. With "uci" (base-station build only) each slot also draws one
+    to "uci" UCI descriptors placed after the CORESET and the PBCH blocks, of
+    random A and E, sent noiseless, through noise or as noise only, and now and
+    then out of range.
     """
     events = []
     for index in range(spec.get("count", 1)):
@@ -658,6 +698,8 @@ def random_slot_events(name, spec):
                 dcis.append(dci)
             cce += al
         desc += [{"index": i, "valid": 0} for i in range(len(desc), slots.NUM_DESC)]
+        uci_desc, uci_sent, soft_end = random_ucis(generator, spec.get("uci", 0),
+                                                   slots.SB_PER_CCE * cce)
         config = {"cfg": {"list": spec.get("list", 16), "et": spec.get("et", 1)},
                   "guard": spec.get("guard", 3072), "cinit": cinits, "sizes": sizes,
                   "rntis": rntis, "desc": desc,
@@ -666,11 +708,53 @@ def random_slot_events(name, spec):
         if known is not None:
             config["pbch"]["known"] = known
             del config["pbch"]["mask"], config["pbch"]["kval"]
+        if spec.get("uci"):
+            config["uci"] = uci_desc
+        packet = {"cces": max(cce, 1), "content": "random", "dcis": dcis, "pbch": pbch_blocks}
+        if uci_sent:
+            packet["beats"] = max(-(-soft_end // slots.SB_PER_BEAT),
+                                  -(-max(cce, 1) * slots.SB_PER_CCE // slots.SB_PER_BEAT))
+            packet["ucis"] = uci_sent
         events.append({"apb": "config", "config": config})
         events.append({"strobe": {"gap": 300, "wait": "all", "delay": 10}})
-        events.append({"packet": {"cces": max(cce, 1), "content": "random", "dcis": dcis,
-                                  "pbch": pbch_blocks}, "at": 2})
+        events.append({"packet": packet, "at": 2})
     return events
+
+
+UCI_RANDOM_E_MAX = 700
+
+
+def random_ucis(generator, most, soft_start):
+    """Up to "most" UCI descriptors on random indices, laid out one after the other
+    from the first multiple of 4 at or after soft_start, and what the packet
+    sends for each. Returns the descriptor list (every index, VALID or not), the
+    packet entries and the first soft bit after the last UCI."""
+    if not most:
+        return [], [], soft_start
+    count = int(generator.integers(1, most + 1))
+    indices = sorted(int(i) for i in generator.choice(slots.NUM_UCI, count, replace=False))
+    start = -(-soft_start // slots.SB_PER_START)
+    desc, sent = [], []
+    for index in indices:
+        a = int(generator.choice([12, 16, 19, 20, 40, 64, 100, 153]))
+        k = a + (6 if a < 20 else 11) + (3 if a < 20 else 0)
+        e = int(generator.integers(k, UCI_RANDOM_E_MAX + 1))
+        if generator.random() < 0.1:
+            e = int(generator.integers(1, k))
+        if slots.SB_PER_START * start + e > slots.SB_PER_BANK:
+            break
+        desc.append({"index": index, "start": start, "e": e, "a": a})
+        item = {"start": start, "e": e, "a": a}
+        draw = generator.random()
+        if draw < 0.2:
+            item.update(content="noise", sigma=round(float(generator.uniform(0.5, 2.0)), 1))
+        elif draw < 0.7:
+            item["snr"] = round(float(generator.uniform(-4.0, 2.0)), 1)
+        sent.append(item)
+        start += -(-e // slots.SB_PER_START)
+    used = {entry["index"] for entry in desc}
+    desc += [{"index": i, "valid": 0} for i in range(slots.NUM_UCI) if i not in used]
+    return desc, sent, slots.SB_PER_START * start
 
 
 # Scenario expansion
