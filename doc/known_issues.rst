@@ -123,7 +123,10 @@ Not built or not proved
     through the instance (``make bler`` has no UCI points yet), and the full
     reconfiguration stress with UCI descriptors (``make perf-full``);
   * mutant rows drawn over the lines changed for the base-station build, and
-    cover points of the UCI test plan;
+    cover points of the UCI test plan in ``dv/coverage/cover_points.txt``.
+    The eight cover points of ABORT and reset in the phases of a UCI job are
+    required by the tests that aim at them (``uci_abort_phases`` and
+    ``uci_reset_phases``), not by ``make coverage``;
   * ``make pnr`` of the base-station build, and of the phone build's units
     whose RTL changed (every unit but the soft-bit buffer, through the wider
     job token, the 3-bit node kind and the sorter's prefix subtract). The
@@ -269,6 +272,40 @@ Weaknesses
   design. It requires ``cp_reset_half_one_apb``, so a change of the decode
   timing makes it fail until the case gets new reset cycles, rather than pass
   on a reset that hits no half-1 beat.
+* ``uci_abort_phases`` and ``uci_reset_phases`` place their events in the
+  phases of one UCI job by cycle. The column and row passes are placed from
+  the staging timing of the rate recovery page, but the first PC leaf (706 to
+  713 cycles after the strobe) and the last sort (865) were observed from the
+  design, because the specification gives no cycle for them. Both cases
+  require their cover points, so a change of the decode timing makes them
+  fail until they get new cycles, rather than pass on an event in another
+  phase. The cover points take the row pass from margins on the read stream
+  (from T + 40 cycles after its last beat to ceil(E/8) cycles after it), not
+  from a signal of the staging memory. If the column pass ever ended later
+  than T + 40 cycles after the read, the row-pass cover point would count a
+  cycle of the column pass.
+* ``uci_deadline_first`` relies on windows for its read starts that follow
+  from the specification's rules (UCI jobs start when appended, rate recovery
+  takes one job at a time and reads one beat and one row group per cycle).
+  The read starts it saw were 5, 93 and 670 cycles after the strobe, so its
+  expiry at 302 has a margin of about 200 cycles on both sides.
+* The ABORT points of ``uci_abort_phases`` all come before the job's record
+  enters the result FIFO, so no UCI record is posted before an ABORT in that
+  case. An ABORT between a UCI record and the next job's record is only
+  reached by the mid-decode ABORT of ``uci_abort``, which accepts any prefix.
+* ``uci_list_switch`` shows a UCI decoded under another list size through
+  noise-only UCIs whose model record differs between the two list sizes. It
+  does not make a noisy codeword differ, because codewords rarely do: for
+  three codes (A = 20 to 30, E = 180 to 240, at -2 and -1 dB) and four pairs
+  of list sizes each, 10 of the 12 searches found no realization among 200
+  whose record differed. Its noise-only picks cost about 20 s of processor
+  time in the generator of the suite.
+* The instance testbench's file lists for ``dv/perf`` and the netlist test
+  of ``make pnr`` now hold the UCI phase cover module (and ``dv/perf`` its
+  probes), because ``tb_top`` instantiates it. Neither suite has been run
+  since that change. The netlist has no internal names to bind, so there the
+  probes are absent and the cover points are never hit, which no netlist test
+  requires.
 * The deadline tests place the expiry against job start cycles that were
   observed from the design in a run with the deadline far away, because the
   specification does not give them. They check that every job starts in its

@@ -81,8 +81,7 @@ dv/top              the instance through its ports: APB, slot timing,
                     soft-bit source with gaps, result sink with backpressure,
                     same-cycle commit and deadline cases, PBCH blocks
 dv/top_bs           the base-station build (``UCI_EN`` = 1) through its ports:
-                    every ``dv/top`` case, then the UCI cases (not yet in
-                    ``make test``, see below)
+                    every ``dv/top`` case, then the UCI cases (see below)
 dv/perf             the stated targets, the early-termination comparisons,
                     reconfiguration under traffic and an error-rate subset
 =================== =========================================================
@@ -126,6 +125,134 @@ Test              What it checks
 ``uci_full_list`` 32 UCI and 4 PBCH jobs with PDCCH pairs skipped, then
                   mixed slots with backpressure and stream gaps
 ================= ============================================================
+
+The requirements list the error cases and modes that the base-station build
+must pass at its top level, each against the model. We read the eight cases
+above in full and mapped each item to the case that covers it. Where no case
+covered an item, or covered it only in part, a new case was added:
+
+======================================== ===================================================
+Item                                     Case
+======================================== ===================================================
+every out-of-range reason                ``uci_range`` (A = 11, A = 154, N = 1,024,
+                                         K + n_PC above E, E = 8,193, soft bits past the bank)
+short packet ending before, inside and   ``uci_short``
+at a UCI
+ABORT at the staging pass, the row       ``uci_abort_phases`` (new). ``uci_abort`` aborts in
+pass, a PC leaf and the last sort        expansion, at 1,500 cycles and in a strobe cycle,
+                                         none of them placed at a phase
+reset of the instance in each of those   ``uci_reset_phases`` (new). No UCI case reset the
+                                         instance before
+deadline retirement with UCI first       ``uci_deadline_first`` (new). ``uci_deadline``
+                                         accepts any run of DEADLINE records at the end of
+                                         its slot, so it does not show which jobs started
+commit at the strobe changing UCI        ``uci_list_switch`` (new). ``uci_codes`` and
+descriptors and the list size, every     ``uci_full_list`` change UCI descriptors at L = 8
+switch among 2, 4, 8 and 16              only, and ``list_switch`` has no UCI job
+full job list with UCI, PBCH and PDCCH   ``uci_full_list``
+jobs
+E at every bit-selection boundary        ``uci_codes`` (E = N with shortening at N = 64,
+                                         16 K = 7 E at N = 128, the 9/8 rule at N = 128 to
+                                         256 and 256 to 512) and ``uci_boundaries`` (new,
+                                         E = N with puncturing at N = 128 and 256, and PC
+                                         codes at N = 32 and 64)
+E at the n_PC^wm switch                  ``uci_codes`` at K = 18 (E = 207 and 208),
+(E - K + 3 = 192 and 193)                ``uci_boundaries`` at K = 25 (E = 214 and 215)
+E at T boundaries and E = 8,192          ``uci_codes`` (E = 210 and 211, 8,128 and 8,129,
+                                         and 8,192)
+A = 12, 19, 20, 53 and 153               ``uci_codes``
+N = 32 and 64                            ``uci_codes`` (N = 32 twice, N = 64 three times),
+                                         ``uci_boundaries`` (two more of each)
+noise-only UCIs with the absolute metric ``uci_noise``
+random slots mixing UCI, PDCCH and PBCH  ``uci_random`` (new). The later slots of
+with backpressure                        ``uci_full_list`` mix them with backpressure, but
+                                         on fixed descriptors
+======================================== ===================================================
+
+The new cases are:
+
+======================== =====================================================
+Test                     What it checks
+======================== =====================================================
+``uci_abort_phases``     ABORT in a UCI job's column pass, row pass, first PC
+                         leaf and the second stage of its last sort, each
+                         followed by a whole slot
+``uci_reset_phases``     reset in the same four phases, with reads of the reset
+                         values in the first cycle after each reset
+``uci_deadline_first``   an expiry between the UCI jobs' read starts and the
+                         first PDCCH read start, which retires exactly the
+                         PDCCH and PBCH jobs
+``uci_list_switch``      all 12 list size switches at commits that also change
+                         the UCI descriptors, on noise-only UCIs whose record
+                         differs between the list sizes
+``uci_boundaries``       the bit-selection and n_PC^wm boundaries above that
+                         ``uci_codes`` lacks, noiseless and through noise
+``uci_random``           three random slots of UCI, PDCCH and PBCH jobs with
+                         backpressure and stream gaps
+======================== =====================================================
+
+The ABORT and reset cases hit an internal phase of the job, so they place the
+event by cycle and require a cover point of ``dv/tb/cmr_tb_uci_cover.sv``,
+which fails the test when the phase was not hit. A change of the design's
+timing then makes the case fail rather than abort or reset somewhere else.
+The cover points read the instance through bound probes: rate recovery's
+start, job token and ``o_done``, the soft-bit buffer's read stream, and the
+SCL core's node start and kind, its sorter's second stage and its first sight
+of the abort flag. The column pass is taken as the cycles between the fourth
+and the last beat of a UCI's read stream. The row pass is taken from T + 40
+cycles after the read's last beat (the latest end of the column pass that the
+staging timing of the rate recovery page allows) to ceil(E/8) cycles after
+it (the fewest row groups). The PC leaf and the last sort come from the core.
+The testbench run with ``+uci_phases`` prints these phases against the latest
+strobe, which is how the cycles of the two cases were found. The required
+cover points of a case are bits of its ``covers`` value:
+
+========= ==========================================================
+Bit       Cover point required
+========= ==========================================================
+17        12 of 12 list size switches between decoded UCI records
+18 to 21  ABORT in the column pass, the row pass, a PC leaf and the
+          second stage of the last sort of a UCI job
+22 to 25  reset in the same four phases, with an APB setup phase in
+          the first cycle after reset
+========= ==========================================================
+
+``uci_deadline_first`` bounds the read starts of its slot by windows from the
+specification's cycle rules, as ``deadline_guard_down`` does: the two UCI jobs
+within 200 and 250 cycles of the strobe, because they may start once appended,
+and the PDCCH jobs no earlier than 500 cycles, because rate recovery takes one
+job at a time and the second UCI (E = 2,000) reads 250 beats and then 250 row
+groups. The expiry at 302 cycles lies between them.
+
+``uci_list_switch`` and ``uci_random`` need two options of the vector
+generator: a noise-only or noisy UCI can pick the first realization whose
+model record differs between list sizes (``pick`` and ``differs_from``, as for
+DCIs), and ``random_slots`` takes ``uci`` for up to that many random UCI
+descriptors per slot.
+
+The six new cases passed in both simulators. Their run times below are the
+per-test figures of ``scripts/run_tests.py`` (``make test-event`` and ``make
+test-verilator`` with a test list that held only these six tests and the
+suite's file list, two jobs at a time, on the eight-core machine at a load
+average of 25 to 60 from other work). In the event simulator each figure
+includes the test's own compile, and in Verilator the suite is built once.
+
+======================== ================ ================
+Test                     Event simulator  Verilator
+======================== ================ ================
+``uci_abort_phases``     28.0 s           29.6 s
+``uci_reset_phases``     15.0 s           24.2 s
+``uci_deadline_first``   27.5 s           28.6 s
+``uci_list_switch``      68.1 s           42.7 s
+``uci_boundaries``       36.5 s           25.4 s
+``uci_random``           86.0 s           64.2 s
+total                    261.1 s          214.7 s
+======================== ================ ================
+
+The generator of the suite takes about 30 s of processor time more for them
+(``uci_list_switch`` 20.3 s, ``uci_random`` 5.4 s, the others 1 to 2 s each),
+while the whole suite's generator took 447.6 s of wall time before them, in a
+run at the same load.
 
 ``make test`` runs the suite in both simulators.
 
