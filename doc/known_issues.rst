@@ -371,23 +371,20 @@ Weaknesses
   (row 54, by the four-state test ``l16_unknown_start``) or proved equivalent
   by eqy (rows 41 and 27, ``dv/mutants/eqy/m41`` and ``m27``), each in a run of
   ``scripts/mutants.py run --id N``.
-* Mutant row 70 survives, so ``make mutants`` fails. The row sets the UCI
-  staging memory's second read stage (``r2_valid_r``) valid during reset
-  instead of clear. That writes junk into the realigning buffer and its write
-  count in the cycle after reset, and the start of the next UCI clears the
-  count before the buffer is read, so we take the row to be equivalent at the
-  ports, by that argument alone. An eqy proof of the staging memory with
-  reset in the first cycle could not be built. With the bank wrappers as
-  black boxes their read data was undriven in the partitioner, and with the
-  RAM models the proof engine did not take their memories. Both waivers are
-  used (rows 44 and 48), so the row is neither waived nor proved. Its run by
-  id passed all 12 tests of ``dv/unit/rate``, ``uci_restart`` among them.
+* Mutant row 70 sets the UCI staging memory's second read stage
+  (``r2_valid_r``) valid during reset instead of clear. That writes junk into
+  the realigning buffer and its write count in the cycle after reset, and the
+  start of the next UCI clears the count before the buffer is read, so no port
+  shows it. The row survived every test of ``dv/unit/rate`` until the staging
+  memory got the assertion ``a_read_in_row_pass`` (its read stages are valid
+  only in the row and output states), which the row breaks in the first cycle
+  after reset. It is killed by that assertion, not by a port difference.
 * Mutant row 64 survived the rate suite until ``uci_restart`` was added. A
   UCI aborted in rate recovery and followed in the next cycle by another job
   was not tested in the rate suite before. Whether an instance test makes that
   timing was not checked.
-* The mutant counts (67 killed, 3 proved equivalent, 2 waived and 1 surviving
-  of 73 rows) do not come from one run of the whole table. They join a
+* The mutant counts (68 killed, 3 proved equivalent and 2 waived of 73
+  rows) do not come from one run of the whole table. They join a
   whole-table ``make mutants`` run over 54 rows, made before row 27's proof
   was added, with runs by id of rows 27, 56, 20, 25 and 19, of the result
   unit's rows and of rows 57 to 74, 64 and 70. ``doc/verification.rst`` lists

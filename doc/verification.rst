@@ -1551,8 +1551,10 @@ in that cycle and its LLR buffer compared with the reference of
 watchdog. Row 70 sets the staging memory's second read stage valid during
 reset. It writes its junk into the realigning buffer and its write count in
 the cycle after reset, and the start of the next UCI clears the count before
-anything is read, so we take it to be equivalent at the ports. It has no proof
-and no waiver, because the two waivers are used (see the known issues).
+anything is read, so no port shows it. The staging memory now asserts that its
+read stages are valid only in the row and output states
+(``a_read_in_row_pass``), and the row breaks that in the first cycle after
+reset.
 
 The counts below do not come from one run of the whole table:
 
@@ -1582,11 +1584,12 @@ N = 57 to 74                                        survived
 ``scripts/mutants.py run --id 64 --jobs 2``         killed by ``uci_restart``
 ``scripts/mutants.py run --id 70 --jobs 2``         survived all 12 tests,
                                                     ``uci_restart`` among them
+``scripts/mutants.py run --id 70 --jobs 2``, with   killed by ``boundaries``
+``a_read_in_row_pass`` in the staging memory        (the assertion)
 =================================================== ===========================
 
-Together these give 67 killed, 3 proved equivalent (rows 3, 27 and 41), 2
-waived (rows 44 and 48) and 1 surviving (row 70) of 73, so ``make mutants``
-fails on row 70. The results of rows 1 to 56 are those of the earlier runs
+Together these give 68 killed, 3 proved equivalent (rows 3, 27 and 41) and 2
+waived (rows 44 and 48) of 73. The results of rows 1 to 56 are those of the earlier runs
 above. These rows were not run again on the RTL of this page, nor after their
 new line numbers. The next whole run of ``make mutants`` must confirm them. No
 whole run has been made since row 56 came in and row 20 went back to its own

@@ -416,6 +416,9 @@ module cmr_rate_staging
   a_realign_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       r2_valid_r |-> (r2_e_r == wr_e_r) && (32'(wr_e_r - out_e_r) < 2 * LANES));
+  a_read_in_row_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (r1_valid_r || r2_valid_r) |-> (state_r inside {ST_ROW, ST_OUT}));
   a_out_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_out_valid |-> (out_e_r[LANE_W-1:0] == '0));

@@ -211,7 +211,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Line / branch coverage over `rtl/`, lowest file | 94.9% (1,632 of 1,719) / 97.3% (5,799 of 5,959); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan hit | 169 of 169 (39 of them for list size 16) | all | `make coverage` |
 | Formal proofs | 32 tasks. The last whole run passed 25 of 25, at release 1.2, before the base-station tasks (scheduler with the list code of prepared and core tokens, expansion, close queue, result records and the 16-slot path pick, FIFO, generations with the refusal of LIST codes 0 and 5 to 7, the sorter at 16 slots at the package widths and at narrowed widths, tracker, and the SCL progress bound by k-induction at depth 6 for list sizes 2, 4, 8 and 16). Since then the scheduler's 7 tasks (3 of them for UCI jobs) and the expansion's UCI task passed when run by file, and the base-station tasks of the result, generation and staging-memory proofs have no run recorded in this table | every proof passes | `make formal` (`formal/run_formal.py --only sched` and `--only expand_uci` for the newer tasks) |
-| Mutants killed, proved equivalent, waived | 67 / 3 / 2 of 73 (rows 44 and 48 waived), row 70 surviving, so `make mutants` fails (see the known issues). Not one run: a whole-table run of 54 rows before row 27's proof gave 49 / 2 / 3, `scripts/mutants.py run --id N` gave row 27 proved and rows 56 (the dropped row 22's fault, back), 20 (back on the line it was drawn on), 25 and 19 killed, `--unit result` rows 9, 33, 34 and 37 killed, and the 18 base-station rows (57 to 74, `--id N --jobs 2`) 16 killed and rows 64 and 70 surviving, after which the new test `uci_restart` killed row 64 | at most 2 waived, none surviving | `make mutants` |
+| Mutants killed, proved equivalent, waived | 68 / 3 / 2 of 73 (rows 44 and 48 waived). Not one run: a whole-table run of 54 rows before row 27's proof gave 49 / 2 / 3, `scripts/mutants.py run --id N` gave row 27 proved and rows 56 (the dropped row 22's fault, back), 20 (back on the line it was drawn on), 25 and 19 killed, `--unit result` rows 9, 33, 34 and 37 killed, and the 18 base-station rows (57 to 74, `--id N --jobs 2`) 16 killed and rows 64 and 70 surviving, after which the new test `uci_restart` killed row 64 and the staging memory's new assertion `a_read_in_row_pass` row 70 | at most 2 waived, none surviving | `make mutants` |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, release 1.2 | +42.2 ps, no failing endpoint (the worst is the SCL node unit's penalty select); 784,073 cells, 119,449 um². Before the close-token ready decision came from registers, the RTL gave +47.2 ps in one run and -81.2 ps at 132 endpoints (the scheduler's summary take) in two others, one of them the synthesis step of `make pnr` | no negative slack | `make synth` (two threads) |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, phone build with the UCI logic integrated | +9.3 ps, no failing endpoint (the worst is the SCL node unit's penalty select, then the path sorter's second stage at +49.8 ps); 785,696 cells, 119,592 um², 94,213 registers, 90 macros. The RTL before the sorter's prefix subtraction missed by 0.166 ps at one endpoint of that stage | no negative slack | `make synth` (two threads) |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, base-station build | +82.9 ps, no failing endpoint (the worst is the SCL node unit's penalty select); 834,418 cells, 130,516 um², 103,102 registers, 114 macros; not laid out | no negative slack | `make synth SYNTH_PARAMS=UCI_EN=1` (two threads) |
