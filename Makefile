@@ -30,7 +30,7 @@ UNIT_SUITES := dv/unit/ram dv/unit/regs dv/unit/sched dv/unit/softbit dv/unit/ra
 TOP_SUITES := dv/top dv/top_bs dv/perf
 SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 
-.PHONY: bler perf-full perf-bs formal formal-full all ci ci-static ci-sim release release-static release-sim lint lint-verilator lint-slang test test-full test-model test-event test-verilator coverage elab mutants mutants-full mutants-draw clean
+.PHONY: bler perf-full perf-bs perf-bs-event formal formal-full all ci ci-static ci-sim release release-static release-sim lint lint-verilator lint-slang test test-full test-model test-event test-verilator coverage elab mutants mutants-full mutants-draw clean
 
 RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
 
@@ -58,6 +58,7 @@ ci-static: lint elab formal
 ci-sim:
 	$(MAKE) --no-print-directory test
 	$(MAKE) --no-print-directory coverage COVERAGE_RUN=never
+	$(MAKE) --no-print-directory perf-bs-event
 	$(MAKE) --no-print-directory mutants
 
 # The release run: the same lanes with what CI leaves out
@@ -69,6 +70,7 @@ release-static: lint elab formal-full
 release-sim:
 	$(MAKE) --no-print-directory test-full
 	$(MAKE) --no-print-directory coverage COVERAGE_RUN=never
+	$(MAKE) --no-print-directory perf-bs
 	$(MAKE) --no-print-directory mutants-full
 
 lint: lint-verilator lint-slang
@@ -115,6 +117,10 @@ bler:
 # because the suite adds a Verilator build of the whole instance.
 perf-bs:
 	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) --sim event --sim verilator --suite dv/perf_bs
+
+# The UCI targets in the event simulator only, as CI runs them
+perf-bs-event:
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) --sim event --suite dv/perf_bs
 
 # Reconfiguration stress at full length: 200 commits and 20 aborts
 perf-full:
