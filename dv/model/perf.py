@@ -12,7 +12,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from cmrmodel import bler, channel, construct, decoder, encode, pbch, records, scramble, slots, topvec  # noqa: E402
+from cmrmodel import bler, channel, construct, decoder, encode, pbch, records, scramble, slots, topvec, uci  # noqa: E402
 
 # Targets of the specification
 LATENCY_LIMIT = 1000
@@ -79,6 +79,10 @@ def slim(result):
 
 
 def decode_one(arguments):
+    if isinstance(arguments[0], str) and arguments[0] == "uci":
+        _, soft, a, e, list_size, et_en = arguments
+        result = uci.decode_job(soft, a, e, list_size=list_size, et_en=et_en)
+        return {name: result[name] for name in ("status", "found", "payload", "metric")}
     if isinstance(arguments[0], str):
         _, soft, n_id, lmax, v, mask, kval, list_size, et_en = arguments
         result = pbch.decode(soft, n_id, lmax, v, mask, kval, list_size=list_size, et_en=et_en)
@@ -118,6 +122,17 @@ class Decodes:
         self.results[key] = decode_one(arguments)
         return self.results[key]
 
+    def uci(self, soft, a, e, list_size=8, et_en=0):
+        arguments = ("uci", np.asarray(soft, dtype=np.int64), a, e, list_size, et_en)
+        key = hashlib.sha1(arguments[1].tobytes() + repr(arguments[2:]).encode()).hexdigest()
+        if key in self.results:
+            return self.results[key]
+        if self.requests is not None:
+            self.requests[key] = arguments
+            return {"status": "NO_UCI", "found": False, "payload": None, "metric": 0}
+        self.results[key] = decode_one(arguments)
+        return self.results[key]
+
     def prefetch(self, model, processes):
         """Collect every decode that the model's records need, then run them at once."""
         self.requests = {}
@@ -125,8 +140,10 @@ class Decodes:
             model.slot_records(slot)
         work = list(self.requests.items())
         self.requests = None
-        # The slot model keeps its own PBCH results, which now hold placeholders
+        # The slot model keeps its own PBCH and UCI results, which now hold
+        # placeholders
         model.pbch_results.clear()
+        model.uci_results.clear()
         if not work:
             return
         with multiprocessing.get_context("fork").Pool(processes) as pool:
@@ -141,11 +158,12 @@ class Decodes:
 class PerfWriter(topvec.Writer):
     """Scenario writer driven step by step, with raw soft-bit packets and perf.txt."""
 
-    def __init__(self, name, params):
-        super().__init__(name, params)
+    def __init__(self, name, params, uci_en=False):
+        super().__init__(name, params, uci_en=uci_en)
         self.decodes = Decodes()
         self.model.decode = self.decodes
         self.model.pbch_decode = self.decodes.pbch
+        self.model.uci_decode = self.decodes.uci
         self.perf = []
 
     def packet(self, event):
@@ -1096,7 +1114,7 @@ def rtl_outcomes(out, names):
                 epoch = int(fields[0])
                 beats = [int(word, 16) for word in fields[2:]]
                 kind = beats[0] >> 60
-                if kind == records.TYPE_JOB:
+                if kind in (records.TYPE_JOB, records.TYPE_UCI):
                     record = records.unpack(beats)
                 elif kind == PBCH_TYPE:
                     record = pbch_fields(beats)

@@ -112,9 +112,13 @@ UCI_POINTS = ((12, 600), (19, 120), (40, 96))
 SHORTENED_LLR = 1e6
 
 
-def uci_realizations(a, e, snr_db, count):
-    """Yield (payload, exact LLRs of the sent bits f) for one UCI point and SNR."""
-    generator = channel.rng(f"bler_uci_a{a}_e{e}_snr{snr_db:+.2f}_n{count}")
+def uci_realizations(a, e, snr_db, count, name=None):
+    """Yield (payload, exact LLRs of the sent bits f) for one UCI point and SNR.
+
+    With a name, the generator is named after it alone, so the same payloads
+    and noise draws, scaled to the SNR, are seen at every SNR.
+    """
+    generator = channel.rng(name or f"bler_uci_a{a}_e{e}_snr{snr_db:+.2f}_n{count}")
     for _ in range(count):
         payload = generator.integers(0, 2, a)
         yield payload, channel.qpsk_awgn_llr(uci.encode_uci(payload, e)["f"], snr_db, generator)
