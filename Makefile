@@ -89,9 +89,12 @@ coverage:
 	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build-root $(TEST_ROOT) --out $(COVERAGE_ROOT) \
 		--run $(COVERAGE_RUN) $(addprefix --suite ,$(SUITES))
 
-# Error-rate run: 2 x 5,000 realizations through the instance against the floating-point baseline
+# Error-rate run: every point's 5,000 realizations through the instance against
+# its floating-point baseline. BLER_ONLY picks parts (dci, pbch, dci16, uci).
+BLER_ONLY ?=
+
 bler:
-	$(PYTHON) dv/bler/run_bler.py --sim event --jobs $(JOBS)
+	$(PYTHON) dv/bler/run_bler.py --sim event --jobs $(JOBS) $(addprefix --only ,$(BLER_ONLY))
 
 # Reconfiguration stress at full length: 200 commits and 20 aborts
 perf-full:

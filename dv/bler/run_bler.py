@@ -9,7 +9,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 # Each part: its suite, the script that judges its records and the points
 SUITES = {"dci": ("dv/bler/bler_full", ["dv/model/perf.py", "bler-check"], "al8,al16"),
           "pbch": ("dv/bler/bler_pbch", ["dv/model/perf.py", "bler-check"], "pbch,pbch_known"),
-          "dci16": ("dv/bler/bler_l16", ["dv/bler/bler_l16/bler_l16.py", "check"], "al8_l16,al16_l16")}
+          "dci16": ("dv/bler/bler_l16", ["dv/bler/bler_l16/bler_l16.py", "check"], "al8_l16,al16_l16"),
+          "uci": ("dv/bler/bler_uci", ["dv/bler/bler_uci/bler_uci.py", "check"],
+                  "uci_a12_e600,uci_a19_e120,uci_a40_e96")}
 COUNT = 5000
 BATCHES = 10
 
@@ -20,8 +22,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=7200)
     parser.add_argument("--only", choices=sorted(SUITES), action="append",
-                        help="run the DCI points at L = 8, the PBCH points or the DCI points "
-                        "at L = 16 alone")
+                        help="run the DCI points at L = 8, the PBCH points, the DCI points "
+                        "at L = 16 or the UCI points of the base-station build alone")
     parser.add_argument("--check-only", action="store_true",
                         help="judge the records of an earlier run")
     args = parser.parse_args()

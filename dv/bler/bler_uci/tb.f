@@ -1,0 +1,2 @@
++define+CMR_TB_UCI_EN
+-f dv/perf/tb.f
