@@ -119,9 +119,10 @@ Not built or not proved
   * the instance test of a UCI of E = 8,192 that starts just before its
     deadline with the sink stalled (review row 25), so the base-station
     DEADLINE_GUARD values (5,376 and 6,912) are derived, not measured;
-  * the error rate of the UCI points against the float baseline with PC bits
-    through the instance (``make bler`` has no UCI points yet), and the full
-    reconfiguration stress with UCI descriptors (``make perf-full``);
+  * the full reconfiguration stress with UCI descriptors (``make perf-full``),
+    and the DCI, PBCH and L = 16 parts of ``make bler`` on this RTL. Those
+    parts run the phone build, so no error-rate run sends DCIs or PBCH blocks
+    through the base-station build;
   * mutant rows drawn over the lines changed for the base-station build, and
     cover points of the UCI test plan;
   * ``make pnr`` of the base-station build, and of the phone build's units
@@ -187,16 +188,26 @@ Weaknesses
   (``make synth``, two threads) has 119,529 um\ :sup:`2` and 783,622 cells,
   against 119,449 um\ :sup:`2` and 784,073 cells for release 1.2, a
   difference that also holds every other change since.
-* At the UCI error-rate point A = 40, E = 96 the reference model misses 1.3
-  times the float baseline when the soft bits are scaled as for DCIs (8 steps
-  per unit of LLR). At +2.3 dB Es/N0 with L = 8 and 5,000 realizations the float
-  baseline lost 61 blocks and the model 83 (1.36 times), because most soft bits
-  clip at 31 at that SNR. With 6 steps the model lost 70 and with 4 steps 60.
-  The other two points meet the figure at the DCI scale: A = 12, E = 600 at
-  -11.0 dB (float 45, model 44) and A = 19, E = 120 at -2.6 dB (float 43, model
-  49). All were run with ``python -m cmrmodel.bler --uci A:E`` in ``dv/model``
-  (``--scale`` for the other scales). The error-rate test of the design must
-  therefore scale the soft bits for its SNR.
+* The UCI error-rate points of ``make bler`` meet the target with a soft-bit
+  scale per point that its SNR sets (see the verification page), 8 steps per
+  unit of LLR at A = 12, E = 600 and A = 19, E = 120, and 4 at A = 40, E = 96.
+  At the DCI scale of 8 the reference model misses 1.3 times the float baseline
+  at A = 40, E = 96. At +2.3 dB Es/N0 with L = 8 and 5,000 realizations (not
+  those of ``make bler``) the float baseline lost 61 blocks and the model 83
+  (1.36 times), because about 42 % of the soft bits clip at that SNR. With 6 steps
+  the model lost 70 and with 4 steps 60. On such runs the other two points met
+  the figure at the DCI scale, A = 12, E = 600 at -11.0 dB (float 45, model
+  44) and A = 19, E = 120 at -2.6 dB (float 43, model 49). These came from
+  ``python -m cmrmodel.bler --uci A:E`` in ``dv/model`` (``--scale`` for the
+  other scales). The instance takes the soft bits as the host scales them, so
+  the figure at A = 40 holds only for a host that scales its soft bits for the
+  SNR as the rule does. The model's counts at that point were known when the
+  rule was set, while the instance's were not.
+* Each UCI operating point comes from one scan of the baseline, 45 to 51 block
+  errors deep, with no estimate of its spread. In the UCI error-rate run every
+  UCI begins on a beat boundary and shares no slot with PDCCH or PBCH jobs.
+  Mid-beat starts and mixed slots appear only in the ``dv/top_bs`` cases (for
+  example ``uci_codes``), not in the error-rate run.
 
 * The node-end copy of partial sums and information bits is 95,929 cells
   (75,600 in the partial sums, 20,329 in the information bits, measured with

@@ -519,6 +519,93 @@ nearest 1e-2: AL 8 at -7.5 dB (42 of 5,000) and AL 16 at -10.6 dB (54 of
 5,000). The instance gave 43 and 57 block errors, 1.02 and 1.06 times the
 baseline.
 
+Uplink control error rate
+-------------------------
+
+``make bler`` runs the three UCI points of the base-station build as its
+fourth part, from the suite ``dv/bler/bler_uci``, whose file list sets
+``UCI_EN`` as ``dv/top_bs`` does. ``make bler BLER_ONLY=uci`` (or
+``dv/bler/run_bler.py --only uci``) runs that part alone. Each point has 5,000
+realizations on fixed seeds, in ten batches of 500, decoded at L = 8 with early
+termination off and DEADLINE_GUARD 5,376. A slot holds as many UCIs of the
+point as fit in its packet (17 at E = 600, 32 at E = 120 and E = 96), one VALID
+descriptor each, side by side from START 0, and no PDCCH or PBCH descriptor.
+The packet ends with the beat that holds the last UCI's last soft bit. Every
+record is checked against the fixed-point model, as in the other parts, so a
+batch fails when the instance differs from the model in any field but CYCLES.
+
+The judge (``bler_uci.py check``) counts a block error for every UCI record that
+is not FOUND with the sent payload. Its baseline is the model's floating-point
+CA-SCL decoder at L = 8 with PC bits, on the unquantized LLRs after channel
+deinterleaving and rate recovery by the model's own tables, because py3gpp's
+rate recovery handles repetition only. The realizations of a point come from
+one generator named after the point, so a point sees the same payloads and
+noise draws at every SNR, scaled to it.
+
+Soft-bit scale
+~~~~~~~~~~~~~~
+
+A soft bit is round(s x LLR) clipped to 6 bits, where s is the point's scale in
+steps per unit of LLR. At the DCI scale (s = 8) most soft bits of the
+A = 40, E = 96 point clip, because that point sits at a high SNR, and the model
+then misses the target (see the known issues). We therefore fixed a rule before
+any instance run of the UCI points. The scale is the largest of 8, 6 and 4
+whose expected fraction of clipped soft bits at the point's SNR is below 5 %,
+or 4 when none is. At Es/N0 = 1/n0 the exact LLR of a QPSK bit is Gaussian with
+mean 2/n0 and variance 4/n0, and a soft bit clips when s x LLR is above 31.5 in
+magnitude, so the fraction has a closed form, which ``bler_uci.py scale``
+prints. The rule depends on the SNR alone. The 5 % limit and the three scales
+were set from these fractions, and no error count of the instance went into
+them. Note that the model's counts at A = 40, E = 96 for scales 8, 6 and 4, on
+other realizations, were known when the rule was set (see the known issues).
+The instance and the fixed-point model get the same soft bits, while the float
+baseline decodes the LLRs before scaling, so the scale does not change the
+baseline.
+
+=============== ========== ============ ============ ============ =====
+Point           Es/N0      Clipped, s=8 Clipped, s=6 Clipped, s=4 Scale
+=============== ========== ============ ============ ============ =====
+A = 12, E = 600 -10.9 dB   below 0.01 % below 0.01 % below 0.01 % 8
+A = 19, E = 120 -2.6 dB    2.81 %       0.26 %       below 0.01 % 8
+A = 40, E = 96  +2.3 dB    42.02 %      23.89 %      4.29 %       4
+=============== ========== ============ ============ ============ =====
+
+Operating points
+~~~~~~~~~~~~~~~~
+
+As for the DCI points, each SNR was chosen from the float baseline alone
+(``bler_uci.py snr``, the point's 5,000 realizations) as the 0.1 dB step whose
+block error rate lies in 0.8e-2 to 1.25e-2 and is nearest 1e-2.
+
+=============== ========== ====================================
+Point           Es/N0      Baseline block errors of 5,000
+=============== ========== ====================================
+A = 12, E = 600 -10.9 dB   45 (0.90e-2), 57 at -11.0 dB
+A = 19, E = 120 -2.6 dB    51 (1.02e-2), 45 at -2.5 dB and 64
+                           at -2.7 dB
+A = 40, E = 96  +2.3 dB    45 (0.90e-2), 59 at +2.2 dB
+=============== ========== ====================================
+
+Results
+~~~~~~~
+
+Every one of the 30 batches passed against the fixed-point model in the
+simulator, so the instance's block errors are also the model's, and each point
+met the target:
+
+=============== ========== ===== ===================== ========== =====
+Point           Es/N0      Scale Instance              Baseline   Ratio
+=============== ========== ===== ===================== ========== =====
+A = 12, E = 600 -10.9 dB   8     47 of 5,000 (0.94e-2) 45         1.04
+A = 19, E = 120 -2.6 dB    8     54 of 5,000 (1.08e-2) 51         1.06
+A = 40, E = 96  +2.3 dB    4     43 of 5,000 (0.86e-2) 45         0.96
+=============== ========== ===== ===================== ========== =====
+
+The run (``make bler BLER_ONLY=uci JOBS=3``) took 42.7 minutes of wall time,
+of which the vectors took under 13, on a machine shared with other jobs (load
+10 to 50 on eight cores). A batch took 73 to 252 s to simulate. The other parts
+of ``make bler`` were not run on this RTL.
+
 Coverage
 --------
 

@@ -15,9 +15,9 @@ base-station build of the interface specification and the CAPS register that
 tells the builds apart; release 1.2 added list size 16 and release 1.1 the
 broadcast channel path to release 1.0). Release 1.3 is in development: the
 base-station build is built, its units pass their tests in both builds, and
-it decodes UCI jobs in the instance tests of `dv/top_bs`, but its latency,
-slot and error-rate targets are not measured and it is not laid out (see
-`doc/known_issues.rst`). Release 1.2
+it decodes UCI jobs in the instance tests of `dv/top_bs` and meets the error
+rate at the three UCI points of `make bler`, but its latency and slot targets
+are not measured and it is not laid out (see `doc/known_issues.rst`). Release 1.2
 is built, simulated, synthesized and laid out, and its layout sign-off
 (`make pnr`) met every check. Its known issues, among them the missed
 early-termination target, are listed in `doc/known_issues.rst`.
@@ -115,8 +115,9 @@ SymbiYosys proofs of `formal/`) and `make mutants` (every row of the mutant
 table, 55 rows). It runs `lint`, `elab` and `formal` beside `test`, `coverage` and
 `mutants`. `.ci/run` installs the packages and calls `make ci`.
 
-Outside CI, `make bler` runs the error-rate comparison (at L = 8, for PBCH, and
-at L = 16), `make perf-full` the
+Outside CI, `make bler` runs the error-rate comparison (at L = 8, for PBCH, at
+L = 16, and the UCI points of the base-station build, which `make bler
+BLER_ONLY=uci` runs alone), `make perf-full` the
 full reconfiguration stress, `make synth` the synthesis of the instance or of
 a unit, and `make pnr` the release sign-off: synthesis, layout with
 OpenROAD-flow-scripts on ASAP7, the equivalence proof of each routed netlist,
@@ -182,7 +183,8 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Code constructor cycles per UCI job, base-station build | 83 to 113 (113 at A = 153, E = 353) | at most 120 | `make test` (dv/unit/code, uci_cycles) |
 | SCL core cycles, base-station build, L = 8, early termination off: PC codes (K up to 25, N up to 256) / CRC11 at (512, 64) / CRC11 at (512, 164) | 227 to 314 / 498 / 758 to 790 | at most 450 / 650 / 800 | `make test` (dv/unit/scl, uci_budget) |
 | Core result to the record's last beat, UCI record of A = 153 | 19 cycles | at most 40 | `make test` (dv/unit/result, uci_latency) |
-| UCI latency, UCI slot of 32 jobs, slot with a UCI of E = 8,192, UCI error rate, reconfiguration stress with UCI descriptors, base-station layout | not measured yet | as the interface specification's targets | see the known issues |
+| UCI block error rate, base-station build, L = 8, against the floating-point CA-SCL L = 8 with PC bits, 5,000 realizations, A = 12, E = 600 at -10.9 dB / A = 19, E = 120 at -2.6 dB / A = 40, E = 96 at +2.3 dB, soft bits at 8 / 8 / 4 steps per unit of LLR by the scale rule of `doc/verification.rst` (baseline 0.90e-2 / 1.02e-2 / 0.90e-2) | 1.04 / 1.06 / 0.96 times (47 / 54 / 43 block errors) | at most 1.3 times | `make bler BLER_ONLY=uci JOBS=3`, 42.7 minutes on a shared machine; the DCI, PBCH and L = 16 parts were not run on this RTL |
+| UCI latency, UCI slot of 32 jobs, slot with a UCI of E = 8,192, reconfiguration stress with UCI descriptors, base-station layout | not measured yet | as the interface specification's targets | see the known issues |
 | Line / branch coverage over `rtl/`, lowest file | 94.9% (1,632 of 1,719) / 97.3% (5,799 of 5,959); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan hit | 169 of 169 (39 of them for list size 16) | all | `make coverage` |
 | Formal proofs | 32 tasks. The last whole run passed 25 of 25, at release 1.2, before the base-station tasks (scheduler with the list code of prepared and core tokens, expansion, close queue, result records and the 16-slot path pick, FIFO, generations with the refusal of LIST codes 0 and 5 to 7, the sorter at 16 slots at the package widths and at narrowed widths, tracker, and the SCL progress bound by k-induction at depth 6 for list sizes 2, 4, 8 and 16). Since then the scheduler's 7 tasks (3 of them for UCI jobs) and the expansion's UCI task passed when run by file, and the base-station tasks of the result, generation and staging-memory proofs have no run recorded in this table | every proof passes | `make formal` (`formal/run_formal.py --only sched` and `--only expand_uci` for the newer tasks) |
