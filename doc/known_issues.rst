@@ -207,7 +207,9 @@ Weaknesses
   errors deep, with no estimate of its spread. In the UCI error-rate run every
   UCI begins on a beat boundary and shares no slot with PDCCH or PBCH jobs.
   Mid-beat starts and mixed slots appear only in the ``dv/top_bs`` cases (for
-  example ``uci_codes``), not in the error-rate run.
+  example ``uci_codes``), not in the error-rate run. No part of the UCI
+  error-rate run is in ``make test``, as ``bler_subset`` is for the DCI points,
+  so a change that breaks its vector writer shows only in ``make bler``.
 
 * The node-end copy of partial sums and information bits is 95,929 cells
   (75,600 in the partial sums, 20,329 in the information bits, measured with
