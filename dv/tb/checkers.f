@@ -7,6 +7,11 @@ dv/cover/cmr_softbit_cover.sv
 dv/cover/cmr_rate_cover.sv
 dv/cover/cmr_result_cover.sv
 dv/cover/cmr_top_cover.sv
+dv/cover/cmr_sched_uci_cover.sv
+dv/cover/cmr_rate_uci_cover.sv
+dv/cover/cmr_rate_staging_cover.sv
+dv/cover/cmr_scl_uci_cover.sv
+dv/cover/cmr_regs_uci_cover.sv
 dv/sva/cmr_path_sorter_sva.sv
 dv/sva/cmr_scl_progress_pkg.sv
 dv/sva/cmr_scl_progress_track.sv

@@ -11,3 +11,5 @@ rtl/rate/cmr_rate_recovery.sv
 dv/unit/rate/tb_rate_recovery.sv
 dv/cover/cmr_softbit_cover.sv
 dv/cover/cmr_rate_cover.sv
+dv/cover/cmr_rate_uci_cover.sv
+dv/cover/cmr_rate_staging_cover.sv
