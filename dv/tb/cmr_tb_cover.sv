@@ -243,6 +243,39 @@ module cmr_tb_cover (
     end
   end
 
+  // UCI records and summaries, which only the base-station build posts
+  localparam logic [3:0] REC_UCI = 4'd4;
+
+  wire uci_record = record_done && done_beat0[63:60] == REC_UCI;
+  wire [2:0] uci_status = done_beat0[59:57];
+  int unsigned hits_incomplete_uci = 0;
+
+  always @(posedge i_clk) if (uci_record && done_beat0[56]) hits_incomplete_uci++;
+
+`ifdef CMR_TB_UCI_EN
+  cp_top_uci_found :
+  cover property (@(posedge i_clk) uci_record && uci_status == 3'd0);
+
+  cp_top_uci_not_found :
+  cover property (@(posedge i_clk) uci_record && uci_status == 3'd1 && !done_beat0[56]);
+
+  cp_top_uci_incomplete :
+  cover property (@(posedge i_clk) uci_record && uci_status == 3'd1 && done_beat0[56]);
+
+  cp_top_uci_deadline :
+  cover property (@(posedge i_clk) uci_record && uci_status == 3'd2);
+
+  cp_top_uci_aborted :
+  cover property (@(posedge i_clk) uci_record && uci_status == 3'd3);
+
+  cp_top_uci_range :
+  cover property (@(posedge i_clk) uci_record && uci_status == 3'd4);
+
+  // UCIS is bits 5:0 of the summary's second beat
+  cp_top_ucis_32 :
+  cover property (@(posedge i_clk) summary_record && done_beat1[5:0] == 6'd32);
+`endif
+
   // List size switches, followed at the ports. The shadow LIST is known from the
   // accepted CFG writes, and because shadow writes are refused while a commit is
   // pending, the shadow LIST at the strobe that applies a commit is the LIST of
@@ -376,10 +409,11 @@ module cmr_tb_cover (
 
   final
     $display(
-        "INCOMPLETE cover: %0d PBCH records, %0d job records, %0d of them DCI",
+        "INCOMPLETE cover: %0d PBCH records, %0d job records, %0d of them DCI, %0d UCI records",
         hits_incomplete_pbch,
         hits_incomplete_job,
-        hits_incomplete_dci
+        hits_incomplete_dci,
+        hits_incomplete_uci
     );
 
   final
