@@ -122,8 +122,10 @@ Not built or not proved
   * the error rate of the UCI points against the float baseline with PC bits
     through the instance (``make bler`` has no UCI points yet), and the full
     reconfiguration stress with UCI descriptors (``make perf-full``);
-  * mutant rows drawn over the lines changed for the base-station build, and
-    cover points of the UCI test plan;
+  * mutant rows drawn over the lines changed for the base-station build;
+  * a whole ``make coverage`` over both builds. Its merge step has run over
+    the unit suites and part of ``dv/top_bs`` only (see the verification
+    page);
   * ``make pnr`` of the base-station build, and of the phone build's units
     whose RTL changed (every unit but the soft-bit buffer, through the wider
     job token, the 3-bit node kind and the sorter's prefix subtract). The
@@ -132,6 +134,12 @@ Not built or not proved
     synthesis page);
   * a run of ``.ci/run`` pinned to two CPUs since the base-station suite and
     proofs were added.
+* The UCI cover point ``cp_uci_table_one`` (a slot opened with exactly one
+  VALID UCI descriptor) is hit by no test, so ``make coverage`` fails on it.
+  Every UCI case of ``dv/top_bs`` and every UCI test of ``dv/unit/sched``
+  opens its slots with no, several or all 32 VALID descriptors. A case of
+  ``dv/top_bs`` or a test of ``dv/unit/sched`` with a single VALID descriptor
+  should hit it.
 * ``scripts/compare_builds.py``, which compares the records of the phone cases
   between ``dv/top`` and ``dv/top_bs``, is not run by ``make test``. The
   base-station suite checks the same records against the same expected files,
@@ -277,6 +285,18 @@ Weaknesses
   start makes them fail until the case files get the new cycles.
 * The cover-point checkers and some proof harnesses read internal signal names
   of the units, so a rename breaks their build.
+* The branch figure of ``make coverage`` counts a branch point once for each
+  module copy and testbench that holds it, as ``verilator_coverage`` lists
+  it in its lcov output (for example, every arm of ``cmr_path_sorter`` is
+  listed three times in the merge of the unit suites and ``dv/top_bs``).
+  A branch of a unit that several suites hold therefore weighs more, and a
+  branch that one suite reaches still counts as missed in the copies of the
+  others. Lines are counted once per source line.
+* The out-of-range cover points are hit when their rule holds, whatever the
+  other rules give. The only UCI with K above 164 in the instance tests
+  (``uci_range``, A = 154, E = 1,000) also has N = 1,024. The n_PC^wm points
+  are taken from the job token at the start of rate recovery, not from the
+  code constructor's choice of the minimum-weight position.
 * Mutant waivers. Two survivors are waived (rows 44 and 48, with their
   reasons in ``dv/mutants/waivers.tsv``), which is the most the table allows.
   Both were drawn over the lines changed for list size 16. Row 44 writes two

@@ -539,6 +539,19 @@ that Verilator counts no continuous assignment and no line of a package
 function. The run prints the total, the lowest file for lines and for branches,
 and the hit count of every cover point.
 
+Both builds go into the one merge. ``dv/top_bs`` runs the instance with
+``UCI_EN`` = 1, and the testbenches of the register file, the scheduler, rate
+recovery, the code constructor, the SCL core and the result unit hold a
+base-station instance beside the phone one. Verilator makes a copy of a module for each set of parameter values,
+so the lines inside an ``if (UCI_EN)`` generate block exist only in the
+base-station copies, and the merge counts them with the rest of their file. A
+line is counted once, however many copies hold it, and is reached when any
+copy reaches it. A branch point, on the other hand, is listed by the tool's
+lcov output once for each module copy and testbench that holds it, and the
+report counts each of these on its own. A branch of a unit that several suites
+hold is therefore counted several times, and each count is reached only by its
+own suite.
+
 The targets are the requirements' figures: at least 90% of the lines and at
 least 90% of the branches over ``rtl/``. The run fails when either is missed,
 when a suite has no data or its digest no longer matches (stale data), when a
@@ -563,25 +576,67 @@ checker module under ``dv/cover/`` bound into the unit, and it must be listed in
 the suite's ``tb.f``. Its count is read from the merged data, summed over every
 instance, because ``get_coverage()`` returns 0 in Verilator.
 
+The cover points of UCI jobs (the last group of the list) exist in the
+base-station build only. ``cmr_sched_uci`` and ``cmr_rate_staging`` are built
+only there, the checkers bound into rate recovery, the SCL core and the
+register file take the unit's ``UCI_EN`` and hold their cover properties in a
+generate block under it, and the UCI points of the instance testbench are
+compiled under ``CMR_TB_UCI_EN``, the define of ``dv/top_bs``. An out-of-range
+point is hit when its rule holds for a UCI, whatever the other rules give. In
+``uci_range`` the UCI with K above 164 (A = 154, E = 1,000) also has N = 1,024,
+so no test shows the K rule alone. ``cp_uci_realign_full`` is a row-pass group
+written while 15 soft bits wait in the realigning buffer, the most that its
+assertion allows before a write. The INCOMPLETE count that every instance test
+prints at its end counts UCI records too.
+
 The reports are left in ``build/coverage``: the merged data (``merged.dat``)
 and lcov files of the lines and branches, which ``genhtml`` can show.
 
-The figures of the last ``make coverage``, run on the Verilator data of the
-``make test`` pass of a clean-clone ``.ci/run`` of this release (below):
+The figures of the last whole ``make coverage``, run on the Verilator data of
+the ``make test`` pass of a clean-clone ``.ci/run`` of release 1.2, before the
+base-station build:
 
 ======================= ==================== ==================
 Figure (make coverage)  Measured             Target
 ======================= ==================== ==================
-Lines over ``rtl/``     1,537 of 1,624,      at least 90%
-                        94.6%
-Branches over ``rtl/``  5,618 of 5,781,      at least 90%
-                        97.2%
+Lines over ``rtl/``     1,632 of 1,719,      at least 90%
+                        94.9%
+Branches over ``rtl/``  5,799 of 5,959,      at least 90%
+                        97.3%
 Lowest file, lines      ``cmr_ram_1p``,
                         25.0%
 Lowest file, branches   ``cmr_ram_1r1w``,
                         35.0%
-Cover points hit        130 of 130           all
+Cover points hit        169 of 169           all
 ======================= ==================== ==================
+
+With the base-station build and the UCI cover points, no whole ``make
+coverage`` has run yet. Its merge step, ``scripts/coverage.py --run never``,
+was run over the Verilator data of every unit suite (255 of 255 tests passed)
+and of the tests of ``dv/top_bs`` that had run, among them all eight UCI cases,
+without ``dv/top`` and ``dv/perf``. That merge fails, because those suites
+and the rest of ``dv/top_bs`` have no data, and it gives:
+
+======================= ==================== ==================
+Figure (partial merge)  Measured             Target
+======================= ==================== ==================
+Lines over ``rtl/``     2,072 of 2,182,      at least 90%
+                        95.0%
+Branches over ``rtl/``  5,883 of 6,026,      at least 90%
+                        97.6%
+Lowest file, lines      ``cmr_ram_1p``,
+                        25.0%
+Lowest file, branches   ``cmr_ram_1r1w``,
+                        35.3%
+Cover points hit        179 of 205; of the   all
+                        36 UCI points, 35
+======================= ==================== ==================
+
+The UCI point that no test hits is ``cp_uci_table_one``, because no test opens
+a slot with exactly one VALID UCI descriptor. ``make coverage`` therefore fails
+until such a test is added (see the known issues). The 25 other points not hit
+in that merge are observed in instance tests that it did not hold, and all of
+them were hit in the last whole run.
 
 The RAM wrappers are the lowest files because most of their lines are the
 macro choice, a constant function that runs at elaboration. The unreached
