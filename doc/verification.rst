@@ -613,8 +613,9 @@ Cover points hit        169 of 169           all
 With the base-station build and the UCI cover points, no whole ``make
 coverage`` has run yet. Its merge step, ``scripts/coverage.py --run never``,
 was run over the Verilator data of every unit suite (255 of 255 tests passed)
-and of the tests of ``dv/top_bs`` that had run, among them all eight UCI cases,
-without ``dv/top`` and ``dv/perf``. That merge fails, because those suites
+and of 29 of the 79 tests of ``dv/top_bs`` (all passed), run from a copy of the
+suite that lists the eight UCI cases first, without ``dv/top`` and
+``dv/perf``. That merge fails, because those suites
 and the rest of ``dv/top_bs`` have no data, and it gives:
 
 ======================= ==================== ==================
