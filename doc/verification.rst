@@ -613,31 +613,29 @@ Cover points hit        169 of 169           all
 With the base-station build and the UCI cover points, no whole ``make
 coverage`` has run yet. Its merge step, ``scripts/coverage.py --run never``,
 was run over the Verilator data of every unit suite (255 of 255 tests passed)
-and of 29 of the 79 tests of ``dv/top_bs`` (all passed), run from a copy of the
-suite that lists the eight UCI cases first, without ``dv/top`` and
-``dv/perf``. That merge fails, because those suites
-and the rest of ``dv/top_bs`` have no data, and it gives:
+and of all 79 tests of ``dv/top_bs`` (all passed), run from a copy of the suite
+that lists the eight UCI cases first, without ``dv/top`` and ``dv/perf``. It
+gives:
 
 ======================= ==================== ==================
 Figure (partial merge)  Measured             Target
 ======================= ==================== ==================
 Lines over ``rtl/``     2,072 of 2,182,      at least 90%
                         95.0%
-Branches over ``rtl/``  5,883 of 6,026,      at least 90%
-                        97.6%
+Branches over ``rtl/``  5,891 of 6,026,      at least 90%
+                        97.8%
 Lowest file, lines      ``cmr_ram_1p``,
                         25.0%
 Lowest file, branches   ``cmr_ram_1r1w``,
                         35.3%
-Cover points hit        179 of 205; of the   all
+Cover points hit        204 of 205; of the   all
                         36 UCI points, 35
 ======================= ==================== ==================
 
 The UCI point that no test hits is ``cp_uci_table_one``, because no test opens
 a slot with exactly one VALID UCI descriptor. ``make coverage`` therefore fails
-until such a test is added (see the known issues). The 25 other points not hit
-in that merge are observed in instance tests that it did not hold, and all of
-them were hit in the last whole run.
+until such a test is added (see the known issues). It is the only failure of
+that merge.
 
 The RAM wrappers are the lowest files because most of their lines are the
 macro choice, a constant function that runs at elaboration. The unreached

@@ -183,8 +183,8 @@ targets of their own, while `make test` runs a fixed subset of both.
 | SCL core cycles, base-station build, L = 8, early termination off: PC codes (K up to 25, N up to 256) / CRC11 at (512, 64) / CRC11 at (512, 164) | 227 to 314 / 498 / 758 to 790 | at most 450 / 650 / 800 | `make test` (dv/unit/scl, uci_budget) |
 | Core result to the record's last beat, UCI record of A = 153 | 19 cycles | at most 40 | `make test` (dv/unit/result, uci_latency) |
 | UCI latency, UCI slot of 32 jobs, slot with a UCI of E = 8,192, UCI error rate, reconfiguration stress with UCI descriptors, base-station layout | not measured yet | as the interface specification's targets | see the known issues |
-| Line / branch coverage over `rtl/`, lowest file | release 1.2: 94.9% (1,632 of 1,719) / 97.3% (5,799 of 5,959); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches. With the base-station build, over every unit suite and 29 of the 79 `dv/top_bs` tests (the eight UCI cases among them), without `dv/top` and `dv/perf`: 95.0% (2,072 of 2,182) / 97.6% (5,883 of 6,026), lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.3% of branches; no whole run yet | at least 90% / 90% | `make coverage` (release 1.2); its merge step `scripts/coverage.py --run never` on the suites named (base-station build) |
-| Cover points of the test plan hit | release 1.2: 169 of 169 (39 of them for list size 16). With the base-station build, in the partial merge above: 179 of 205, and 35 of the 36 UCI points (`cp_uci_table_one`, one VALID UCI descriptor, has no test, see the known issues) | all | `make coverage` (release 1.2); `scripts/coverage.py --run never` (base-station build) |
+| Line / branch coverage over `rtl/`, lowest file | release 1.2: 94.9% (1,632 of 1,719) / 97.3% (5,799 of 5,959); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches. With the base-station build, over every unit suite and all 79 `dv/top_bs` tests, without `dv/top` and `dv/perf`: 95.0% (2,072 of 2,182) / 97.8% (5,891 of 6,026), lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.3% of branches; no whole run yet | at least 90% / 90% | `make coverage` (release 1.2); its merge step `scripts/coverage.py --run never` on the suites named (base-station build) |
+| Cover points of the test plan hit | release 1.2: 169 of 169 (39 of them for list size 16). With the base-station build, in the partial merge above: 204 of 205, and 35 of the 36 UCI points (`cp_uci_table_one`, one VALID UCI descriptor, has no test, see the known issues) | all | `make coverage` (release 1.2); `scripts/coverage.py --run never` (base-station build) |
 | Formal proofs | 32 tasks. The last whole run passed 25 of 25, at release 1.2, before the base-station tasks (scheduler with the list code of prepared and core tokens, expansion, close queue, result records and the 16-slot path pick, FIFO, generations with the refusal of LIST codes 0 and 5 to 7, the sorter at 16 slots at the package widths and at narrowed widths, tracker, and the SCL progress bound by k-induction at depth 6 for list sizes 2, 4, 8 and 16). Since then the scheduler's 7 tasks (3 of them for UCI jobs) and the expansion's UCI task passed when run by file, and the base-station tasks of the result, generation and staging-memory proofs have no run recorded in this table | every proof passes | `make formal` (`formal/run_formal.py --only sched` and `--only expand_uci` for the newer tasks) |
 | Mutants killed, proved equivalent, waived | 50 / 3 / 2 of 55, none surviving (rows 44 and 48 waived, see the known issues). Not one run: a whole-table run of 54 rows before row 27's proof gave 49 / 2 / 3, and `scripts/mutants.py run --id N` gave row 27 proved and rows 56 (the dropped row 22's fault, back), 20 (back on the line it was drawn on), 25 and 19 killed, and `--unit result` rows 9, 33, 34 and 37 killed | at most 2 waived, none surviving | `make mutants` |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, release 1.2 | +42.2 ps, no failing endpoint (the worst is the SCL node unit's penalty select); 784,073 cells, 119,449 um². Before the close-token ready decision came from registers, the RTL gave +47.2 ps in one run and -81.2 ps at 132 endpoints (the scheduler's summary take) in two others, one of them the synthesis step of `make pnr` | no negative slack | `make synth` (two threads) |
