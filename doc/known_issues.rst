@@ -124,8 +124,8 @@ Not built or not proved
     reconfiguration stress with UCI descriptors (``make perf-full``);
   * mutant rows drawn over the lines changed for the base-station build;
   * a whole ``make coverage`` over both builds. Its merge step has run over
-    the unit suites and part of ``dv/top_bs`` only (see the verification
-    page);
+    the unit suites and ``dv/top_bs`` only, without ``dv/top`` and
+    ``dv/perf`` (see the verification page);
   * ``make pnr`` of the base-station build, and of the phone build's units
     whose RTL changed (every unit but the soft-bit buffer, through the wider
     job token, the 3-bit node kind and the sorter's prefix subtract). The
