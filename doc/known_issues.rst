@@ -121,10 +121,13 @@ Not built or not proved
     and the DCI, PBCH and L = 16 parts of ``make bler`` on this RTL. Those
     parts run the phone build, so no error-rate run sends DCIs or PBCH blocks
     through the base-station build;
-  * cover points of the UCI test plan in ``dv/coverage/cover_points.txt``.
-    The eight cover points of ABORT and reset in the phases of a UCI job are
-    required by the tests that aim at them (``uci_abort_phases`` and
-    ``uci_reset_phases``), not by ``make coverage``;
+  * the eight cover points of ABORT and reset in the phases of a UCI job in
+    ``dv/coverage/cover_points.txt``. They are required by the tests that aim
+    at them (``uci_abort_phases`` and ``uci_reset_phases``), not by ``make
+    coverage``;
+  * a whole ``make coverage`` over both builds. Its merge step has run over
+    the unit suites and ``dv/top_bs`` only, without ``dv/top`` and
+    ``dv/perf`` (see the verification page);
   * ``make pnr`` of the base-station build, and of the phone build's units
     whose RTL changed (every unit but the soft-bit buffer, through the wider
     job token, the 3-bit node kind and the sorter's prefix subtract). The
@@ -153,6 +156,12 @@ Not built or not proved
   mutant rows (44 and 48), and the tests of every mutant row whose
   equivalence proof passes (3, 27 and 41 in the last whole run). ``make
   release`` has not been run yet.
+* The UCI cover point ``cp_uci_table_one`` (a slot opened with exactly one
+  VALID UCI descriptor) is hit by no test, so ``make coverage`` fails on it.
+  Every UCI case of ``dv/top_bs`` and every UCI test of ``dv/unit/sched``
+  opens its slots with no, several or all 32 VALID descriptors. A case of
+  ``dv/top_bs`` or a test of ``dv/unit/sched`` with a single VALID descriptor
+  should hit it.
 * ``scripts/compare_builds.py``, which compares the records of the phone cases
   between ``dv/top`` and ``dv/top_bs``, is not run by ``make test``. The
   base-station suite checks the same records against the same expected files,
@@ -368,6 +377,18 @@ Weaknesses
   expansion harnesses (``formal/cmr_fv_expand_env.svh``) also reads the
   harness's own tables and parameters by name, so a harness that renames one
   of them no longer builds.
+* The branch figure of ``make coverage`` counts a branch point once for each
+  module copy and testbench that holds it, as ``verilator_coverage`` lists
+  it in its lcov output (for example, every arm of ``cmr_path_sorter`` is
+  listed three times in the merge of the unit suites and ``dv/top_bs``).
+  A branch of a unit that several suites hold therefore weighs more, and a
+  branch that one suite reaches still counts as missed in the copies of the
+  others. Lines are counted once per source line.
+* The out-of-range cover points are hit when their rule holds, whatever the
+  other rules give. The only UCI with K above 164 in the instance tests
+  (``uci_range``, A = 154, E = 1,000) also has N = 1,024. The n_PC^wm points
+  are taken from the job token at the start of rate recovery, not from the
+  code constructor's choice of the minimum-weight position.
 * Mutant waivers. Two survivors are waived (rows 44 and 48, with their
   reasons in ``dv/mutants/waivers.tsv``), which is the most the table allows.
   Both were drawn over the lines changed for list size 16. Row 44 writes two
