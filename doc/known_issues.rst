@@ -156,12 +156,6 @@ Not built or not proved
   mutant rows (44 and 48), and the tests of every mutant row whose
   equivalence proof passes (3, 27 and 41 in the last whole run). ``make
   release`` has not been run yet.
-* The UCI cover point ``cp_uci_table_one`` (a slot opened with exactly one
-  VALID UCI descriptor) is hit by no test, so ``make coverage`` fails on it.
-  Every UCI case of ``dv/top_bs`` and every UCI test of ``dv/unit/sched``
-  opens its slots with no, several or all 32 VALID descriptors. A case of
-  ``dv/top_bs`` or a test of ``dv/unit/sched`` with a single VALID descriptor
-  should hit it.
 * ``scripts/compare_builds.py``, which compares the records of the phone cases
   between ``dv/top`` and ``dv/top_bs``, is not run by ``make test``. The
   base-station suite checks the same records against the same expected files,

@@ -194,6 +194,9 @@ Test                     What it checks
                          ``uci_codes`` lacks, noiseless and through noise
 ``uci_random``           three random slots of UCI, PDCCH and PBCH jobs with
                          backpressure and stream gaps
+``uci_single``           slots opened with a single VALID UCI descriptor
+                         (descriptor 9, A = 53, E = 320), noiseless and through
+                         noise, for the cover point ``cp_uci_table_one``
 ======================== =====================================================
 
 The ABORT and reset cases hit an internal phase of the job, so they place the
@@ -936,10 +939,10 @@ Cover points hit        204 of 205; of the   all
                         36 UCI points, 35
 ======================= ==================== ==================
 
-The UCI point that no test hits is ``cp_uci_table_one``, because no test opens
-a slot with exactly one VALID UCI descriptor. ``make coverage`` therefore fails
-until such a test is added (see the known issues). It is the only failure of
-that merge.
+The UCI point that this merge left unhit is ``cp_uci_table_one``, because no
+test opened a slot with exactly one VALID UCI descriptor. The case
+``uci_single`` of ``dv/top_bs`` was added for it after the merge, and passes
+in both simulators. The merge has not been run again with it.
 
 The RAM wrappers are the lowest files because most of their lines are the
 macro choice, a constant function that runs at elaboration. The unreached
