@@ -125,9 +125,6 @@ Not built or not proved
     ``dv/coverage/cover_points.txt``. They are required by the tests that aim
     at them (``uci_abort_phases`` and ``uci_reset_phases``), not by ``make
     coverage``;
-  * a whole ``make coverage`` over both builds. Its merge step has run over
-    the unit suites and ``dv/top_bs`` only, without ``dv/top`` and
-    ``dv/perf`` (see the verification page);
   * ``make pnr`` of the base-station build, and of the phone build's units
     whose RTL changed (every unit but the soft-bit buffer, through the wider
     job token, the 3-bit node kind and the sorter's prefix subtract). The
@@ -413,17 +410,15 @@ Weaknesses
   was not tested in the rate suite before. Whether an instance test makes that
   timing was not checked.
 * The mutant counts (68 killed, 3 proved equivalent and 2 waived of 73
-  rows) do not come from one run of the whole table. They join a
-  whole-table ``make mutants`` run over 54 rows, made before row 27's proof
-  was added, with runs by id of rows 27, 56, 20, 25 and 19, of the result
-  unit's rows and of rows 57 to 74, 64 and 70. ``doc/verification.rst`` lists
-  each run. No whole-table run has been made with row 56 in the table, row 20
-  on its own line or the base-station rows, and rows 1 to 56 were not run
-  again on the base-station RTL for these counts.
+  rows, none surviving) come from one whole-table ``make mutants`` in the
+  ``.ci/run`` of this state. That run takes the CI form: the waived rows 44
+  and 48 are applied and built but their tests are not run, and rows 3, 27
+  and 41 are decided by their equivalence proofs, run before their tests.
+  ``make mutants-full``, which runs every test of those rows, has not run.
 * The base-station rows 57 to 74 cover six units. The top's changed lines
   only pass ``UCI_EN`` and connect ports, which no operator of the mutant list
   changes, so no row tests the top's wiring of the base-station build, and
-  ``rtl/common`` did not change.
+  ``rtl/common`` had not changed when the rows were drawn.
 * Mutant row 22 was dropped while the line doing its job was still in the
   node unit, and a new row was drawn in its place. Its fault is back as row 56
   on that line and is killed (test ``k64``). We do not know whether row 22

@@ -917,32 +917,32 @@ Lowest file, branches   ``cmr_ram_1r1w``,
 Cover points hit        169 of 169           all
 ======================= ==================== ==================
 
-With the base-station build and the UCI cover points, no whole ``make
-coverage`` has run yet. Its merge step, ``scripts/coverage.py --run never``,
-was run over the Verilator data of every unit suite (255 of 255 tests passed)
-and of all 79 tests of ``dv/top_bs`` (all passed), run from a copy of the suite
-that lists the eight UCI cases first, without ``dv/top`` and ``dv/perf``. It
-gives:
+With the base-station build and the UCI cover points, the whole ``make
+coverage`` of the ``.ci/run`` of this state (a clean clone with an empty HOME)
+merged the Verilator data of every suite of ``make test``, both builds'
+unit runs, ``dv/top``, ``dv/top_bs`` and ``dv/perf`` among them, and gave:
 
 ======================= ==================== ==================
-Figure (partial merge)  Measured             Target
+Figure (make coverage)  Measured             Target
 ======================= ==================== ==================
-Lines over ``rtl/``     2,072 of 2,182,      at least 90%
-                        95.0%
-Branches over ``rtl/``  5,891 of 6,026,      at least 90%
-                        97.8%
+Lines over ``rtl/``     2,072 of 2,183,      at least 90%
+                        94.9%
+Branches over ``rtl/``  8,752 of 9,011,      at least 90%
+                        97.1%
 Lowest file, lines      ``cmr_ram_1p``,
                         25.0%
 Lowest file, branches   ``cmr_ram_1r1w``,
-                        35.3%
-Cover points hit        204 of 205; of the   all
-                        36 UCI points, 35
+                        35.0%
+Cover points hit        205 of 205, the 36   all
+                        UCI points among
+                        them
 ======================= ==================== ==================
 
-The UCI point that this merge left unhit is ``cp_uci_table_one``, because no
-test opened a slot with exactly one VALID UCI descriptor. The case
-``uci_single`` of ``dv/top_bs`` was added for it after the merge, and passes
-in both simulators. The merge has not been run again with it.
+The branch count is larger than in the merge of release 1.2 because branch
+points are counted once per module copy (see the known issues). The UCI point
+``cp_uci_table_one`` (a slot opened with exactly one VALID UCI descriptor) is
+hit by the case ``uci_single`` of ``dv/top_bs``, which was added for it after
+a first merge of the unit suites and ``dv/top_bs`` alone had left it unhit.
 
 The RAM wrappers are the lowest files because most of their lines are the
 macro choice, a constant function that runs at elaboration. The unreached
@@ -1702,7 +1702,7 @@ read stages are valid only in the row and output states
 (``a_read_in_row_pass``), and the row breaks that in the first cycle after
 reset.
 
-The counts below do not come from one run of the whole table:
+The runs of the table, the latest last:
 
 =================================================== ===========================
 Run                                                 Result
@@ -1732,14 +1732,15 @@ N = 57 to 74                                        survived
                                                     ``uci_restart`` among them
 ``scripts/mutants.py run --id 70 --jobs 2``, with   killed by ``boundaries``
 ``a_read_in_row_pass`` in the staging memory        (the assertion)
+``make mutants`` (``--all --ci``) in the            68 killed, 3 proved
+``.ci/run`` of the base-station build with the      equivalent (3, 27, 41)
+assertion                                           and 2 waived (44, 48) of
+                                                    73, none surviving
 =================================================== ===========================
 
-Together these give 68 killed, 3 proved equivalent (rows 3, 27 and 41) and 2
-waived (rows 44 and 48) of 73. The results of rows 1 to 56 are those of the earlier runs
-above. These rows were not run again on the RTL of this page, nor after their
-new line numbers. The next whole run of ``make mutants`` must confirm them. No
-whole run has been made since row 56 came in and row 20 went back to its own
-line.
+The counts of the table are those of the last run, the whole table in one
+run. It took the CI form, so the waived rows were built and not tested and the
+proved rows were decided by their proofs. ``make mutants-full`` has not run.
 
 Continuous integration
 ----------------------

@@ -111,10 +111,11 @@ on `rtl/top/top.f`, for the phone and the base-station build), `make test`
 for coverage; `dv/top` runs the phone build and `dv/top_bs` the base-station
 build), `make elab` (the synthesis lint of the whole design in both builds),
 `make coverage` (line, branch and cover-point coverage of those Verilator
-runs), `make formal` (the SymbiYosys proofs of `formal/`) and `make mutants`
-(every row of the mutant table, 55 rows). It runs `lint`, `elab` and `formal`
-beside `test`, `coverage` and `mutants`. `.ci/run` installs the packages and
-calls `make ci`.
+runs), `make perf-bs-event` (the UCI targets of `dv/perf_bs` in the event
+simulator), `make formal` (the SymbiYosys proofs of `formal/`) and `make
+mutants` (every row of the mutant table, 73 rows). It runs `lint`, `elab` and
+`formal` beside the others. `.ci/run` installs the packages and calls `make
+ci`.
 
 To shorten CI, `make ci` leaves some runs to
 
@@ -210,10 +211,10 @@ targets of their own, while `make test` runs a fixed subset of both.
 | UCI of A = 53, E = 8,192 reading its first soft bit one cycle before its deadline, numerology 3, sink held to the expiry / to 4,096 cycles after it: read start to the slot summary's last beat, L = 8 and L = 16 | 2,685 / 4,161 at L = 8 and 2,955 / 4,161 at L = 16 cycles, next slot opened, records as the model gives them | below DEADLINE_GUARD, 5,376 at L = 8 and 6,912 at L = 16 | `make perf-bs` (dv/perf_bs, uci_deadline and uci_deadline_l16) |
 | UCI block error rate, base-station build, L = 8, against the floating-point CA-SCL L = 8 with PC bits, 5,000 realizations, A = 12, E = 600 at -10.9 dB / A = 19, E = 120 at -2.6 dB / A = 40, E = 96 at +2.3 dB, soft bits at 8 / 8 / 4 steps per unit of LLR by the scale rule of `doc/verification.rst` (baseline 0.90e-2 / 1.02e-2 / 0.90e-2) | 1.04 / 1.06 / 0.96 times (47 / 54 / 43 block errors) | at most 1.3 times | `make bler BLER_ONLY=uci JOBS=3`, 42.7 minutes on a shared machine; the DCI, PBCH and L = 16 parts were not run on this RTL |
 | Reconfiguration stress with UCI descriptors, base-station layout | not measured yet | as the interface specification's targets | see the known issues |
-| Line / branch coverage over `rtl/`, lowest file | release 1.2: 94.9% (1,632 of 1,719) / 97.3% (5,799 of 5,959); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches. With the base-station build, over every unit suite and all 79 `dv/top_bs` tests, without `dv/top` and `dv/perf`: 95.0% (2,072 of 2,182) / 97.8% (5,891 of 6,026), lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.3% of branches; no whole run yet | at least 90% / 90% | `make coverage` (release 1.2); its merge step `scripts/coverage.py --run never` on the suites named (base-station build) |
-| Cover points of the test plan hit | release 1.2: 169 of 169 (39 of them for list size 16). With the base-station build, in the partial merge above: 204 of 205, and 35 of the 36 UCI points (`cp_uci_table_one`, one VALID UCI descriptor, had no test; the case `uci_single` was added for it after the merge) | all | `make coverage` (release 1.2); `scripts/coverage.py --run never` (base-station build) |
+| Line / branch coverage over `rtl/`, both builds, lowest file | 94.9% (2,072 of 2,183) / 97.1% (8,752 of 9,011); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` (in the `.ci/run` of this state) |
+| Cover points of the test plan hit | 205 of 205 (36 of them for the base-station build, 39 for list size 16) | all | `make coverage` (in the `.ci/run` of this state) |
 | Formal proofs | 32 tasks. The last whole run passed 25 of 25, at release 1.2, before the base-station tasks (scheduler with the list code of prepared and core tokens, expansion, close queue, result records and the 16-slot path pick, FIFO, generations with the refusal of LIST codes 0 and 5 to 7, the sorter at 16 slots at the package widths and at narrowed widths, tracker, and the SCL progress bound by k-induction at depth 6 for list sizes 2, 4, 8 and 16). Since then the scheduler's 7 tasks (3 of them for UCI jobs) and the expansion's UCI task passed when run by file, and the base-station tasks of the result, generation and staging-memory proofs have no run recorded in this table | every proof passes | `make formal` (`formal/run_formal.py --only sched` and `--only expand_uci` for the newer tasks) |
-| Mutants killed, proved equivalent, waived | 68 / 3 / 2 of 73 (rows 44 and 48 waived). Not one run: a whole-table run of 54 rows before row 27's proof gave 49 / 2 / 3, `scripts/mutants.py run --id N` gave row 27 proved and rows 56 (the dropped row 22's fault, back), 20 (back on the line it was drawn on), 25 and 19 killed, `--unit result` rows 9, 33, 34 and 37 killed, and the 18 base-station rows (57 to 74, `--id N --jobs 2`) 16 killed and rows 64 and 70 surviving, after which the new test `uci_restart` killed row 64 and the staging memory's new assertion `a_read_in_row_pass` row 70 | at most 2 waived, none surviving | `make mutants` |
+| Mutants killed, proved equivalent, waived | 68 / 3 / 2 of 73, none surviving (rows 44 and 48 waived, rows 3, 27 and 41 proved), in one whole-table run. Rows 57 to 74 were drawn over the base-station changes; row 64 is killed by the rate test `uci_restart` and row 70 by the staging memory's assertion `a_read_in_row_pass` | at most 2 waived, none surviving | `make mutants` (in the `.ci/run` of this state, CI form: waived rows built but not tested, proved rows decided by their proofs first) |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, release 1.2 | +42.2 ps, no failing endpoint (the worst is the SCL node unit's penalty select); 784,073 cells, 119,449 um². Before the close-token ready decision came from registers, the RTL gave +47.2 ps in one run and -81.2 ps at 132 endpoints (the scheduler's summary take) in two others, one of them the synthesis step of `make pnr` | no negative slack | `make synth` (two threads) |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, phone build with the UCI logic integrated | +9.3 ps, no failing endpoint (the worst is the SCL node unit's penalty select, then the path sorter's second stage at +49.8 ps); 785,696 cells, 119,592 um², 94,213 registers, 90 macros. The RTL before the sorter's prefix subtraction missed by 0.166 ps at one endpoint of that stage | no negative slack | `make synth` (two threads) |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, base-station build | +82.9 ps, no failing endpoint (the worst is the SCL node unit's penalty select); 834,418 cells, 130,516 um², 103,102 registers, 114 macros; not laid out | no negative slack | `make synth SYNTH_PARAMS=UCI_EN=1` (two threads) |
