@@ -2,7 +2,11 @@
 
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
-PNR_BUILD := build/pnr
+# Top parameters as NAME=VALUE words, e.g. PNR_PARAMS=UCI_EN=1 for the
+# base-station build, which then has a build folder of its own
+# (build/pnr_UCI_EN1)
+PNR_PARAMS ?=
+PNR_BUILD := build/pnr$(subst =,,$(addprefix _,$(PNR_PARAMS)))
 PNR_CORES ?= 4
 PNR_SYNTH_THREADS ?= 4
 PNR_EQ_BUDGET_S ?= 3600
@@ -57,7 +61,8 @@ pnr-blocks: $(addprefix pnr-block-,$(PNR_TOPS)) $(addprefix pnr-glue-,$(PNR_GLUE
 
 PNR_ENV = NUM_CORES=$(PNR_CORES) SYNTH_THREADS=$(PNR_SYNTH_THREADS) \
 	EQ_BUDGET_S=$(or $(PNR_EQ_BUDGET_S_$1),$(PNR_EQ_BUDGET_S)) EQ_RESET='$(PNR_EQ_RESET_$1)' \
-	LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) GATESYN=$(GATESYN) PNR_BUILD=$(PNR_BUILD)
+	LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) GATESYN=$(GATESYN) PNR_BUILD=$(PNR_BUILD) \
+	PNR_PARAMS='$(PNR_PARAMS)'
 
 $(addprefix pnr-block-,$(PNR_TOPS)): pnr-block-%:
 	@test -n "$(PNR_F_$*)" || { echo "pnr: no file list for $*"; exit 1; }
@@ -73,7 +78,7 @@ $(addprefix pnr-glue-,$(PNR_GLUE)): pnr-glue-%:
 pnr-gate:
 	test -s $(PNR_BUILD)/synth/cmr_top/cmr_top.v || \
 	  SYNTH_THREADS=$(PNR_SYNTH_THREADS) GATESYN=$(GATESYN) PNR_BUILD=$(PNR_BUILD) \
-	  bash tools/pnr.sh cmr_top rtl/top/top.f synth
+	  PNR_PARAMS='$(PNR_PARAMS)' bash tools/pnr.sh cmr_top rtl/top/top.f synth
 	PNR_BUILD=$(PNR_BUILD) bash tools/pnr.sh cmr_top rtl/top/top.f gate
 	rm -rf $(PNR_BUILD)/tests
 	CMR_SIM_RUN='$(PNR_GATE_SIM_RUN)' $(PYTHON) scripts/run_tests.py --sim event --jobs 2 \

@@ -28,6 +28,9 @@ eq_budget=${EQ_BUDGET_S:-3600}
 eq_mode=${EQ_MODE:-replace}
 eq_reset=${EQ_RESET:-}
 eq_reset_cycles=${EQ_RESET_CYCLES:-}
+# Parameters of the top, as NAME=VALUE words (UCI_EN=1 for the base-station
+# build). PNR_BUILD is then a folder of that build's own.
+read -r -a params <<<"${PNR_PARAMS:-}"
 
 synth_dir=$build/synth/$top
 work=$build/layout
@@ -72,8 +75,9 @@ run_synth() {
     run_boxed_synth
     return
   fi
-  # The sign-off is of the default build, whatever SYNTH_PARAMS the caller has
-  SYNTH_PARAMS= SYNTH_PROOF=1 SYNTH_BUILD=$build/synth bash "$root/tools/synth.sh" "$top" "$file_list" "$sdc"
+  # The build is set by PNR_PARAMS alone, whatever SYNTH_PARAMS the caller has
+  SYNTH_PARAMS="${params[*]}" SYNTH_PROOF=1 SYNTH_OUT=$synth_dir \
+    bash "$root/tools/synth.sh" "$top" "$file_list" "$sdc"
 }
 
 # Synthesis of a block's own glue, with the units of SYNTH_BLACKBOX left as
@@ -115,6 +119,9 @@ run_boxed_synth() {
     [[ ${#macro_libs[@]} -eq 0 ]] || echo "read_liberty {${macro_libs[*]}}"
     echo "read_lef {$lefs}"
     printf 'read_rtl -top %s' "$top"
+    for param in "${params[@]}"; do
+      printf ' -parameter %s' "$param"
+    done
     for box in $SYNTH_BLACKBOX; do
       printf ' -blackbox %s' "$box"
     done

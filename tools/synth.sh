@@ -23,6 +23,9 @@ for param in "${params[@]}"; do
   suffix+="_${param/=/}"
 done
 out=${SYNTH_BUILD:-build/synth}/$top$suffix
+# A caller with a folder of its own for the whole build (make pnr) names the
+# output folder itself
+out=${SYNTH_OUT:-$out}
 # With SYNTH_PROOF=1 the run also keeps its inner stages and writes the
 # reference of the RTL, both for the equivalence checker
 proof=${SYNTH_PROOF:-0}
