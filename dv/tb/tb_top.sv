@@ -47,11 +47,14 @@ module tb_top;
   localparam bit UCI_EN = 1'b0;
 `endif
 
+  // A netlist has no parameters left to set
   cmr_top
 `ifdef CMR_TB_UCI_EN
+`ifndef CMR_TB_NETLIST
   #(
       .UCI_EN(UCI_EN)
   )
+`endif
 `endif
   dut (
       .i_clk        (clk),
