@@ -143,7 +143,51 @@ run_boxed_synth() {
   for box in $SYNTH_BLACKBOX; do
     grep -q "^[[:space:]]*$box[[:space:]]" "$synth_dir/$top.v" || fail "$box is no box of the netlist of $top"
   done
+  unset_box_parameters
   cat "$synth_dir/results.rpt"
+}
+
+# The netlist sets the parameters of a box instance (UCI_EN of the SCL
+# sub-units), the reference does not, and the checker refuses parameters on an
+# instance. Each value is checked against the build first (the value that
+# PNR_PARAMS gives the parameter of that name, 0 when it names none, as every
+# top parameter is an enable bit that is off by default), and the list is then
+# taken off. The netlist as gatesyn wrote it stays as TOP.box_parameters.v.
+unset_box_parameters() {
+  local netlist=$synth_dir/$top.v
+  cp "$netlist" "$synth_dir/$top.box_parameters.v"
+  python3 - "$netlist" "${PNR_PARAMS:-}" $SYNTH_BLACKBOX <<'PYTHON' || fail "a box of $top has a parameter that the build does not give it"
+import re, sys
+netlist, params, boxes = sys.argv[1], sys.argv[2], set(sys.argv[3:])
+expected = {}
+for word in params.split():
+    name, value = word.split("=")
+    expected[name] = int(value)
+instance = re.compile(r"^(\s*)(\w+)\s+#\((.*)\)\s+(\S+\s*\(.*)$")
+setting = re.compile(r"\.(\w+)\(\s*(?:\d+'[sS]?([bdhBDH]))?\s*([0-9a-fA-F_]+)\s*\)")
+bases = {"b": 2, "d": 10, "h": 16}
+lines = open(netlist).read().split("\n")
+bad = 0
+for number, line in enumerate(lines):
+    match = instance.match(line)
+    if not match or match.group(2) not in boxes:
+        continue
+    found = setting.findall(match.group(3))
+    if not found or len(found) != len(re.findall(r"\.\w+\(", match.group(3))):
+        print(f"{netlist}:{number + 1}: parameters not understood: {match.group(3)}")
+        bad += 1
+    for name, base, digits in found:
+        value = int(digits.replace("_", ""), bases[(base or "d").lower()])
+        if value != expected.get(name, 0):
+            print(f"{netlist}:{number + 1}: {match.group(2)} has {name} = {value}, "
+                  f"the build gives {expected.get(name, 0)}")
+            bad += 1
+    print(f"box {match.group(4).split()[0]} ({match.group(2)}): parameters "
+          + ", ".join(f"{name}" for name, _, _ in found) + " checked and taken off")
+    lines[number] = f"{match.group(1)}{match.group(2)} {match.group(4)}"
+open(netlist, "w").write("\n".join(lines))
+sys.exit(1 if bad else 0)
+PYTHON
 }
 
 # Layout. The flow's own synthesis is skipped: its netlist and SDC stand in
