@@ -124,12 +124,29 @@ Not built or not proved
     reconfiguration stress with UCI descriptors (``make perf-full``);
   * mutant rows drawn over the lines changed for the base-station build, and
     cover points of the UCI test plan;
-  * ``make pnr`` of the base-station build, and of the phone build's units
-    whose RTL changed (every unit but the soft-bit buffer, through the wider
-    job token, the 3-bit node kind and the sorter's prefix subtract). The
-    layout sign-off of release 1.2 therefore covers release 1.2's RTL, not
-    the phone build on main. Both builds meet 2.5 ns in synthesis (see the
-    synthesis page);
+  * the whole layout sign-off (``make pnr``) of either build. The
+    base-station whole instance (``make pnr-block-cmr_top
+    PNR_PARAMS=UCI_EN=1``) synthesized with +82.9 ps, and its layout had
+    passed global routing (10.2 GB at peak) and was in detailed routing
+    after about 9,300 s when it was stopped for want of time, so that build
+    has no whole-instance timing sign-off. Its results folder keeps every
+    stage up to global routing, from which the flow's own stage targets can
+    take it on. Of its units, the scheduler, the result unit, rate recovery,
+    the register block, the SCL controller and the glue met every check and
+    were proved. The code constructor
+    missed on its first attempt with one short left by the router (M7,
+    ``o_crc_col[4567]`` against ``o_flip[494]``), where the final report
+    stopped, so it has no timing figures and no proof, and no second attempt
+    was made. The SCL LLR memory and the node unit were not laid out to the
+    end. The phone build's changed units (every unit but
+    the soft-bit buffer, through the wider job token, the 3-bit node kind and
+    the sorter's prefix subtract) met every check and were proved where they
+    ran (the scheduler, the result unit, the register block, the SCL
+    controller, the PE array, the path sorter, the CRC tracker, rate recovery
+    and the glue). The code constructor, the SCL LLR memory, the SCL
+    information bits, the node unit and the partial sums were not run. The phone build's whole instance was not laid
+    out again. The layout page gives every figure. Both builds meet 2.5 ns in
+    synthesis (see the synthesis page);
   * a run of ``.ci/run`` pinned to two CPUs since the base-station suite and
     proofs were added.
 * ``scripts/compare_builds.py``, which compares the records of the phone cases

@@ -24,7 +24,18 @@ its vectors with the reference model. Then::
     make pnr
 
 lays out the whole instance and every unit alone, all from the same
-``syn/config.mk`` and ``syn/cmr_top.sdc``. The two kinds of run sign off
+``syn/config.mk`` and ``syn/cmr_top.sdc``. The base-station build is signed
+off with the top parameter in ``PNR_PARAMS`` and its own list of blocks::
+
+    make pnr PNR_PARAMS=UCI_EN=1 PNR_TOPS="cmr_top cmr_sched cmr_result \
+        cmr_rate_recovery cmr_code_constructor cmr_regs cmr_scl_ctrl \
+        cmr_scl_llr_mem cmr_scl_node"
+
+Every block named there takes ``UCI_EN`` = 1, and the SCL glue follows as
+usual. The other units have no ``UCI_EN`` and are the same in both builds, so
+the phone build's runs stand for them. That run writes to
+``build/pnr_UCI_EN1/`` rather than ``build/pnr/``, and its netlist tests are
+those of ``dv/gate_bs``, which drive the base-station instance. The two kinds of run sign off
 different things:
 
 ======================================== ================== ======================================
@@ -74,6 +85,9 @@ Variable                 Meaning
 ``PNR_EQ_BUDGET_S``      wall-time budget of each proof in seconds (3,600)
 ``PNR_EQ_RESET_<top>``   the reset named to the checker for one block, as
                          ``NAME=LEVEL``
+``PNR_PARAMS``           top parameters as ``NAME=VALUE`` words, given to every
+                         block of the run (``UCI_EN=1`` for the base-station
+                         build, which then writes to ``build/pnr_UCI_EN1/``)
 ======================== ========================================================
 
 One unit alone is ``make pnr-block-<top>``, the glue ``make pnr-glue-cmr_scl_core``,
@@ -356,6 +370,121 @@ clock edge too, and then checks for 64 cycles that ``o_pready``,
 
 Results
 -------
+
+Release 1.3 in development
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below are of the RTL of commit 001894b, both builds, under the
+constraints with the minimum input delays on a register's clock pin. The
+commits after it change the flow scripts, the netlist testbenches and the
+documents, not ``rtl/`` or ``syn/``. Every run was pinned to three CPUs of the
+eight-core machine (``taskset -c 5-7``), which other jobs also used (one-minute
+load average 8 to 65 when read), so the wall times are long and say little about
+the flow. The whole instance ran with ``PNR_CORES=3`` and
+``PNR_SYNTH_THREADS=3``. The units ran beside it, two or three at a time,
+with one thread for the rows marked 1 and three threads for the rest. Slacks
+are in ps at the worst endpoint, areas in um\ :sup:`2` without fill and tap
+cells, and wall times in seconds.
+
+The whole instance of the base-station build (``make pnr-block-cmr_top
+PNR_PARAMS=UCI_EN=1``) synthesized to 834,418 cells (130,516 um\ :sup:`2`,
+103,102 registers, 114 macros) with a worst slack of +82.9 ps and no failing
+endpoint, in 2,133 s. Its layout was stopped for want of time in detailed
+routing, after about 9,300 s, so the build has no whole-instance timing
+sign-off yet. The stages that ended are kept in its results folder, and the
+flow's own stage targets can take the layout on from the last of them, as for
+release 1.2. The flow's stage logs give:
+
+=============================== ============ ==============
+Stage                           Wall time    Peak memory
+=============================== ============ ==============
+Floorplan                       489 s        4.4 GB
+Macro placement                 501 s        3.0 GB
+Tap cells and power grid        85 s         1.4 GB
+Global placement                2,321 s      7.7 GB
+Placement repair                351 s        5.7 GB
+Detailed placement              1,704 s      5.9 GB
+Clock tree and its repair       2,530 s      10.2 GB
+Global routing and its repair   786 s        10.1 GB
+Detailed routing                not finished 9.1 GB when read
+=============================== ============ ==============
+
+The units of the base-station build are the blocks whose RTL takes
+``UCI_EN`` (``make pnr-block-<top> PNR_PARAMS=UCI_EN=1``, and ``make
+pnr-glue-cmr_scl_core PNR_PARAMS=UCI_EN=1`` for the glue):
+
+======================== ======== ======= ======== ======= ====== ====== ======= ====== === ======== ================== ============================ =======
+Top                      WC setup WC hold BC setup BC hold Area   Util % Cells   Macros DRC Unrouted Equivalence        Wall synth / layout / proof  Threads
+======================== ======== ======= ======== ======= ====== ====== ======= ====== === ======== ================== ============================ =======
+``cmr_sched``            497.6    33.0    685.1    7.8     9,875  49.2   73,842  0      0   0        proved             192 / 3,531 / 679            1
+``cmr_result``           415.7    19.9    630.4    6.4     4,655  53.5   37,120  0      0   0        proved             41 / 2,527 / 294             3
+``cmr_rate_recovery``    186.3    37.7    510.0    5.7     11,843 46.4   54,297  24     0   0        proved             83 / 576 / 126               3
+``cmr_regs``             627.7    18.1    726.5    5.1     3,593  39.2   26,440  0      0   0        proved             42 / 1,404 / 133             3
+``cmr_scl_ctrl``         337.7    48.7    594.2    14.4    193    42.0   1,778   0      0   0        proved             2 / 278 / 12                 1
+``cmr_scl_core`` glue    -        -       -        -       -      -      -       -      -   -        proved (synthesis) 91 / - / 165                 3
+======================== ======== ======= ======== ======= ====== ====== ======= ====== === ======== ================== ============================ =======
+
+The units of the phone build are those whose RTL changed since release 1.2,
+which is every unit but the soft-bit buffer (``make pnr-block-<top>`` and
+``make pnr-glue-cmr_scl_core``):
+
+======================== ======== ======= ======== ======= ====== ====== ======= ====== === ======== ================== ============================ =======
+Top                      WC setup WC hold BC setup BC hold Area   Util % Cells   Macros DRC Unrouted Equivalence        Wall synth / layout / proof  Threads
+======================== ======== ======= ======== ======= ====== ====== ======= ====== === ======== ================== ============================ =======
+``cmr_sched``            480.6    38.0    660.4    7.5     6,463  49.4   48,660  0      0   0        proved             105 / 2,218 / 257            1
+``cmr_result``           368.5    17.2    609.4    5.1     4,536  53.3   35,947  0      0   0        proved             37 / 2,446 / 318             3
+``cmr_regs``             662.8    24.3    748.6    9.7     2,149  38.3   16,683  0      0   0        proved             31 / 873 / 72                3
+``cmr_scl_ctrl``         343.2    45.7    595.4    15.8    177    39.5   1,606   0      0   0        proved             7 / 402 / 12                 1
+``cmr_scl_pe_array``     67.2     279.3   458.2    223.1   1,002  51.6   10,533  0      0   0        proved             21 / 630 / 147               3
+``cmr_path_sorter``      322.2    30.9    848.9    6.1     3,979  49.4   32,281  0      0   0        proved             89 / 525 / 92                3
+``cmr_crc_tracker``      719.5    27.4    771.1    1.9     4,703  53.4   38,683  0      0   0        proved             17 / 373 / 29                3
+``cmr_rate_recovery``    148.1    38.6    493.2    9.2     6,862  47.4   48,231  0      0   0        proved             26 / 496 / 47                3
+``cmr_scl_core`` glue    -        -       -        -       -      -      -       -      -   -        proved (synthesis) 69 / - / 168                 3
+======================== ======== ======= ======== ======= ====== ====== ======= ====== === ======== ================== ============================ =======
+
+Every routed netlist of the tables was proved in its place with exit 0, and no
+reset was named to the checker. The glue compared 15,436 points in each build
+(3,190 outputs and 12,246 pins of the eight boxes). The phone build's PE
+array, whose RTL is that of release 1.2, gave the figures of release 1.2
+exactly. The scheduler of the phone build leaves the 1,216 bits of
+``i_active_uci`` unread, and the check lists them as unused rather than
+untimed.
+
+The glue's first proof in this state was refused (exit 3), because the core
+now passes ``UCI_EN`` to three sub-units and the synthesis netlist sets it on
+those box instances, while the reference declares the boxes without
+parameters. The flow now checks each such parameter against the build and
+takes it off before the proof (see ``tools/README.rst``), and both rows of the
+glue are from that form. The proof does not see the parameters, so that each
+box is the sub-unit of its own build rests on that check and on the sub-unit's
+own run.
+
+Hold repair found 77 endpoints after the clock tree (171 buffers) and 24
+after global routing (912 buffers).
+
+The code constructor of the base-station build (``make
+pnr-block-cmr_code_constructor PNR_PARAMS=UCI_EN=1``, three threads) is a
+miss after one attempt. Detailed routing left one short on M7 between the
+outputs ``o_crc_col[4567]`` and ``o_flip[494]``, near (122.3, 168.3) um, and
+the flow's final report stopped on it (RCX-0577), so the unit has no timing
+figures and no proof. Its synthesis took 80 s and its layout 696 s. No second
+attempt was made. These runs were not made for want of time: the SCL LLR
+memory of the base-station build, its node unit (stopped in the clock tree
+stage, at one thread), and the code constructor, SCL LLR memory, SCL
+information bits, node unit and partial sums of the phone build. For them the release 1.2 rows below still describe
+the last layout, of older RTL.
+
+The register block of the base-station build and the PE array of the phone
+build ended with make exit 2 after their last step, because the flow script
+was replaced while they ran and the shell read on into the new file. Every
+step of both had exited with 0, and their ``.times`` records say so.
+
+The netlist tests of the base-station build (``make pnr-gate
+PNR_PARAMS=UCI_EN=1``, on the synthesis netlist of the whole instance above)
+passed: ``netlist_top/regs`` in 83.7 s and ``netlist_reset/reset_from_x`` in
+20.4 s. The instance testbench found no core result in the netlist to bind
+its decode tap to and checked the DCI records as on the phone build's
+netlist. The phone build's whole instance and its netlist tests were not run.
 
 Whole instance
 ~~~~~~~~~~~~~~
@@ -811,7 +940,10 @@ macros' typical timing views stand in at both corners, so the macro pins are
 not timed at the slow and fast conditions. No power or IR-drop figure is read.
 The flow's KLayout DRC deck and LVS were not run, and the only design rule
 checks are the router's own and the check of the final layout with fill cells.
-The minimum input delays from a register's clock pin were laid out on the
-register block and the result unit only. The whole instance and the other
-units have not been laid out with them, and their figures above are from the
-virtual clock.
+The base-station build's whole instance was not laid out to the end, and
+several units of both builds were not laid out on the RTL of release 1.3
+(see Release 1.3 in development). The minimum input delays from a register's
+clock pin were laid out on the register block and the result unit in release
+1.2 and on every unit of the release 1.3 tables. No whole instance has been
+laid out to the end with them, and the release 1.2 figures of the other units
+are from the virtual clock.

@@ -25,8 +25,8 @@ The base-station build is the same instance with the top parameter
 ``SYNTH_PARAMS`` takes ``NAME=VALUE`` words for the top. A run with parameters
 writes to a folder named after them (``build/synth/cmr_top_UCI_EN1/``), so it
 never overwrites the default build, and its summary names them. The layout
-sign-off of ``make pnr`` ignores the variable and always synthesizes the
-default build.
+sign-off of ``make pnr`` ignores the variable and takes the build from
+``PNR_PARAMS`` instead (see the layout page).
 
 A unit whose list does not bring the RAM wrappers (``cmr_softbit_buf``) can be
 run with ``SYNTH_F=rtl/top/top.f``. The results go to ``build/synth/<top>/``,

@@ -182,7 +182,8 @@ written in the testbench and sharing no code with the model or the design:
   COMMIT, CANCEL and shadow writes seen at the ports. The checker also fails a
   DEADLINE record that leaves before its slot's deadline.
 
-On the synthesized netlist (``dv/gate``) the result unit is not there to
+On the synthesized netlist (``dv/gate``, and ``dv/gate_bs`` for the
+base-station build) the result unit is not there to
 bind the tap into, so the DCI records of those runs are checked only against
 what the record allows, what was sent and the model, and the log says so.
 

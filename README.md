@@ -16,8 +16,8 @@ tells the builds apart; release 1.2 added list size 16 and release 1.1 the
 broadcast channel path to release 1.0). Release 1.3 is in development: the
 base-station build is built, its units pass their tests in both builds, and
 it decodes UCI jobs in the instance tests of `dv/top_bs`, but its latency,
-slot and error-rate targets are not measured and it is not laid out (see
-`doc/known_issues.rst`). Release 1.2
+slot and error-rate targets are not measured and its layout sign-off is
+partial (see `doc/known_issues.rst`). Release 1.2
 is built, simulated, synthesized and laid out, and its layout sign-off
 (`make pnr`) met every check. Its known issues, among them the missed
 early-termination target, are listed in `doc/known_issues.rst`.
@@ -182,7 +182,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Code constructor cycles per UCI job, base-station build | 83 to 113 (113 at A = 153, E = 353) | at most 120 | `make test` (dv/unit/code, uci_cycles) |
 | SCL core cycles, base-station build, L = 8, early termination off: PC codes (K up to 25, N up to 256) / CRC11 at (512, 64) / CRC11 at (512, 164) | 227 to 314 / 498 / 758 to 790 | at most 450 / 650 / 800 | `make test` (dv/unit/scl, uci_budget) |
 | Core result to the record's last beat, UCI record of A = 153 | 19 cycles | at most 40 | `make test` (dv/unit/result, uci_latency) |
-| UCI latency, UCI slot of 32 jobs, slot with a UCI of E = 8,192, UCI error rate, reconfiguration stress with UCI descriptors, base-station layout | not measured yet | as the interface specification's targets | see the known issues |
+| UCI latency, UCI slot of 32 jobs, slot with a UCI of E = 8,192, UCI error rate, reconfiguration stress with UCI descriptors | not measured yet | as the interface specification's targets | see the known issues |
 | Line / branch coverage over `rtl/`, lowest file | 94.9% (1,632 of 1,719) / 97.3% (5,799 of 5,959); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan hit | 169 of 169 (39 of them for list size 16) | all | `make coverage` |
 | Formal proofs | 32 tasks. The last whole run passed 25 of 25, at release 1.2, before the base-station tasks (scheduler with the list code of prepared and core tokens, expansion, close queue, result records and the 16-slot path pick, FIFO, generations with the refusal of LIST codes 0 and 5 to 7, the sorter at 16 slots at the package widths and at narrowed widths, tracker, and the SCL progress bound by k-induction at depth 6 for list sizes 2, 4, 8 and 16). Since then the scheduler's 7 tasks (3 of them for UCI jobs) and the expansion's UCI task passed when run by file, and the base-station tasks of the result, generation and staging-memory proofs have no run recorded in this table | every proof passes | `make formal` (`formal/run_formal.py --only sched` and `--only expand_uci` for the newer tasks) |
@@ -195,6 +195,10 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Layout of the whole instance at 2.5 ns, WC and BC corners, timing sign-off of the paths between units, release 1.2 | worst setup +354.9 ps (WC), worst hold +11.7 ps (BC), 0 router DRC violations, every net routed, 883,377 cells and 90 macros, 5,765 hold buffers; routed netlist not proved (equivalence is signed off unit by unit); the layout step was taken on from the placed design after the clock tree stage was stopped for memory | no negative slack, no DRC violation, every net routed | `make pnr` (synthesis and layout steps of `cmr_top`) |
 | Units and SCL sub-units laid out alone, release 1.2, each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 14 of 14 routed netlists and the glue proved, every setup and hold check met at WC and BC (worst BC hold +3.0 ps, `cmr_rate_recovery`); the scheduler and the result unit laid out again on the RTL with the close-ready decision from registers, 0 router DRC violations, every net routed; the SCL controller and the soft-bit buffer met hold at BC on a second run with a hold margin of 20 ps | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
 | Synthesized instance: one top-level test, and reset from unknown state with every control output known, release 1.2 | passed | as stated | `make pnr` (pnr-gate) |
+| Layout of the whole instance at 2.5 ns, base-station build | not finished: synthesis +82.9 ps with 834,418 cells; the layout passed global routing (10.2 GB at peak) and was stopped in detailed routing for want of time | no negative slack, no DRC violation, every net routed | `make pnr-block-cmr_top PNR_PARAMS=UCI_EN=1` |
+| Units laid out alone, base-station build (the blocks that take `UCI_EN`), each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 5 of 8 units and the glue: the scheduler, result unit, rate recovery, register block and SCL controller routed with no DRC violation, met setup and hold at WC and BC (worst BC hold +5.1 ps, `cmr_regs`) and were proved, and the glue was proved; the code constructor missed on one attempt (one short left by the router, no timing figures, no proof), and the SCL LLR memory and node unit were not laid out to the end | no negative slack, no DRC violation, every net routed, proved | `make pnr PNR_PARAMS=UCI_EN=1` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
+| Units laid out alone, phone build on main (every unit whose RTL changed since release 1.2) | 8 of 13 units and the glue: the scheduler, result unit, rate recovery, register block, SCL controller, PE array, path sorter and CRC tracker routed with no DRC violation, met setup and hold at WC and BC (worst BC hold +1.9 ps, `cmr_crc_tracker`) and were proved, and the glue was proved; the code constructor, SCL LLR memory, SCL information bits, node unit and partial sums were not run | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
+| Synthesized instance, base-station build: one top-level test, and reset from unknown state | passed | as stated | `make pnr-gate PNR_PARAMS=UCI_EN=1` |
 | CI run (`.ci/run` on a clean clone, empty HOME) | 29.2 min for the CI run of release 1.2 on 8 cores. With the base-station build, a run on 8 cores shared with other jobs took 66.5 min and stopped at a stale coverage exclusion of the top, fixed after it (its 834 suite tests, 131 model tests and 33 proofs passed; coverage and the mutant table were then run from that clone); pinned to two CPUs (shared with other jobs for its first hour) it failed after 90.3 min on a proof's time limit, see the known issues | about half an hour, and well inside 120 min on two CPUs | `.ci/run` |
 
 The synthesis figures and their variation between runs are in
