@@ -128,7 +128,7 @@ Not built or not proved
     base-station whole instance (``make pnr-block-cmr_top
     PNR_PARAMS=UCI_EN=1``) synthesized with +82.9 ps, and its layout had
     passed global routing (10.2 GB at peak) and was in detailed routing
-    after about 9,300 s when it was stopped for want of time, so that build
+    after 9,168 s when it was stopped for want of time, so that build
     has no whole-instance timing sign-off. Its results folder keeps every
     stage up to global routing, from which the flow's own stage targets can
     take it on. Of its units, the scheduler, the result unit, rate recovery,

@@ -390,7 +390,7 @@ The whole instance of the base-station build (``make pnr-block-cmr_top
 PNR_PARAMS=UCI_EN=1``) synthesized to 834,418 cells (130,516 um\ :sup:`2`,
 103,102 registers, 114 macros) with a worst slack of +82.9 ps and no failing
 endpoint, in 2,133 s. Its layout was stopped for want of time in detailed
-routing, after about 9,300 s, so the build has no whole-instance timing
+routing, after 9,168 s, so the build has no whole-instance timing
 sign-off yet. The stages that ended are kept in its results folder, and the
 flow's own stage targets can take the layout on from the last of them, as for
 release 1.2. The flow's stage logs give:
@@ -469,8 +469,8 @@ outputs ``o_crc_col[4567]`` and ``o_flip[494]``, near (122.3, 168.3) um, and
 the flow's final report stopped on it (RCX-0577), so the unit has no timing
 figures and no proof. Its synthesis took 80 s and its layout 696 s. No second
 attempt was made. These runs were not made for want of time: the SCL LLR
-memory of the base-station build, its node unit (stopped in the clock tree
-stage, at one thread), and the code constructor, SCL LLR memory, SCL
+memory of the base-station build, its node unit (synthesized in 1,411 s and stopped
+in the clock tree stage after 7,710 s of layout, at one thread), and the code constructor, SCL LLR memory, SCL
 information bits, node unit and partial sums of the phone build. For them the release 1.2 rows below still describe
 the last layout, of older RTL.
 
