@@ -2,7 +2,11 @@
 
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
-PNR_BUILD := build/pnr
+# Top parameters as NAME=VALUE words, e.g. PNR_PARAMS=UCI_EN=1 for the
+# base-station build, which then has a build folder of its own
+# (build/pnr_UCI_EN1)
+PNR_PARAMS ?=
+PNR_BUILD := build/pnr$(subst =,,$(addprefix _,$(PNR_PARAMS)))
 PNR_CORES ?= 4
 PNR_SYNTH_THREADS ?= 4
 PNR_EQ_BUDGET_S ?= 3600
@@ -42,6 +46,8 @@ PNR_STEPS = $(if $(filter $1,$(PNR_TIMING_TOPS)),synth layout,synth layout equiv
 # Gate-level simulation: four states from unknown, cells without timing
 PNR_GATE_SIM_RUN = $(POPPY) sim -f {filelist} --top {top} --seed {seed} -nospecify {plusargs}
 PNR_GATE_TEST ?= regs
+# The base-station build has testbenches of its own that read its netlist
+PNR_GATE_DIR ?= $(if $(filter UCI_EN=1,$(PNR_PARAMS)),dv/gate_bs,dv/gate)
 
 .PHONY: pnr pnr-blocks pnr-gate pnr-check $(addprefix pnr-block-,$(PNR_TOPS)) \
 	$(addprefix pnr-glue-,$(PNR_GLUE))
@@ -57,7 +63,8 @@ pnr-blocks: $(addprefix pnr-block-,$(PNR_TOPS)) $(addprefix pnr-glue-,$(PNR_GLUE
 
 PNR_ENV = NUM_CORES=$(PNR_CORES) SYNTH_THREADS=$(PNR_SYNTH_THREADS) \
 	EQ_BUDGET_S=$(or $(PNR_EQ_BUDGET_S_$1),$(PNR_EQ_BUDGET_S)) EQ_RESET='$(PNR_EQ_RESET_$1)' \
-	LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) GATESYN=$(GATESYN) PNR_BUILD=$(PNR_BUILD)
+	LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) GATESYN=$(GATESYN) PNR_BUILD=$(PNR_BUILD) \
+	PNR_PARAMS='$(PNR_PARAMS)'
 
 $(addprefix pnr-block-,$(PNR_TOPS)): pnr-block-%:
 	@test -n "$(PNR_F_$*)" || { echo "pnr: no file list for $*"; exit 1; }
@@ -73,13 +80,13 @@ $(addprefix pnr-glue-,$(PNR_GLUE)): pnr-glue-%:
 pnr-gate:
 	test -s $(PNR_BUILD)/synth/cmr_top/cmr_top.v || \
 	  SYNTH_THREADS=$(PNR_SYNTH_THREADS) GATESYN=$(GATESYN) PNR_BUILD=$(PNR_BUILD) \
-	  bash tools/pnr.sh cmr_top rtl/top/top.f synth
+	  PNR_PARAMS='$(PNR_PARAMS)' bash tools/pnr.sh cmr_top rtl/top/top.f synth
 	PNR_BUILD=$(PNR_BUILD) bash tools/pnr.sh cmr_top rtl/top/top.f gate
 	rm -rf $(PNR_BUILD)/tests
 	CMR_SIM_RUN='$(PNR_GATE_SIM_RUN)' $(PYTHON) scripts/run_tests.py --sim event --jobs 2 \
-	  --build-root $(PNR_BUILD)/tests --suite dv/gate/netlist_top --only $(PNR_GATE_TEST)
+	  --build-root $(PNR_BUILD)/tests --suite $(PNR_GATE_DIR)/netlist_top --only $(PNR_GATE_TEST)
 	CMR_SIM_RUN='$(PNR_GATE_SIM_RUN)' $(PYTHON) scripts/run_tests.py --sim event --jobs 1 \
-	  --build-root $(PNR_BUILD)/tests --suite dv/gate/netlist_reset
+	  --build-root $(PNR_BUILD)/tests --suite $(PNR_GATE_DIR)/netlist_reset
 
 pnr-check:
 	$(PYTHON) scripts/check_pnr.py --build $(PNR_BUILD) \
