@@ -2,11 +2,13 @@
 mode prove
 
 [engines]
-# Two pdr runs race and the first answer counts. SymbiYosys passes -l (the
-# anytime schedule) to pdr, and the second line's own -l turns it off again.
+# Three pdr runs race and the first answer counts. SymbiYosys passes -l (the
+# anytime schedule) to pdr, and the last line's own -l turns it off again.
 # The schedule's time-outs are in wall-clock time, so its search takes another
-# path under load. Each form alone ran for more than 40 minutes on some model
-# of the core where the other finished in a few minutes.
+# path under load, and two runs with it take two different paths. Each form
+# alone ran for more than 40 minutes on some model of the core where the other
+# finished in a few minutes.
+abc pdr
 abc pdr
 abc pdr -l
 
