@@ -135,10 +135,11 @@ elab:
 	$(ELAB_CMD) $(call ELAB_PARAM,UCI_EN=1) -f $(TOP_F)
 
 # Formal proofs: every task of every formal/*.sby must end in PASS
-# Each task gets an hour of wall time on a shared machine. With pdr's anytime
-# schedule, tracker_spacing once ran past 40 minutes on a loaded machine, and
-# without it took under 5 minutes at a load average of up to 28.
-FORMAL_TIMEOUT ?= 3600
+# Each task gets 80 minutes of wall time. tracker_spacing has ended in 150 s
+# to 4 minutes in some runs and had no answer after an hour in others. On
+# eight cores every task starts within the first quarter hour of the lane, so
+# the lane still ends inside the CI limit.
+FORMAL_TIMEOUT ?= 4800
 
 # make formal leaves the tasks of formal/release_only.txt to make formal-full
 formal:
