@@ -32,18 +32,21 @@ Missed targets
   netlist (226,742 cells) after 2,700 s, with 0 of 4,194 compare points
   decided. The glue is proved on a synthesis netlist only, because the core is
   never laid out with its sub-units as boxes.
-* CI time on two CPUs. A ``.ci/run`` of release 1.2 from a clean clone with
-  an empty HOME, pinned to two CPUs of the eight-core machine (``taskset -c
-  0,1``), failed after 90.3 minutes. The proof ``tracker_spacing`` reached its
-  time limit of 2,400 s while it shared the two CPUs with the other proof lane
-  and the simulations. Every other check passed: 550 suite tests, 105 model
-  tests, 19 of 20 proofs, coverage and the 54 mutant rows. Other jobs of the
-  machine also ran on those two CPUs during the first hour of the run, so the
-  figure is longer than a machine of two CPUs alone would give. ``make ci`` now
-  runs its two lanes one after the other when it sees two CPUs or fewer, so
-  that the proofs get both CPUs, and that change has not been measured on two
-  CPUs. On eight cores the CI run of release 1.2 took 29.2 minutes, within
-  the half hour that CI aims at.
+* CI time on two CPUs. A ``.ci/run`` of the base-station build (commit
+  b1b167a, a clean clone with an empty HOME, pinned to CPUs 0 and 1 of the
+  eight-core machine with ``taskset -c 0,1``, with no other job on those two
+  CPUs) failed after 5,089 s (84.8 minutes). On two CPUs ``make ci`` runs its
+  lanes one after the other, and the proof lane came first: lint and elab
+  passed, 29 of the 30 proof tasks passed in 2,952 CPU seconds, and
+  ``tracker_spacing`` reached the task limit of that run (3,600 s) with no
+  answer from either of its two racing engines. The simulation lane (``make
+  test``, coverage, the UCI targets and the mutants) did not start. In the
+  ``.ci/run`` of the same commit on six CPUs (see the verification page)
+  ``make test`` alone took 13,940 CPU seconds and the proofs 3,413, so even
+  with a quick ``tracker_spacing`` the run needs well over two hours on two
+  CPUs. The limit of 120 minutes on two CPUs is therefore missed. On the
+  eight-core machine the same run passes (68.8 minutes on six of its CPUs,
+  shared with a layout).
 * The proof ``tracker_spacing`` passed within the 29.2-minute CI run of
   release 1.2 on an otherwise idle machine, but in a ``.ci/run`` of the final
   state on the same eight cores, shared for its first half hour with layouts
@@ -61,9 +64,15 @@ Missed targets
   3,038 s in the pre-check ``.ci/run``, while pdr with the schedule took 150 s
   alone, so the proof now races both forms and takes the first answer (242 s,
   won by pdr with the schedule, run by ``formal/run_formal.py --only
-  tracker_spacing`` beside the mutant runs). The task limit of ``make formal`` is still 3,600 s.
-  The other proofs that use pdr keep the anytime schedule and have not been
-  timed under load.
+  tracker_spacing`` beside the mutant runs). In the ``.ci/run`` of the
+  base-station build on six CPUs the race ended in 201 s, on two CPUs neither
+  engine had an answer at 3,600 s, and in a run alone on a tree of the CI
+  change at a load average of 30 to 60 neither had one at 3,600 s either. The
+  proof now races three engines (pdr with the schedule twice, whose two runs
+  take different paths, and pdr without it), and ``make formal`` gives each
+  task 4,800 s. The three-engine form has been run once, alone on three CPUs
+  (see the verification page). The other proofs that use pdr keep the anytime
+  schedule and have not been timed under load.
 
 * Early termination at L = 16. On noise-only jobs the cycle ratio is 0.947
   (``make test``, ``dv/perf``, test ``et_noise_l16``), for the same reason as
@@ -148,22 +157,16 @@ Not built or not proved
     information bits, the node unit and the partial sums were not run. The phone build's whole instance was not laid
     out again. The layout page gives every figure. Both builds meet 2.5 ns in
     synthesis (see the synthesis page);
-  * a run of ``.ci/run`` pinned to two CPUs since the base-station suite and
-    proofs were added.
 * ``make ci`` does not fit its time. Its aim is about 9,000 CPU seconds and
-  its limit 120 minutes on two CPUs. From the log of the last ``.ci/run`` we
-  estimate about 24,100 CPU seconds for ``make ci`` as it now stands, some
-  three hours on two CPUs, with the formal proofs (about 5,200), the Verilator
-  builds (about 4,100) and ``dv/top`` in both simulators (about 3,400) as the
-  largest steps. No whole ``make ci`` has been run since CI began to leave runs
-  to ``make release``, so these figures are estimates (verification page,
-  section Continuous integration). Meeting the aim needs more runs moved from
-  CI to ``make release`` than those listed there.
-* ``tracker_spacing`` can still run into the formal runner's limit of 3,600 s.
-  Run alone on the tree of the CI change at a load average of 30 to 60 on
-  eight cores, neither of its two racing ``pdr`` engines had an answer at that
-  limit (about 16 minutes of CPU time each), so ``make formal`` would have
-  failed on it there.
+  its limit 120 minutes on two CPUs. Before the runs that CI now leaves to
+  ``make release`` were taken out, we estimated about 24,100 CPU seconds for
+  ``make ci`` from the log of an earlier ``.ci/run``. In the ``.ci/run`` of
+  the base-station build on six CPUs, ``make test`` took 13,940 CPU seconds
+  (its Verilator builds 2,833, ``dv/top`` 3,548 in both simulators and
+  ``dv/top_bs`` 2,873) and ``make formal`` 3,413, as their runners printed
+  them. The mutants and coverage printed no CPU time. Meeting the aim needs
+  more runs moved from CI to ``make release`` than those listed on the
+  verification page (section Continuous integration), which gives options.
 * ``make ci`` leaves these runs to ``make release``: ``dv/perf`` and the 71
   cases of ``dv/top_bs`` that ``dv/top`` also runs in the event simulator, the
   ``sorter_select`` tasks at narrowed widths, the tests of the two waived

@@ -1575,6 +1575,18 @@ the same model file, byte for byte.
      - 253 s
      - 13 s
 
+On the core with the base-station logic the times spread further. The race of
+pdr with and without the schedule ended in 242 s and 201 s in two ``.ci/run``
+pre-checks on eight and six CPUs, while in a ``.ci/run`` pinned to two CPUs
+and in a run alone at a load average of 30 to 60 neither engine had an
+answer at 3,600 s. The proof therefore races a second run of pdr with the
+schedule, whose wall-clock time-outs send it down another path than the
+first, and ``make formal`` gives each task 4,800 s. That form has been run
+once, alone on three CPUs beside a smoke test (``formal/run_formal.py --only
+tracker_spacing``), and had no answer after 16 minutes when this page was
+written. A formulation whose time does not depend on the engine's schedule
+(for example one task per assertion) has not been tried.
+
 Mutants
 -------
 
@@ -1868,6 +1880,31 @@ and 92, so the split holds for these suites to about a tenth.
 At about 24,100 CPU seconds ``make ci`` still needs some three hours on two
 CPUs at the efficiency of that run, so it does not meet the aim of 9,000 CPU
 seconds or the limit of 120 minutes. The known issues list this.
+
+Two runs of ``.ci/run`` were then made of one commit of the base-station
+build (b1b167a), each from a clean clone with an empty HOME, side by side on
+the eight-core machine. The first, pinned to CPUs 2 to 7 (``taskset -c
+2-7``, so ``JOBS`` was 6) and sharing CPUs 5 to 7 with a layout run, passed in
+4,130 s (68.8 minutes): lint and elab of both builds, 30 proof tasks (3,413
+CPU seconds, ``tracker_spacing`` in 201 s, three narrowed tasks left to the
+release run), 768 suite tests (342 in the event simulator and 426 in
+Verilator, 13,940 CPU seconds), 132 model tests, coverage (205 of 205 cover
+points), the four UCI targets of ``dv/perf_bs`` in the event simulator (105
+CPU seconds) and all 73 mutant rows. The second, pinned to CPUs 0 and 1 with
+nothing else on them, failed after 5,089 s: with two CPUs the lanes run one
+after the other, and ``tracker_spacing`` reached the task limit of that run
+(3,600 s) after the other 29 tasks had passed, so the simulation lane never
+started. ``make ci`` has not been run as a whole on two CPUs with a quick
+``tracker_spacing``, but its measured parts above already need more than two
+hours there.
+
+The options that remain, with the savings estimated from the figures above,
+are these: ``dv/top`` in one simulator (about 1,770 CPU seconds, and coverage
+would then merge the base-station build's copy of those cases), the unit
+suites' event-simulator run (about 1,300), the phone-build proofs that the
+base-station tasks repeat (about 1,400, not strict duplicates), the mutants
+and the model tests. Even all of them together leave the run above the aim,
+so meeting it needs either a much smaller CI or more CPUs.
 
 ``make test`` runs the model's own tests beside one call of the test runner,
 which runs every suite in both simulators but for the tests above. The runner keeps a queue of jobs

@@ -227,7 +227,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Units laid out alone, base-station build (the blocks that take `UCI_EN`), each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 5 of 8 units and the glue: the scheduler, result unit, rate recovery, register block and SCL controller routed with no DRC violation, met setup and hold at WC and BC (worst BC hold +5.1 ps, `cmr_regs`) and were proved, and the glue was proved; the code constructor missed on one attempt (one short left by the router, no timing figures, no proof), and the SCL LLR memory and node unit were not laid out to the end | no negative slack, no DRC violation, every net routed, proved | `make pnr PNR_PARAMS=UCI_EN=1` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
 | Units laid out alone, phone build on main (every unit whose RTL changed since release 1.2) | 8 of 13 units and the glue: the scheduler, result unit, rate recovery, register block, SCL controller, PE array, path sorter and CRC tracker routed with no DRC violation, met setup and hold at WC and BC (worst BC hold +1.9 ps, `cmr_crc_tracker`) and were proved, and the glue was proved; the code constructor, SCL LLR memory, SCL information bits, node unit and partial sums were not run | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
 | Synthesized instance, base-station build: one top-level test, and reset from unknown state | passed | as stated | `make pnr-gate PNR_PARAMS=UCI_EN=1` |
-| CI run (`.ci/run` on a clean clone, empty HOME) | 29.2 min for the CI run of release 1.2 on 8 cores. With the base-station build, a run on 8 cores shared with other jobs took 66.5 min and stopped at a stale coverage exclusion of the top, fixed after it (its 834 suite tests, 131 model tests and 33 proofs passed; coverage and the mutant table were then run from that clone); pinned to two CPUs (shared with other jobs for its first hour) it failed after 90.3 min on a proof's time limit, see the known issues | about half an hour, and well inside 120 min on two CPUs | `.ci/run` |
+| CI run (`.ci/run` on a clean clone, empty HOME) | 29.2 min for the CI run of release 1.2 on 8 cores. With the base-station build (commit b1b167a): 68.8 min on six CPUs of the eight-core machine (`taskset -c 2-7`, shared with a layout run), passed (768 suite tests, 132 model tests, 30 proofs, coverage, the UCI targets and 73 mutant rows); pinned to two CPUs (`taskset -c 0,1`) it failed after 84.8 min when the proof `tracker_spacing` reached its 3,600 s limit, before any simulation had started, see the known issues | about half an hour, and well inside 120 min on two CPUs | `.ci/run` |
 
 The synthesis figures and their variation between runs are in
 `doc/synthesis.rst`, the layout figures in `doc/layout.rst`, and the coverage,
