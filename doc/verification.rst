@@ -1583,9 +1583,13 @@ answer at 3,600 s. The proof therefore races a second run of pdr with the
 schedule, whose wall-clock time-outs send it down another path than the
 first, and ``make formal`` gives each task 4,800 s. That form has been run
 once, alone on three CPUs beside a smoke test (``formal/run_formal.py --only
-tracker_spacing``), and had no answer after 16 minutes when this page was
-written. A formulation whose time does not depend on the engine's schedule
-(for example one task per assertion) has not been tried.
+tracker_spacing``), and had no answer after 16 minutes when it was stopped.
+One task per assertion was tried on a copy of the harness, each with one pdr
+run, all five side by side on six CPUs: the four assertions on the tracker's
+events proved in 202 to 224 s each, most of it the front end, while the
+assertion that node events come at least six cycles apart had no answer
+after 10 minutes when it was stopped. The split was not kept, because it
+leaves the hard assertion as it was.
 
 Mutants
 -------
