@@ -955,7 +955,7 @@ Formal proofs
 
 ``make formal`` runs every task of every SymbiYosys file in ``formal/``
 (``formal/run_formal.py``, ``FORMAL_JOBS`` at a time, by default one per core,
-at most ``FORMAL_TIMEOUT`` seconds each, 3,600 s unless set). A task passes only when
+at most ``FORMAL_TIMEOUT`` seconds each, 4,800 s unless set). A task passes only when
 it ends in PASS. The limit is wall time on a shared machine: the sorter at
 L = 8 took 843 s in a ``.ci/run`` pinned to two CPUs, close to the old limit of
 900 s, so the limit was raised. A failed or undecided proof, a time-out, a missing engine or a
