@@ -70,8 +70,9 @@ Missed targets
   change at a load average of 30 to 60 neither had one at 3,600 s either. The
   proof now races three engines (pdr with the schedule twice, whose two runs
   take different paths, and pdr without it), and ``make formal`` gives each
-  task 4,800 s. The three-engine form has been run once, alone on three CPUs,
-  and had no answer after 16 minutes when it was stopped. Proved one at a
+  task 4,800 s. The three-engine form had no answer after 16 minutes alone
+  on three CPUs beside a smoke test, when it was stopped, and ended in 116 s
+  in a whole ``make formal`` on the idle eight-core machine. Proved one at a
   time, the four assertions on the tracker's events took 202 to 224 s each,
   and the node spacing assertion alone had no answer after 10 minutes, so the
   hard part of the proof is that one assertion (see the verification page). The other proofs that use pdr keep the anytime

@@ -1584,6 +1584,9 @@ schedule, whose wall-clock time-outs send it down another path than the
 first, and ``make formal`` gives each task 4,800 s. That form has been run
 once, alone on three CPUs beside a smoke test (``formal/run_formal.py --only
 tracker_spacing``), and had no answer after 16 minutes when it was stopped.
+A whole ``make formal`` on the idle eight-core machine then passed all 30
+tasks in 407 s of wall time (2,833 CPU seconds), ``tracker_spacing`` among
+them in 116 s.
 One task per assertion was tried on a copy of the harness, each with one pdr
 run, all five side by side on six CPUs: the four assertions on the tracker's
 events proved in 202 to 224 s each, most of it the front end, while the
