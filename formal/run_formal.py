@@ -14,7 +14,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "scripts"))
-from run_tests import KnownError, read_known  # noqa: E402
+from run_tests import KnownError, read_known, wait_usage  # noqa: E402
 
 # Final status of a task -> kind of failure; anything else is an error
 KIND_OF_STATUS = {"FAIL": "counterexample", "UNKNOWN": "undecided", "TIMEOUT": "undecided"}
@@ -68,8 +68,7 @@ def run(sby, path, task, build, timeout, budget):
     """Runs one task. With a budget, a task whose engines have solved that long
     without a result is stopped and counts as undecided. The wall-clock limit
     covers the whole task, front end included."""
-    name = os.path.splitext(os.path.basename(path))[0]
-    label = f"{name}/{task}" if task else name
+    label = label_of(path, task)
     work = os.path.join(build, label.replace("/", "_"))
     log = work + ".log"
     cmd = [sby, "-f", "-d", work, path] + ([task] if task else [])
@@ -82,12 +81,12 @@ def run(sby, path, task, build, timeout, budget):
                                 start_new_session=True)
         with open(log, errors="replace") as reader:
             while True:
-                # wait4 gives the CPU time of the task with its engines
-                pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
-                if pid:
-                    code = os.waitstatus_to_exitcode(status)
+                # The CPU time counts the task with its engines
+                try:
+                    code, cpu = wait_usage(proc, 1)
                     break
-                time.sleep(1)
+                except subprocess.TimeoutExpired:
+                    pass
                 now = time.time()
                 if solving is None:
                     text += reader.read()
@@ -98,12 +97,11 @@ def run(sby, path, task, build, timeout, budget):
                     stopped = f"FORMAL TIME-OUT after {timeout} s"
                 if stopped:
                     os.killpg(proc.pid, signal.SIGKILL)
-                    _, _, usage = os.wait4(proc.pid, 0)
+                    _, cpu = wait_usage(proc, None)
                     out.write(f"\n{stopped}, stopped by the runner\n")
                     code = None
                     break
     seconds = time.time() - start
-    cpu = usage.ru_utime + usage.ru_stime
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", open(log, errors="replace").read())
     status = done[-1][0] if done else "NO-STATUS"
     if stopped:
