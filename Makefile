@@ -116,14 +116,12 @@ BLER_ONLY ?=
 bler:
 	$(PYTHON) dv/bler/run_bler.py --sim event --jobs $(JOBS) $(addprefix --only ,$(BLER_ONLY))
 
-# UCI targets of the base-station build in both simulators. Not in make test,
-# because the suite adds a Verilator build of the whole instance.
-perf-bs:
-	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) --sim event --sim verilator --suite dv/perf_bs
-
-# The UCI targets in the event simulator only, as CI runs them
-perf-bs-event:
-	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) --sim event --suite dv/perf_bs
+# UCI targets of the base-station build in both simulators, and in the event
+# simulator only as CI runs them (perf-bs-event). Not in make test, because
+# the suite adds a Verilator build of the whole instance.
+perf-bs perf-bs-event:
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) --sim event \
+		$(if $(filter perf-bs,$@),--sim verilator) --suite dv/perf_bs
 
 # Reconfiguration stress at full length: 200 commits and 20 aborts
 perf-full:
