@@ -15,7 +15,9 @@ fail on the design too, so they are not run on a mutant. A row's test listed in
 dv/mutants/killers.tsv runs before all others. With --ci, a waived row is
 applied and built but its tests are left to the run without --ci, and a row
 with an equivalence proof and no listed test runs the proof first, and its
-tests only when the proof fails. The run prints how many rows were killed,
+tests only when the proof fails, and only a waived row's copy is linted in
+Verilator, because the event simulator compiles every other copy for its
+first test. The run prints how many rows were killed,
 proved equivalent, waived and left surviving, and fails on any row that is not
 killed, proved or waived, and on more than two waived rows.
 """
@@ -299,7 +301,9 @@ def write_killers(killers):
 
 def coverage_reach(suite, path):
     """Per test of the suite, {line: hits} of the file from the coverage data
-    of the last Verilator run, or None when that data is missing or stale."""
+    of the last Verilator run, or None when that data is missing or stale. A
+    test without data, as one that make test leaves to the release run, is
+    left out."""
     manifest = os.path.join(suite.sim_dir("verilator"), "manifest.json")
     try:
         with open(manifest) as handle:
@@ -313,7 +317,7 @@ def coverage_reach(suite, path):
         try:
             handle = open(os.path.join(suite.sim_dir("verilator"), f"{test}.dat"), errors="replace")
         except OSError:
-            return None
+            continue
         with handle:
             for line in handle:
                 match = re.match(r"^C '(.*)' (\d+)$", line.rstrip("\n"))
@@ -333,7 +337,7 @@ def coverage_reach(suite, path):
                 for number in numbers:
                     hits[number] = hits.get(number, 0) + count
         reach[test] = hits
-    return reach
+    return reach or None
 
 
 class Mutant:
@@ -350,8 +354,9 @@ class Mutant:
         self.line = None
         self.proof_failed = False
 
-    def prepare(self):
-        """Applies the row to a copy of the tree and checks that the copy builds."""
+    def prepare(self, lint=True):
+        """Applies the row to a copy of the tree and, with lint, checks that the
+        copy builds in Verilator."""
         row = self.row
         shutil.rmtree(self.work, ignore_errors=True)
         os.makedirs(self.work)
@@ -373,6 +378,8 @@ class Mutant:
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"]
         open(path, "w").write("\n".join(lines))
+        if not lint:
+            return None
         with open(os.path.join(self.work, "build.log"), "w") as out:
             check = subprocess.run([os.environ.get("VERILATOR", "verilator"), "--lint-only",
                                     "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f",
@@ -391,7 +398,7 @@ class Mutant:
         position = {t: i for i, (t, _) in enumerate(self.suite.spec["tests"])}
 
         def key(test):
-            rank = 1 if hits is None else (0 if hits.get(test[0]) else 2)
+            rank = 1 if hits is None or test[0] not in hits else (0 if hits[test[0]] else 2)
             if test[0] == killer:
                 rank = -1
             seconds = times.get(f"{self.suite.name}/{test[0]}/event", 1e9)
@@ -516,7 +523,10 @@ def run(args):
         if mutant.row["suite"] in gen_errors:
             decide(mutant, "NO-GEN", gen_errors[mutant.row["suite"]])
             return
-        result = mutant.prepare()
+        # In CI only a waived row, whose tests are not run, is linted. Any other
+        # row's copy is compiled by the event simulator for its first test, and
+        # a copy that fails there is NO-BUILD.
+        result = mutant.prepare(lint=not args.ci or mutant.row["id"] in waived)
         if result:
             decide(mutant, result)
             return
