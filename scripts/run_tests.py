@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the testbench suites of dv/ in the event simulator, in Verilator, or in both."""
 import argparse
+import fnmatch
 import hashlib
 import heapq
 import json
@@ -17,6 +18,7 @@ import traceback
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 KNOWN = os.path.join(ROOT, "dv", "known_issues.txt")
+RELEASE_ONLY = os.path.join(ROOT, "dv", "release_only.txt")
 
 # Folders whose files feed the generators of every suite
 GEN_INPUTS = ("dv/model", "dv/tests", "dv/tb")
@@ -109,6 +111,51 @@ def read_known(path):
                 raise KnownError(f"{where}:{number}: {name} {sim} is listed twice")
             known[(name, sim)] = (kind, reason)
     return known
+
+
+def read_release_only(path):
+    """Lines of the list of tests that CI leaves to the release run, as
+    [(suite/test pattern, simulator or *, reason, line number)]."""
+    where = os.path.relpath(path, ROOT)
+    if not os.path.exists(path):
+        raise KnownError(f"{where} is missing")
+    listed = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 2)
+            if len(fields) < 3:
+                raise KnownError(f"{where}:{number}: expected <suite>/<test>, a simulator or * "
+                                 f"and a reason")
+            name, sim, reason = fields
+            if "/" not in name:
+                raise KnownError(f"{where}:{number}: {name} is not <suite>/<test>")
+            if sim not in ("event", "verilator", "*"):
+                raise KnownError(f"{where}:{number}: no simulator '{sim}'")
+            listed.append((name, sim, reason, number))
+    return listed
+
+
+def release_only_tests(listed, suites, sims):
+    """{(suite name, simulator): {test: reason}} of the listed tests, and the
+    lines that match no test of a suite of this run."""
+    by_name = {s.name: s for s in suites}
+    left_out, unused = {}, []
+    for name, sim, reason, number in listed:
+        suite_name, _, pattern = name.partition("/")
+        if suite_name not in by_name:
+            continue
+        tests = [t for t, _ in by_name[suite_name].spec["tests"] if fnmatch.fnmatchcase(t, pattern)]
+        if not tests:
+            unused.append(f"line {number}: {name} matches no test of {suite_name}")
+        for other in sims:
+            if sim in (other, "*"):
+                entry = left_out.setdefault((suite_name, other), {})
+                for test in tests:
+                    entry.setdefault(test, reason)
+    return left_out, unused
 
 
 def known_entry(known, label, sim):
@@ -382,13 +429,54 @@ def leave_out(suites, sims, single, shared):
     return left_out
 
 
-def load_times(build_root):
-    path = os.path.join(build_root, "times.json")
+def load_record(build_root, name):
     try:
-        with open(path) as handle:
+        with open(os.path.join(build_root, name)) as handle:
             return json.load(handle)
     except (OSError, ValueError):
         return {}
+
+
+def load_times(build_root):
+    return load_record(build_root, "times.json")
+
+
+def dry_run(suites, sims, left_out, only, build_root):
+    """Prints the tests that a run would take and leave out, per suite and
+    simulator, with the CPU seconds that test_cpu.json and cpu.json of the
+    build root hold for them. A step without a record is counted, never guessed."""
+    test_cpu = load_record(build_root, "test_cpu.json")
+    step_cpu = load_record(build_root, "cpu.json")
+    total, unknown = 0.0, 0
+    print(f"{'suite':10} {'step':10} {'run':>5} {'left':>5} {'CPU s':>8}  no record")
+    for suite in suites:
+        steps = [("gen", [None])]
+        for sim in sims:
+            skip = left_out.get((suite.name, sim), {})
+            tests = [t for t, _ in suite.spec["tests"] if (not only or t == only) and t not in skip]
+            if sim == "verilator" and tests:
+                steps.append(("build", [None]))
+            steps.append((sim, tests, len(suite.spec["tests"]) - len(tests)))
+        for step in steps:
+            name, tests = step[0], step[1]
+            if name in ("gen", "build"):
+                cpu = step_cpu.get(f"{suite.name}/{name}")
+                missing = [] if cpu is not None else [name]
+                cpu = cpu or 0.0
+                left = ""
+            else:
+                found = [test_cpu.get(f"{suite.name}/{t}/{name}") for t in tests]
+                missing = [t for t, c in zip(tests, found) if c is None]
+                cpu = sum(c for c in found if c is not None)
+                left = step[2]
+            total += cpu
+            unknown += len(missing)
+            count = "" if name in ("gen", "build") else len(tests)
+            print(f"{suite.name:10} {name:10} {count:>5} {left:>5} {cpu:8.0f}  "
+                  + " ".join(missing))
+    print(f"{total:.0f} CPU seconds recorded in {os.path.relpath(build_root, ROOT)}, "
+          f"{unknown} steps or tests without a record")
+    return 0
 
 
 def main():
@@ -405,11 +493,18 @@ def main():
     parser.add_argument("--single-sim-shared", action="append", default=[], metavar="SUITE=SIM",
                         help="run the tests of SUITE that another suite of this run also holds, "
                              "with the same plusargs, in SIM only")
+    parser.add_argument("--skip-release-only", action="store_true",
+                        help="leave out the tests listed in dv/release_only.txt")
+    parser.add_argument("--release-only", default=RELEASE_ONLY, metavar="FILE",
+                        help="the list that --skip-release-only reads")
+    parser.add_argument("--dry-run", action="store_true",
+                        help="print what would run, with the CPU seconds of the last run "
+                             "recorded in the build root, and run nothing")
     args = parser.parse_args()
     sims = list(dict.fromkeys(args.sim))
 
     run_template = os.environ.get("CMR_SIM_RUN")
-    if "event" in sims and not run_template:
+    if "event" in sims and not run_template and not args.dry_run:
         print("FAIL  CMR_SIM_RUN is not set: the event simulator cannot run")
         return 1
     verilator = os.environ.get("VERILATOR", "verilator")
@@ -440,6 +535,25 @@ def main():
     except SuiteError as error:
         print(f"FAIL  {error}")
         return 1
+    release_list = os.path.relpath(args.release_only, ROOT)
+    released = {}
+    if args.skip_release_only:
+        try:
+            listed = read_release_only(args.release_only)
+        except KnownError as error:
+            print(f"FAIL  {error}")
+            return 1
+        released, unused = release_only_tests(listed, suites, sims)
+        if unused and not args.only:
+            for problem in unused:
+                print(f"FAIL  {release_list} {problem}")
+            return 1
+        for key, tests in released.items():
+            entry = left_out.setdefault(key, {})
+            for test in tests:
+                entry.setdefault(test, f"release only, {release_list}")
+    if args.dry_run:
+        return dry_run(suites, sims, left_out, args.only, build_root)
 
     lock = threading.Lock()
     results = []
@@ -448,6 +562,7 @@ def main():
     scheduler = Scheduler(args.jobs)
 
     cpu_of = {}
+    test_cpu = dict(load_record(build_root, "test_cpu.json"))
 
     def report(label, sim, result, kind, seconds, log, cpu=0.0):
         # Only the kind of failure that the list names is expected
@@ -467,6 +582,7 @@ def main():
             new_times[f"{label}/{sim}"] = round(seconds, 1)
             key = (label.split("/")[0], sim)
             cpu_of[key] = cpu_of.get(key, 0.0) + cpu
+            test_cpu[f"{label}/{sim}"] = round(cpu, 1)
             print(f"{result:5} {label} [{sim}] ({seconds:.1f} s, {cpu:.1f} s CPU) {log}{note}",
                   flush=True)
         return result
@@ -609,10 +725,14 @@ def main():
     with open(os.path.join(build_root, "cpu.json"), "w") as handle:
         json.dump({f"{name}/{step}": round(cpu, 1) for (name, step), cpu in cpu_of.items()},
                   handle, indent=1, sort_keys=True)
+    with open(os.path.join(build_root, "test_cpu.json"), "w") as handle:
+        json.dump(test_cpu, handle, indent=1, sort_keys=True)
     for (name, sim), tests in sorted(left_out.items()):
-        if tests:
-            reason = next(iter(tests.values()))
-            print(f"not run in {sim}: {len(tests)} tests of {name} ({reason})")
+        reasons = {}
+        for reason in tests.values():
+            reasons[reason] = reasons.get(reason, 0) + 1
+        for reason, count in reasons.items():
+            print(f"not run in {sim}: {count} tests of {name} ({reason})")
     if expected:
         print(f"{expected} known issues failed as listed in {os.path.relpath(args.known, ROOT)}")
     if unexpected:
