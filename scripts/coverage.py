@@ -9,8 +9,9 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import (ROOT, KnownError, Suite, SuiteError, expand_filelist,  # noqa: E402
-                       known_entry, read_known)
+from run_tests import (RELEASE_ONLY, ROOT, KnownError, Suite, SuiteError,  # noqa: E402
+                       expand_filelist, known_entry, read_known, read_release_only,
+                       release_only_tests)
 
 # The requirements' figure for lines and for branches, in percent
 TARGET = 90
@@ -24,9 +25,13 @@ class CoverageError(Exception):
     pass
 
 
-def check_suite(suite, known):
-    """Coverage files of the suite's last Verilator run, or the reasons they can't be used."""
+def check_suite(suite, known, released=None):
+    """Coverage files of the suite's last Verilator run, or the reasons they can't be used.
+    The tests in released ({test: reason}) are left to the release run and not merged."""
+    released = released or {}
     manifest_path = os.path.join(suite.sim_dir("verilator"), "manifest.json")
+    if all(test in released for test, _ in suite.spec["tests"]):
+        return [], [f"{suite.name}: not merged, its Verilator pass is left to the release run"], []
     if not os.path.exists(manifest_path):
         return [], [], [f"{suite.name}: no Verilator run with coverage"]
     try:
@@ -40,7 +45,9 @@ def check_suite(suite, known):
         entry = manifest["tests"].get(test)
         label = f"{suite.name}/{test}"
         path = os.path.join(suite.sim_dir("verilator"), f"{test}.dat")
-        if entry is None:
+        if test in released:
+            notes.append(f"{label}: not merged, left to the release run")
+        elif entry is None:
             problems.append(f"{label}: did not run")
         elif entry["result"] == "XFAIL":
             entry = known_entry(known, label, "verilator")
@@ -186,6 +193,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--run", choices=("stale", "never"), default="stale",
                         help="stale: run the suites whose data is missing or stale first")
+    parser.add_argument("--skip-release-only", action="store_true",
+                        help="merge without the tests that dv/release_only.txt leaves out of "
+                             "Verilator, as make test runs them")
+    parser.add_argument("--release-only", default=RELEASE_ONLY, metavar="FILE",
+                        help="the list that --skip-release-only reads")
     args = parser.parse_args()
     verilator = os.environ.get("VERILATOR", "verilator")
     coverage_tool = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
@@ -202,16 +214,26 @@ def main():
         rules = read_exclusions()
         names = read_cover_points()
         suites = [Suite(path, args.build_root, verilator) for path in args.suite]
-        stale = [s for s in suites if check_suite(s, known)[2]]
+        released = {}
+        if args.skip_release_only:
+            released, unused = release_only_tests(read_release_only(args.release_only), suites,
+                                                  ["verilator"])
+            if unused:
+                raise CoverageError(f"{os.path.relpath(args.release_only, ROOT)} {unused[0]}")
+        stale = [s for s in suites
+                 if check_suite(s, known, released.get((s.name, "verilator")))[2]]
         if stale and args.run == "stale":
             print("running in Verilator: " + " ".join(s.name for s in stale), flush=True)
             subprocess.run([sys.executable, os.path.join(ROOT, "scripts", "run_tests.py"),
                             "--sim", "verilator", "--jobs", str(args.jobs),
                             "--build-root", args.build_root] +
+                           (["--skip-release-only", "--release-only", args.release_only]
+                            if args.skip_release_only else []) +
                            [x for s in stale for x in ("--suite", s.path)], cwd=ROOT)
         files = []
         for suite in suites:
-            found, notes, problems = check_suite(suite, known)
+            found, notes, problems = check_suite(suite, known,
+                                                 released.get((suite.name, "verilator")))
             files += found
             for note in notes:
                 print(f"note  {note}")
@@ -237,7 +259,7 @@ def main():
         lines = read_info(os.path.join(out_dir, "lines.info"))
         branches = read_info(os.path.join(out_dir, "branches.info"))
         hits = read_points(os.path.join(out_dir, "points.dat"))
-    except (CoverageError, SuiteError, OSError) as error:
+    except (CoverageError, SuiteError, KnownError, OSError) as error:
         for problem in failures:
             print(f"FAIL  {problem}")
         print(f"FAIL  {error}")
