@@ -30,15 +30,13 @@ UNIT_SUITES := dv/unit/ram dv/unit/regs dv/unit/sched dv/unit/softbit dv/unit/ra
 TOP_SUITES := dv/top dv/top_bs dv/perf
 SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 
-.PHONY: bler perf-full perf-bs perf-bs-event formal formal-full all ci ci-static ci-sim release release-static release-sim lint lint-verilator lint-slang test test-full test-model test-event test-verilator coverage elab mutants mutants-full mutants-draw clean
+.PHONY: bler perf-full perf-bs perf-bs-event formal formal-full all ci ci-static ci-sim release release-static release-sim lint lint-verilator lint-slang test test-full test-plan test-model test-event test-verilator coverage compare-builds elab mutants mutants-full mutants-draw clean
 
 RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
 
-# Tests that make test runs in Verilator only, and make test-full in both
-# simulators: the performance suites, and the cases of dv/top_bs that dv/top
-# also runs. Verilator keeps them because coverage merges its data of every test.
-ONE_SIM = $(foreach suite,dv/perf dv/perf_bs,$(if $(filter $(suite),$(SUITES)),--single-sim $(suite)=verilator)) \
-	$(if $(filter dv/top_bs,$(SUITES)),--single-sim-shared dv/top_bs=verilator)
+# make test leaves the tests of dv/release_only.txt to make test-full, and
+# coverage then merges what make test ran unless COVERAGE_SET is full
+COVERAGE_SET ?= test
 
 all: lint test elab
 
@@ -69,7 +67,8 @@ release-static: lint elab formal-full
 
 release-sim:
 	$(MAKE) --no-print-directory test-full
-	$(MAKE) --no-print-directory coverage COVERAGE_RUN=never
+	$(MAKE) --no-print-directory coverage COVERAGE_RUN=never COVERAGE_SET=full
+	$(MAKE) --no-print-directory compare-builds
 	$(MAKE) --no-print-directory perf-bs
 	$(MAKE) --no-print-directory mutants-full
 
@@ -85,15 +84,19 @@ lint-slang:
 	$(SLANG) -q -f $(TOP_F) --top $(TOP) -G UCI_EN=1
 
 # The model's own tests run beside the suites, which run in both simulators
-# from one generation of their vectors. make test keeps the tests of ONE_SIM
-# to Verilator.
+# from one generation of their vectors. make test leaves the tests of
+# dv/release_only.txt to make test-full.
 test test-full:
 	@mkdir -p $(BUILD)
 	$(PYTHON) dv/model/tests/run_all.py > $(BUILD)/test-model.log 2>&1 & model=$$!; \
-	$(RUN_TESTS) --sim event --sim verilator $(if $(filter test,$@),$(ONE_SIM)); suites=$$?; \
+	$(RUN_TESTS) --sim event --sim verilator $(if $(filter test,$@),--skip-release-only); suites=$$?; \
 	wait $$model; status=$$?; \
 	echo "Model tests ($(BUILD)/test-model.log):"; cat $(BUILD)/test-model.log; \
 	[ $$suites -eq 0 ] && [ $$status -eq 0 ]
+
+# What make test would run and leave out, with the CPU seconds of the last run
+test-plan:
+	$(RUN_TESTS) --sim event --sim verilator --skip-release-only --dry-run
 
 test-model:
 	$(PYTHON) dv/model/tests/run_all.py
@@ -107,7 +110,14 @@ test-verilator:
 # Line, branch and cover-point coverage of every suite, merged
 coverage:
 	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build-root $(TEST_ROOT) --out $(COVERAGE_ROOT) \
-		--run $(COVERAGE_RUN) $(addprefix --suite ,$(SUITES))
+		--run $(COVERAGE_RUN) $(if $(filter full,$(COVERAGE_SET)),,--skip-release-only) \
+		$(addprefix --suite ,$(SUITES))
+
+# The records of the phone cases on the base-station build against the phone
+# build's, in both simulators, after make test-full
+compare-builds:
+	$(PYTHON) scripts/compare_builds.py --build-root $(TEST_ROOT) --sim event
+	$(PYTHON) scripts/compare_builds.py --build-root $(TEST_ROOT) --sim verilator
 
 # Error-rate run: every point's 5,000 realizations through the instance against
 # its floating-point baseline. BLER_ONLY picks parts (dci, pbch, dci16, uci).
