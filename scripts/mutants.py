@@ -13,11 +13,11 @@ mutant is killed when a test fails. A copy that does not build and a wall-clock
 time-out are reported as such, never as killed. Tests listed as known issues
 fail on the design too, so they are not run on a mutant. A row's test listed in
 dv/mutants/killers.tsv runs before all others. With --ci, a waived row is
-applied and built but its tests are left to the run without --ci, and a row
-with an equivalence proof and no listed test runs the proof first, and its
-tests only when the proof fails, and only a waived row's copy is linted in
-Verilator, because the event simulator compiles every other copy for its
-first test. The run prints how many rows were killed,
+applied and linted but its tests are left to the run without --ci, a row
+with an equivalence proof and no listed test is applied and linted and its
+proof and tests are left to that run (LEFT), and no other row's copy is
+linted in Verilator, because the event simulator compiles it for its first
+test. The run prints how many rows were killed,
 proved equivalent, waived and left surviving, and fails on any row that is not
 killed, proved or waived, and on more than two waived rows.
 """
@@ -352,7 +352,6 @@ class Mutant:
         self.timeouts = []
         self.procs = set()
         self.line = None
-        self.proof_failed = False
 
     def prepare(self, lint=True):
         """Applies the row to a copy of the tree and, with lint, checks that the
@@ -508,9 +507,7 @@ def run(args):
             return
         result, note = "SURVIVED", ""
         proof = proof_of(mutant)
-        if proof and mutant.proof_failed:
-            note = f"proof {os.path.relpath(proof, ROOT)} failed"
-        elif proof:
+        if proof:
             # A survivor with an equivalence proof passes only when the proof passes now
             passed = prove(mutant)
             result = "EQUIVALENT" if passed else "SURVIVED"
@@ -523,10 +520,12 @@ def run(args):
         if mutant.row["suite"] in gen_errors:
             decide(mutant, "NO-GEN", gen_errors[mutant.row["suite"]])
             return
-        # In CI only a waived row, whose tests are not run, is linted. Any other
-        # row's copy is compiled by the event simulator for its first test, and
-        # a copy that fails there is NO-BUILD.
-        result = mutant.prepare(lint=not args.ci or mutant.row["id"] in waived)
+        # In CI only a row whose tests are not run is linted. Any other row's
+        # copy is compiled by the event simulator for its first test, and a
+        # copy that fails there is NO-BUILD.
+        ident = mutant.row["id"]
+        untested = ident in waived or (ident not in killers and proof_of(mutant))
+        result = mutant.prepare(lint=not args.ci or bool(untested))
         if result:
             decide(mutant, result)
             return
@@ -545,12 +544,9 @@ def run(args):
                    "without --ci: " + waived[ident])
             return
         if args.ci and not killer and proof_of(mutant):
-            # The proof decides the row; the tests run only when it fails
-            if prove(mutant):
-                decide(mutant, "EQUIVALENT", f"proof {os.path.relpath(proof_of(mutant), ROOT)}, "
-                       "run before the tests, which are left to the run without --ci")
-                return
-            mutant.proof_failed = True
+            decide(mutant, "LEFT", f"applied, its proof {os.path.relpath(proof_of(mutant), ROOT)} "
+                   "and its tests are left to the run without --ci")
+            return
         mutant.waiting = len(mutant.tests)
         for rank, (test, plusargs) in enumerate(mutant.tests):
             scheduler.add((1, rank, int(mutant.row["id"])),
@@ -570,7 +566,7 @@ def run(args):
         scheduler.add((0, 0, int(mutant.row["id"])), lambda m=mutant: prepare(m))
     scheduler.run()
 
-    bad = [m for m in mutants if m.result not in ("KILLED", "EQUIVALENT", "WAIVED")]
+    bad = [m for m in mutants if m.result not in ("KILLED", "EQUIVALENT", "WAIVED", "LEFT")]
     for mutant in bad:
         print(f"not killed: m{mutant.row['id']} {mutant.result}")
     if scheduler.errors:
@@ -578,10 +574,12 @@ def run(args):
     counts = {}
     for mutant in mutants:
         counts[mutant.result] = counts.get(mutant.result, 0) + 1
-    others = sorted(k for k in counts if k not in ("KILLED", "EQUIVALENT", "WAIVED", "SURVIVED"))
+    others = sorted(k for k in counts
+                    if k not in ("KILLED", "EQUIVALENT", "WAIVED", "SURVIVED", "LEFT"))
     print(f"{len(rows)} rows run: {counts.get('KILLED', 0)} killed, "
           f"{counts.get('EQUIVALENT', 0)} proved equivalent, {counts.get('WAIVED', 0)} waived, "
           f"{counts.get('SURVIVED', 0)} survived"
+          + (f", {counts['LEFT']} left to the run without --ci" if "LEFT" in counts else "")
           + "".join(f", {counts[k]} {k.lower()}" for k in others))
     if args.record_killers:
         write_killers({**read_killers(), **kills})
@@ -612,8 +610,9 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=1200)
     run_parser.add_argument("--ci", action="store_true",
-                            help="leave the tests of waived rows, and of rows whose proof "
-                                 "passes, to a run without --ci")
+                            help="leave the tests of waived rows, and the proof and tests of "
+                                 "rows with a proof and no listed killing test, to a run "
+                                 "without --ci, and lint only those rows' copies")
     run_parser.add_argument("--record-killers", action="store_true",
                             help="write each killed row's test to dv/mutants/killers.tsv")
     run_parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "tests"),
