@@ -46,7 +46,8 @@ Missed targets
   with a quick ``tracker_spacing`` the run needs well over two hours on two
   CPUs. The limit of 120 minutes on two CPUs is therefore missed. On the
   eight-core machine the same run passes (68.8 minutes on six of its CPUs,
-  shared with a layout).
+  shared with a layout). CI has since left more runs to ``make release``,
+  and that selection has not been run on two CPUs (see Not built or not proved).
 * The proof ``tracker_spacing`` passed within the 29.2-minute CI run of
   release 1.2 on an otherwise idle machine, but in a ``.ci/run`` of the final
   state on the same eight cores, shared for its first half hour with layouts
@@ -161,26 +162,51 @@ Not built or not proved
     information bits, the node unit and the partial sums were not run. The phone build's whole instance was not laid
     out again. The layout page gives every figure. Both builds meet 2.5 ns in
     synthesis (see the synthesis page);
-* ``make ci`` does not fit its time. Its aim is about 9,000 CPU seconds and
-  its limit 120 minutes on two CPUs. Before the runs that CI now leaves to
-  ``make release`` were taken out, we estimated about 24,100 CPU seconds for
-  ``make ci`` from the log of an earlier ``.ci/run``. In the ``.ci/run`` of
-  the base-station build on six CPUs, ``make test`` took 13,940 CPU seconds
-  (its Verilator builds 2,833, ``dv/top`` 3,548 in both simulators and
-  ``dv/top_bs`` 2,873) and ``make formal`` 3,413, as their runners printed
-  them. The mutants and coverage printed no CPU time. Meeting the aim needs
-  more runs moved from CI to ``make release`` than those listed on the
-  verification page (section Continuous integration), which gives options.
-* ``make ci`` leaves these runs to ``make release``: ``dv/perf`` and the 71
-  cases of ``dv/top_bs`` that ``dv/top`` also runs in the event simulator, the
-  ``sorter_select`` tasks at narrowed widths, the tests of the two waived
-  mutant rows (44 and 48), and the tests of every mutant row whose
-  equivalence proof passes (3, 27 and 41 in the last whole run). ``make
-  release`` has not been run yet.
-* ``scripts/compare_builds.py``, which compares the records of the phone cases
-  between ``dv/top`` and ``dv/top_bs``, is not run by ``make test``. The
-  base-station suite checks the same records against the same expected files,
-  CYCLES included.
+* ``make ci`` has not been run as a whole on two CPUs since CI left more runs
+  to ``make release``. From the per-test CPU seconds of the ``.ci/run`` of
+  commit b1b167a on six CPUs and the parts measured on this tree, ``make ci``
+  now needs about 11,450 CPU seconds, against about 20,130 before and an
+  aim of about 10,000. That projects to about 96 minutes on two CPUs with
+  the figures of the six-CPU run, or about 82 minutes with the CPU times
+  of the two-CPU run of the same commit, both without the installation. The
+  projection is inside the limit of 120 minutes but not clearly inside the aim,
+  and ``tracker_spacing`` alone can still take the lane past the limit (see
+  above). The verification page (section Continuous integration) gives the
+  figures.
+* ``make ci`` leaves these runs to ``make release``, which has not been run
+  yet: the event-simulator pass of ``dv/top`` and of the UCI cases of
+  ``dv/top_bs``, 66 of the 71 phone cases of ``dv/top_bs`` (five stay in CI in
+  Verilator), the Verilator pass of ``dv/perf`` and its five long cases
+  (``reconfig``, ``et_noise``, ``et_noise_l16``, ``slot_l16`` and
+  ``bler_subset``), one of the two passes of every ``dv/unit/scl`` test, the
+  phone-build proof tasks ``generation/phone``, ``progress_core``,
+  ``result/records`` and ``sched/prove``, the ``sorter_select`` tasks at
+  narrowed widths, the tests of the two waived mutant rows (44 and 48), the
+  proofs and tests of rows 3, 27 and 41, the Verilator lint of the other
+  rows' copies, and ``make compare-builds``. A fault that shows only in one of
+  these runs, for example one that only the event simulator sees on the
+  instance's DCI cases, or one in the phone build's arm of an ``if (UCI_EN)``
+  that only a proof would find, is found by ``make release`` and not by CI.
+* In CI the event simulator runs the instance only through the eight short
+  cases of ``dv/perf`` and the four of ``dv/perf_bs``. The instance cases of
+  ``dv/top`` and ``dv/top_bs`` run in Verilator only.
+* ``make mutants`` does not read the release-only list, so in CI a row's
+  killing test can be a test that ``make test`` ran in Verilator only. A
+  test that failed on the design in the event simulator, and is not listed as
+  a known issue, would then count as a kill in CI. ``make release`` runs every
+  test in both simulators.
+* ``make compare-builds`` (``scripts/compare_builds.py`` in both simulators)
+  runs in ``make release`` only, after ``make test-full``. On the records of
+  the ``.ci/run`` of commit b1b167a it found 71 of 71 phone cases identical in
+  Verilator in 0.14 CPU seconds, and failed in the event simulator because
+  that run had left those cases out of it. CI does not compare the two builds'
+  record files. The five phone cases that CI runs on the base-station build
+  are checked against the same expected records, CYCLES included.
+* The coverage figures of the CI selection (205 of 205 cover points, lines
+  94.9% and branches 97.6%) come from merging the data files of the
+  ``.ci/run`` of commit b1b167a without the left-out tests, not from a run of
+  ``make coverage`` on this tree. The thresholds and the cover points are the
+  same in CI and in ``make release``.
 
 Weaknesses
 ----------

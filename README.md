@@ -117,21 +117,26 @@ mutants` (every row of the mutant table, 73 rows). It runs `lint`, `elab` and
 `formal` beside the others. `.ci/run` installs the packages and calls `make
 ci`.
 
-To shorten CI, `make ci` leaves some runs to
+To keep CI within its limit, `make ci` leaves some runs to
 
     make release
 
 which runs the same steps with `make test-full`, `make formal-full` and
-`make mutants-full` and must pass before a release. `make test` runs `dv/perf`
-and the cases of `dv/top_bs` that `dv/top` also runs in Verilator only, and
-every other suite in both simulators. `make formal` leaves out the three
-sorter tasks at narrowed widths, which the tasks at the package widths prove
-again. `make mutants` builds the waived rows without running their tests, and
-decides a row with an equivalence proof by that proof before its tests, unless
-`dv/mutants/killers.tsv` lists a test that killed the row. The
-verification page (`doc/verification.rst`, section Continuous integration)
-gives the reasons and the CPU time of each step. `make ci` still needs more
-than its 120 minutes on two CPUs (see the known issues).
+`make mutants-full`, merges the coverage of every test, compares the records
+of the two builds (`make compare-builds`) and must pass before a release.
+`make test` leaves out the tests listed in `dv/release_only.txt`: the event
+simulator pass of `dv/top`, all but five of the cases of `dv/top_bs` that
+`dv/top` also runs, the Verilator pass of `dv/perf` and its five long cases,
+and one of the two passes of each `dv/unit/scl` test. `make test-plan` lists
+what it runs. `make formal` leaves out the tasks of `formal/release_only.txt`
+(the three sorter tasks at narrowed widths and four phone-build tasks that a
+base-station task repeats). `make mutants` builds the waived rows without
+running their tests, and decides a row with an equivalence proof by that
+proof before its tests, unless `dv/mutants/killers.tsv` lists a test that
+killed the row. The verification page (`doc/verification.rst`, section
+Continuous integration) gives the reasons and the CPU time of each step.
+`make ci` has not yet been run as a whole on two CPUs with this selection
+(see the known issues).
 
 Outside CI, `make bler` runs the error-rate comparison (at L = 8, for PBCH, at
 L = 16, and the UCI points of the base-station build, which `make bler
@@ -164,7 +169,10 @@ is checked at L = 1 against py3gpp's SC decoder.
 
 Every figure below comes from the make target named with it. The error-rate
 and full reconfiguration runs are too long for the per-landing tests and have
-targets of their own, while `make test` runs a fixed subset of both.
+targets of their own, while `make test` runs a fixed subset of both. The
+figures of `slot_l16`, `et_noise` and `et_noise_l16` were measured while `make
+test` still ran those cases. Since they moved to the release run, `make
+test-full` runs them.
 
 | Figure | Measured | Target | Target of the measurement |
 |---|---|---|---|
