@@ -15,7 +15,8 @@ Missed targets
 * Early termination. On noise-only jobs at A = 40, L = 8, AL 8 and 16, the mean
   decode cycles with early termination on are 0.940 of those with it off
   (0.942 at AL 8, 0.938 at AL 16), against a target of at most 0.60. Measured
-  by ``make test`` (``dv/perf``, test ``et_noise``). The records are identical
+  by ``make test`` (``dv/perf``, test ``et_noise``, which ``make test-full``
+  runs now). The records are identical
   in both modes except CYCLES. The reference model shows the same: of 144 such
   jobs only 3 lose every path at the first CRC node, and 103 lose their last
   path at the parity node that holds CRC rows 2 to 7, near the end of the
@@ -80,7 +81,8 @@ Missed targets
   schedule and have not been timed under load.
 
 * Early termination at L = 16. On noise-only jobs the cycle ratio is 0.947
-  (``make test``, ``dv/perf``, test ``et_noise_l16``), for the same reason as
+  (``make test``, ``dv/perf``, test ``et_noise_l16``, which ``make test-full``
+  runs now), for the same reason as
   at L = 8. Records are identical with it on and off.
 
 Not built or not proved
@@ -165,7 +167,7 @@ Not built or not proved
 * ``make ci`` has not been run as a whole on two CPUs since CI left more runs
   to ``make release``. From the per-test CPU seconds of the ``.ci/run`` of
   commit b1b167a on six CPUs and the parts measured on this tree, ``make ci``
-  now needs about 11,450 CPU seconds, against about 20,130 before and an
+  now needs about 11,460 CPU seconds, against about 20,130 before and an
   aim of about 10,000. That projects to about 96 minutes on two CPUs with
   the figures of the six-CPU run, or about 82 minutes with the CPU times
   of the two-CPU run of the same commit, both without the installation. The

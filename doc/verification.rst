@@ -262,10 +262,8 @@ The generator of the suite takes about 30 s of processor time more for them
 while the whole suite's generator took 447.6 s of wall time before them, in a
 run at the same load.
 
-``make test`` runs the suite in both simulators.
-
-``make test`` runs the UCI cases in both simulators and the cases shared with
-``dv/top`` in Verilator only, and ``make test-full`` runs every case in both
+``make test`` runs the UCI cases and five of the cases shared with ``dv/top``
+in Verilator only, and ``make test-full`` runs every case in both simulators
 (see Continuous integration).
 
 The unit testbenches share their failed-check task through
@@ -439,7 +437,7 @@ The first has exactly 36 pairs on CCE 0 to 63 and the four blocks on CCE 64 to
 candidates, and the SFN and half-frame bits are known. Its figure runs from the
 packet's TLAST to the end of the summary.
 
-The reconfiguration runs (``reconfig`` in ``make test`` and both halves of
+The reconfiguration runs (``reconfig`` in ``make test-full`` and both halves of
 ``make perf-full``) also draw the PBCH fields at random: N_ID, L_max, one of a
 few known masks (none, the SFN and half-frame bits, the same without a_25, or
 the unscrambled bits only) or a random one, random known values, and the four
@@ -1921,20 +1919,27 @@ Unit suites but ``dv/unit/scl``                 543           543
 ``dv/top``                                      3,548         1,771
 ``dv/top_bs``, phone cases                      1,931         59
 ``dv/top_bs``, UCI cases                        942           544
-``dv/perf``                                     1,177         284
+``dv/perf``                                     1,177         289
 ``make formal``                                 3,413         2,839
 ``make coverage``, the merge                    13            13
 ``make perf-bs-event``                          105           105
 ``make mutants``                                about 1,840   about 300
-In all                                          about 20,130  about 11,450
+In all                                          about 20,130  about 11,460
 =============================================== ============= =============
 
-The ``dv/perf`` figure after is the sum of its eight short cases in the event
-simulator, run on this tree with ``scripts/run_tests.py --jobs 2`` pinned to
-CPUs 0 and 1 (``latency`` 8.8, ``pbch_latency`` 10.0, ``et_first_crc``
-19.1, ``latency_l16`` 15.9, ``et_dci`` 47.0, ``slot`` 59.7, ``pbch_slot``
-60.5 and ``et_pbch`` 63.3 CPU seconds). The same cases took 415 CPU seconds
-in Verilator in the run above, without the build.
+The ``dv/perf`` figure after is what the test runner printed for its eight
+short cases in the event simulator, in a run of the CI selection of
+``dv/perf`` and ``dv/unit/sorter`` on this tree (``scripts/run_tests.py
+--jobs 2 --sim event --sim verilator --skip-release-only``, pinned to CPUs 0
+and 1): ``latency`` 14.5, ``pbch_latency`` 10.0, ``latency_l16`` 15.9,
+``et_first_crc`` 19.1, ``et_dci`` 46.4, ``slot`` 59.7, ``pbch_slot`` 60.5 and
+``et_pbch`` 63.3 CPU seconds. The same cases took 415 CPU seconds in
+Verilator in the six-CPU run, without the build. All 34 tests of that run
+passed, and it left 5 tests of ``dv/perf`` out of the event simulator and 13
+out of Verilator. ``scripts/coverage.py --skip-release-only --run never`` on
+the same two suites then noted that the Verilator pass of ``dv/perf`` was left
+to the release run and merged the sorter's data. It failed, as it must on two
+suites, because most shipped files had no data.
 
 The mutant figures come from one row of each suite run alone with ``--ci``
 (``scripts/mutants.py run --id N --ci --jobs 2``), which took 3 to 35 CPU
