@@ -544,8 +544,9 @@ def run(args):
                    "without --ci: " + waived[ident])
             return
         if args.ci and not killer and proof_of(mutant):
-            decide(mutant, "LEFT", f"applied and linted, its proof {os.path.relpath(proof_of(mutant), ROOT)} "
-                   "and its tests are left to the run without --ci")
+            proof = os.path.relpath(proof_of(mutant), ROOT)
+            decide(mutant, "LEFT", f"applied and linted, its proof {proof} and its tests are "
+                   "left to the run without --ci")
             return
         mutant.waiting = len(mutant.tests)
         for rank, (test, plusargs) in enumerate(mutant.tests):
