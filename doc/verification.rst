@@ -1956,7 +1956,19 @@ kill. In five of the ten rows run alone the second test reported the kill
 first (the listed test failed too in three of them and was stopped in two). In the whole table the second tests of all rows queue behind the
 first tests.
 
-``make coverage`` merged the 426 data files of that run in 13 CPU seconds. The
+The six-CPU run of commit b1b167a (a clean clone with an empty HOME, ``JOBS``
+of 6, sharing CPUs 5 to 7 with a layout run) passed in 4,130 s: lint and elab
+of both builds, 30 proof tasks (``tracker_spacing`` in 201 s, three narrowed
+tasks left to the release run), 768 suite tests (342 in the event simulator
+and 426 in Verilator), 132 model tests, coverage (205 of 205 cover points),
+the four UCI targets of ``dv/perf_bs`` in the event simulator and all 73
+mutant rows. A second run of that commit, pinned to CPUs 0 and 1 with nothing
+else on them, failed after 5,089 s, when ``tracker_spacing`` reached the task
+limit of that run (3,600 s) after the other 29 tasks had passed (see the known
+issues).
+
+``make coverage`` merged the 426 data files of the six-CPU run in 13 CPU
+seconds. The
 lint took 94 CPU seconds and the synthesis lint 7.
 
 On two CPUs the projection is the "after" total over two CPUs, plus the
