@@ -1943,9 +1943,9 @@ suites, because most shipped files had no data.
 
 The mutant figures come from one row of each suite run alone with ``--ci``
 (``scripts/mutants.py run --id N --ci --jobs 2``), which took 3 to 35 CPU
-seconds (ten rows). The Verilator lint of the copy took most of it (31.7 s for a row of
-``dv/unit/code``, 26.6 s for ``dv/unit/scl``, 0.6 to 7.2 s for the other
-suites), and the killing tests of all 68 killed rows took 173 CPU seconds in
+seconds in the ten rows run. The Verilator lint of the copy took most of it
+(31.7 s for a row of ``dv/unit/code``, 26.6 s for ``dv/unit/scl``, 0.6 to
+7.2 s for the other suites), and the killing tests of all 68 killed rows took 173 CPU seconds in
 the event runs of the ``.ci/run`` above. Before, every row was linted (about
 1,170 CPU seconds over the 73 rows) and the proofs of rows 3, 27 and 41 ran,
 of which only row 41's is known (about 460 s, from the run of rows 41 and 4),
@@ -1953,8 +1953,8 @@ so the figure before leaves out rows 3 and 27. After, five rows are linted
 and the 68 killed rows run their killing tests. Run alone, a row's second
 test starts beside its first on the second CPU and is stopped at the first
 kill. In five of the ten rows run alone the second test reported the kill
-first (the listed test failed too in three of them and was stopped in two). In the whole table the second tests of all rows queue behind the
-first tests.
+first (the listed test failed too in three of them and was stopped in two).
+In the whole table the second tests of all rows queue behind the first tests.
 
 The six-CPU run of commit b1b167a (a clean clone with an empty HOME, ``JOBS``
 of 6, sharing CPUs 5 to 7 with a layout run) passed in 4,130 s: lint and elab
@@ -1968,13 +1968,11 @@ limit of that run (3,600 s) after the other 29 tasks had passed (see the known
 issues).
 
 ``make coverage`` merged the 426 data files of the six-CPU run in 13 CPU
-seconds. The
-lint took 94 CPU seconds and the synthesis lint 7.
+seconds. The lint took 94 CPU seconds and the synthesis lint 7.
 
-On two CPUs the projection is the "after" total over two CPUs, plus the
-installation and the steps that use one CPU only (the lint and the merge,
-about 110 CPU seconds), which gives about 96 minutes with the figures of
-the six-CPU run. The proofs of ``make formal`` took 15% less CPU time in the
+On two CPUs the projection is the "after" total over two CPUs, plus half of
+the steps that use one CPU only (the lint and the merge, about 110 CPU
+seconds), which gives about 96 minutes with the figures of the six-CPU run. The proofs of ``make formal`` took 15% less CPU time in the
 two-CPU ``.ci/run`` of the same commit (2,809 against 3,303 CPU seconds
 without ``tracker_spacing``), and with that ratio for every step the
 projection is about 82 minutes. Neither includes the installation, which
