@@ -1948,8 +1948,10 @@ seconds in the ten rows run. The Verilator lint of the copy took most of it
 7.2 s for the other suites), and the killing tests of all 68 killed rows took 173 CPU seconds in
 the event runs of the ``.ci/run`` above. Before, every row was linted (about
 1,170 CPU seconds over the 73 rows) and the proofs of rows 3, 27 and 41 ran,
-of which only row 41's is known (about 460 s, from the run of rows 41 and 4),
-so the figure before leaves out rows 3 and 27. After, five rows are linted
+of which only row 41's was measured: 458 CPU seconds for the row, its lint
+included, run alone with ``--ci`` before this change (2,972 s of wall time).
+The figure before therefore leaves out the proofs of rows 3 and 27. With
+this change rows 3 and 27 took 9 and 32 CPU seconds, their lint alone. After, five rows are linted
 and the 68 killed rows run their killing tests. Run alone, a row's second
 test starts beside its first on the second CPU and is stopped at the first
 kill. In five of the ten rows run alone the second test reported the kill
