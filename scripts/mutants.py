@@ -13,9 +13,11 @@ mutant is killed when a test fails. A copy that does not build and a wall-clock
 time-out are reported as such, never as killed. Tests listed as known issues
 fail on the design too, so they are not run on a mutant. A row's test listed in
 dv/mutants/killers.tsv runs before all others. With --ci, a waived row is
-applied and built but its tests are left to the run without --ci, and a row
-with an equivalence proof and no listed test runs the proof first, and its
-tests only when the proof fails. The run prints how many rows were killed,
+applied and linted but its tests are left to the run without --ci, a row
+with an equivalence proof and no listed test is applied and linted and its
+proof and tests are left to that run (LEFT), and no other row's copy is
+linted in Verilator, because the event simulator compiles it for its first
+test. The run prints how many rows were killed,
 proved equivalent, waived and left surviving, and fails on any row that is not
 killed, proved or waived, and on more than two waived rows.
 """
@@ -299,7 +301,9 @@ def write_killers(killers):
 
 def coverage_reach(suite, path):
     """Per test of the suite, {line: hits} of the file from the coverage data
-    of the last Verilator run, or None when that data is missing or stale."""
+    of the last Verilator run, or None when that data is missing or stale. A
+    test without data, as one that make test leaves to the release run, is
+    left out."""
     manifest = os.path.join(suite.sim_dir("verilator"), "manifest.json")
     try:
         with open(manifest) as handle:
@@ -313,7 +317,7 @@ def coverage_reach(suite, path):
         try:
             handle = open(os.path.join(suite.sim_dir("verilator"), f"{test}.dat"), errors="replace")
         except OSError:
-            return None
+            continue
         with handle:
             for line in handle:
                 match = re.match(r"^C '(.*)' (\d+)$", line.rstrip("\n"))
@@ -333,7 +337,7 @@ def coverage_reach(suite, path):
                 for number in numbers:
                     hits[number] = hits.get(number, 0) + count
         reach[test] = hits
-    return reach
+    return reach or None
 
 
 class Mutant:
@@ -348,10 +352,10 @@ class Mutant:
         self.timeouts = []
         self.procs = set()
         self.line = None
-        self.proof_failed = False
 
-    def prepare(self):
-        """Applies the row to a copy of the tree and checks that the copy builds."""
+    def prepare(self, lint=True):
+        """Applies the row to a copy of the tree and, with lint, checks that the
+        copy builds in Verilator."""
         row = self.row
         shutil.rmtree(self.work, ignore_errors=True)
         os.makedirs(self.work)
@@ -373,6 +377,8 @@ class Mutant:
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"]
         open(path, "w").write("\n".join(lines))
+        if not lint:
+            return None
         with open(os.path.join(self.work, "build.log"), "w") as out:
             check = subprocess.run([os.environ.get("VERILATOR", "verilator"), "--lint-only",
                                     "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f",
@@ -391,7 +397,7 @@ class Mutant:
         position = {t: i for i, (t, _) in enumerate(self.suite.spec["tests"])}
 
         def key(test):
-            rank = 1 if hits is None else (0 if hits.get(test[0]) else 2)
+            rank = 1 if hits is None or test[0] not in hits else (0 if hits[test[0]] else 2)
             if test[0] == killer:
                 rank = -1
             seconds = times.get(f"{self.suite.name}/{test[0]}/event", 1e9)
@@ -501,9 +507,7 @@ def run(args):
             return
         result, note = "SURVIVED", ""
         proof = proof_of(mutant)
-        if proof and mutant.proof_failed:
-            note = f"proof {os.path.relpath(proof, ROOT)} failed"
-        elif proof:
+        if proof:
             # A survivor with an equivalence proof passes only when the proof passes now
             passed = prove(mutant)
             result = "EQUIVALENT" if passed else "SURVIVED"
@@ -516,7 +520,12 @@ def run(args):
         if mutant.row["suite"] in gen_errors:
             decide(mutant, "NO-GEN", gen_errors[mutant.row["suite"]])
             return
-        result = mutant.prepare()
+        # In CI only a row whose tests are not run is linted. Any other row's
+        # copy is compiled by the event simulator for its first test, and a
+        # copy that fails there is NO-BUILD.
+        ident = mutant.row["id"]
+        untested = ident in waived or (ident not in killers and proof_of(mutant))
+        result = mutant.prepare(lint=not args.ci or bool(untested))
         if result:
             decide(mutant, result)
             return
@@ -535,12 +544,10 @@ def run(args):
                    "without --ci: " + waived[ident])
             return
         if args.ci and not killer and proof_of(mutant):
-            # The proof decides the row; the tests run only when it fails
-            if prove(mutant):
-                decide(mutant, "EQUIVALENT", f"proof {os.path.relpath(proof_of(mutant), ROOT)}, "
-                       "run before the tests, which are left to the run without --ci")
-                return
-            mutant.proof_failed = True
+            proof = os.path.relpath(proof_of(mutant), ROOT)
+            decide(mutant, "LEFT", f"applied and linted, its proof {proof} and its tests are "
+                   "left to the run without --ci")
+            return
         mutant.waiting = len(mutant.tests)
         for rank, (test, plusargs) in enumerate(mutant.tests):
             scheduler.add((1, rank, int(mutant.row["id"])),
@@ -560,7 +567,7 @@ def run(args):
         scheduler.add((0, 0, int(mutant.row["id"])), lambda m=mutant: prepare(m))
     scheduler.run()
 
-    bad = [m for m in mutants if m.result not in ("KILLED", "EQUIVALENT", "WAIVED")]
+    bad = [m for m in mutants if m.result not in ("KILLED", "EQUIVALENT", "WAIVED", "LEFT")]
     for mutant in bad:
         print(f"not killed: m{mutant.row['id']} {mutant.result}")
     if scheduler.errors:
@@ -568,10 +575,12 @@ def run(args):
     counts = {}
     for mutant in mutants:
         counts[mutant.result] = counts.get(mutant.result, 0) + 1
-    others = sorted(k for k in counts if k not in ("KILLED", "EQUIVALENT", "WAIVED", "SURVIVED"))
+    others = sorted(k for k in counts
+                    if k not in ("KILLED", "EQUIVALENT", "WAIVED", "SURVIVED", "LEFT"))
     print(f"{len(rows)} rows run: {counts.get('KILLED', 0)} killed, "
           f"{counts.get('EQUIVALENT', 0)} proved equivalent, {counts.get('WAIVED', 0)} waived, "
           f"{counts.get('SURVIVED', 0)} survived"
+          + (f", {counts['LEFT']} left to the run without --ci" if "LEFT" in counts else "")
           + "".join(f", {counts[k]} {k.lower()}" for k in others))
     if args.record_killers:
         write_killers({**read_killers(), **kills})
@@ -602,8 +611,9 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=1200)
     run_parser.add_argument("--ci", action="store_true",
-                            help="leave the tests of waived rows, and of rows whose proof "
-                                 "passes, to a run without --ci")
+                            help="leave the tests of waived rows, and the proof and tests of "
+                                 "rows with a proof and no listed killing test, to a run "
+                                 "without --ci, and lint only those rows' copies")
     run_parser.add_argument("--record-killers", action="store_true",
                             help="write each killed row's test to dv/mutants/killers.tsv")
     run_parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "tests"),
