@@ -1,16 +1,11 @@
 [options]
 mode prove
+depth 8
 
 [engines]
-# Three pdr runs race and the first answer counts. SymbiYosys passes -l (the
-# anytime schedule) to pdr, and the last line's own -l turns it off again.
-# The schedule's time-outs are in wall-clock time, so its search takes another
-# path under load, and two runs with it take two different paths. Each form
-# alone ran for more than 40 minutes on some model of the core where the other
-# finished in a few minutes.
-abc pdr
-abc pdr
-abc pdr -l
+# The harness's lemmas make the assertions inductive, so induction closes in a
+# few steps and takes the same path whatever the load
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS cmr_pkg.sv cmr_scl_pkg.sv fakeregfile_32x46.sv cmr_ram_1r1w.sv cmr_path_sorter.sv cmr_crc_tracker.sv cmr_scl_pe_array.sv cmr_scl_llr_mem.sv cmr_scl_psum.sv cmr_scl_node.sv cmr_scl_info.sv cmr_scl_ctrl.sv cmr_scl_core.sv tracker_spacing.sv --top cmr_tracker_spacing_fv --unroll-limit=100000 --blackboxed-module cmr_scl_llr_mem --blackboxed-module cmr_scl_psum --blackboxed-module cmr_scl_pe_array --blackboxed-module cmr_crc_tracker --no-proc

@@ -132,6 +132,147 @@ module cmr_tracker_spacing_fv
         assert (tracker_nbits <= 6'(SPECIAL_MAX));
       end
     end
+
+    // Lemmas. With them the five assertions above are inductive, and the SMT
+    // engine proves all of them by induction over a few cycles. We count the
+    // cycles since the last node start and since the last node end, and bound
+    // how far a node can have come since its start. The bounds hold for SPACING 6.
+    localparam logic [2:0] STATE_IDLE = 3'd0;
+    localparam logic [2:0] STATE_FIRST = 3'd1;
+    localparam logic [2:0] STATE_STEP = 3'd2;
+    localparam logic [2:0] STATE_NODE = 3'd3;
+    localparam logic [2:0] STATE_DRAIN = 3'd4;
+    localparam logic [2:0] STATE_DONE = 3'd5;
+
+    logic             node_start;
+    logic             node_done;
+    logic             node_busy;
+    logic             capture;
+    logic             sum_valid;
+    logic             order_valid;
+    logic             rank_valid;
+    logic             first_ready;
+    logic             walk_last;
+    logic             capture_last;
+    logic             sum_last;
+    logic             sorter_stage;
+    logic             sorter_out;
+    logic             update;
+    logic [      2:0] state;
+    logic [      2:0] drain;
+    logic             tokens;
+    logic [      6:0] chain;
+    logic [GAP_W-1:0] start_gap_r;
+    logic [GAP_W-1:0] done_gap_r;
+
+    assign node_start = u_core.node_start;
+    assign node_done = u_core.node_done;
+    assign node_busy = u_core.u_node.busy_r;
+    assign capture = u_core.capture_r;
+    assign sum_valid = u_core.u_node.sum_valid_r;
+    assign order_valid = u_core.u_node.order_valid_r;
+    assign rank_valid = u_core.u_node.rank_valid_r;
+    assign first_ready = u_core.u_node.first_ready_r;
+    assign walk_last = u_core.beat_end_b && u_core.step_b_r.capture && u_core.step_b_r.last;
+    assign capture_last = capture && u_core.capture_last_r;
+    assign sum_last = sum_valid && u_core.u_node.sum_last_r;
+    assign sorter_stage = u_core.u_sorter.s1_valid_r;
+    assign sorter_out = u_core.surv_ready;
+    assign update = u_core.u_info.update_r;
+    assign state = u_core.u_ctrl.state_r;
+    assign drain = u_core.u_ctrl.drain_r;
+
+    // Any work of a node in flight
+    assign tokens = u_core.step_b_r.valid || capture || sum_valid || order_valid || rank_valid ||
+        first_ready || sorter_stage || sorter_out;
+
+    // Steps of a node after its last beat, one at a time
+    assign chain = {
+      walk_last,
+      capture_last,
+      sum_last || order_valid,
+      rank_valid,
+      first_ready,
+      node_busy && sorter_stage,
+      node_busy && sorter_out
+    };
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        start_gap_r <= GAP_W'(GAP_MAX);
+        done_gap_r  <= GAP_W'(GAP_MAX);
+      end else begin
+        if (node_start) start_gap_r <= GAP_W'(1);
+        else if (start_gap_r != GAP_W'(GAP_MAX)) start_gap_r <= start_gap_r + 1'b1;
+        if (node_done) done_gap_r <= GAP_W'(1);
+        else if (done_gap_r != GAP_W'(GAP_MAX)) done_gap_r <= done_gap_r + 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n) begin
+        // Progress of a node from its start
+        if (capture) assert (node_busy && (start_gap_r >= GAP_W'(2)));
+        if (sum_valid || order_valid) assert (node_busy && (start_gap_r >= GAP_W'(3)));
+        if (rank_valid || first_ready) assert (node_busy && (start_gap_r >= GAP_W'(4)));
+        if (node_busy && sorter_stage) assert (start_gap_r >= GAP_W'(5));
+        if (node_busy && sorter_out) assert (start_gap_r >= GAP_W'(6));
+        if (node_busy) assert (done_gap_r >= start_gap_r);
+        if (node_done) assert (done_gap_r >= GAP_W'(SPACING));
+
+        // One step of the chain at a time, nothing behind it, and the walk waiting
+        assert ((chain & (chain - 1'b1)) == '0);
+        assert (!(sorter_stage && sorter_out));
+        if (chain[4:0] != '0) begin
+          assert (!u_core.step_b_r.valid && !capture && !(sum_valid && !sum_last));
+        end
+        if (capture_last) assert (!u_core.step_b_r.valid);
+        if (chain != '0) assert (state == STATE_NODE);
+        if (u_core.step_b_r.valid) assert (node_busy);
+        if (state inside {STATE_STEP, STATE_NODE}) assert (node_busy);
+
+        // Nothing in flight when a node starts, except the end of the last one
+        if (node_start) begin
+          assert (!u_core.step_b_r.valid && !capture && !sum_valid && !order_valid);
+          assert (!rank_valid && !first_ready && !sorter_stage);
+          assert (!sorter_out || node_done);
+        end
+
+        // Between jobs
+        if (state inside {STATE_IDLE, STATE_FIRST, STATE_DONE}) assert (!node_busy && !tokens);
+        if (state == STATE_DRAIN) begin
+          assert (!node_busy && !u_core.step_b_r.valid && !capture);
+          assert (!sum_valid && !order_valid && !rank_valid && !first_ready);
+          if (drain >= 3'd1) assert (!sorter_stage);
+          if (drain >= 3'd2) assert (!sorter_out);
+        end
+
+        // Events behind the node end
+        if (update) assert (done_gap_r == GAP_W'(1));
+        if (node_event) assert (done_gap_r == GAP_W'(2));
+        if (tracker_event) assert (done_gap_r == GAP_W'(3));
+        if (done_gap_r <= GAP_W'(2)) begin
+          assert (node_gap_r >= done_gap_r + GAP_W'(4));
+        end else begin
+          assert ({1'b0, node_gap_r} + 4'd2 >= {1'b0, done_gap_r});
+        end
+        if (done_gap_r <= GAP_W'(3)) begin
+          assert (tracker_gap_r >= done_gap_r + GAP_W'(3));
+        end else begin
+          assert ({1'b0, tracker_gap_r} + 4'd3 >= {1'b0, done_gap_r});
+        end
+
+        // Parity nodes of at most 32 positions, so events of at most 32 bits
+        if (!init_r && (u_core.u_ctrl.fetch_r.kind == NODE_SPC)) begin
+          assert (u_core.u_ctrl.fetch_r.size_log <= 4'd5);
+        end
+        if (u_core.u_ctrl.node_r.kind == NODE_SPC) assert (u_core.u_ctrl.node_r.size_log <= 4'd5);
+        if (update && (u_core.u_info.kind_r == NODE_SPC)) begin
+          assert (u_core.u_info.stage_r <= 4'd5);
+        end
+        if (node_event) assert (u_core.ev_out_nbits <= 6'(SPECIAL_MAX));
+      end
+    end
   end else begin : g_closest
     always_ff @(posedge i_clk) begin
       if (i_rst_n) cover (node_event && (node_gap_r == GAP_W'(SPACING)));
