@@ -3,7 +3,8 @@ module cmr_tracker_spacing_fv
   import cmr_pkg::*;
 #(
     parameter int unsigned SPACING = 6,
-    parameter bit          CLOSEST = 1'b0
+    parameter bit          CLOSEST = 1'b0,
+    parameter bit          UCI_EN  = 1'b0
 ) (
     input logic                                                i_clk,
     input logic                                                i_rst_n,
@@ -39,7 +40,9 @@ module cmr_tracker_spacing_fv
 
   assign no_flip = '0;
 
-  cmr_scl_core u_core (
+  cmr_scl_core #(
+      .UCI_EN(UCI_EN)
+  ) u_core (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_start      (i_start),
