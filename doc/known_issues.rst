@@ -46,37 +46,10 @@ Missed targets
   with a quick ``tracker_spacing`` the run needs well over two hours on two
   CPUs. The limit of 120 minutes on two CPUs is therefore missed. On the
   eight-core machine the same run passes (68.8 minutes on six of its CPUs,
-  shared with a layout).
-* The proof ``tracker_spacing`` passed within the 29.2-minute CI run of
-  release 1.2 on an otherwise idle machine, but in a ``.ci/run`` of the final
-  state on the same eight cores, shared for its first half hour with layouts
-  and proofs (load up to 38), it reached the 2,400 s limit of a task with the
-  same proof model (the model file was byte for byte the one of the earlier
-  run) at frame 39, after 24 minutes of processor time. Every other check of
-  that run passed: 574 suite tests, 106 model tests, 24 of 25 proofs,
-  coverage, 169 of 169 cover points and the 54 mutant rows. The likely cause
-  is the anytime schedule of pdr, whose time-outs are in wall-clock time. On
-  one model file, one run with it finished in 17 s of solving, and two others
-  had no result after more than 330 s. The proof now runs without that
-  schedule and without ``proc_prune``, and took 285 s with six spinning
-  processes beside it on the eight cores (load average from 12 to 28, see the
-  verification page). On the core with the base-station logic that form took
-  3,038 s in the pre-check ``.ci/run``, while pdr with the schedule took 150 s
-  alone, so the proof now races both forms and takes the first answer (242 s,
-  won by pdr with the schedule, run by ``formal/run_formal.py --only
-  tracker_spacing`` beside the mutant runs). In the ``.ci/run`` of the
-  base-station build on six CPUs the race ended in 201 s, on two CPUs neither
-  engine had an answer at 3,600 s, and in a run alone on a tree of the CI
-  change at a load average of 30 to 60 neither had one at 3,600 s either. The
-  proof now races three engines (pdr with the schedule twice, whose two runs
-  take different paths, and pdr without it), and ``make formal`` gives each
-  task 4,800 s. The three-engine form had no answer after 16 minutes alone
-  on three CPUs beside a smoke test, when it was stopped, and ended in 116 s
-  in a whole ``make formal`` on the idle eight-core machine. Proved one at a
-  time, the four assertions on the tracker's events took 202 to 224 s each,
-  and the node spacing assertion alone had no answer after 10 minutes, so the
-  hard part of the proof is that one assertion (see the verification page). The other proofs that use pdr keep the anytime
-  schedule and have not been timed under load.
+  shared with a layout). ``tracker_spacing`` is now proved by induction in
+  157 CPU seconds (``formal/run_formal.py --only tracker_spacing``, see the
+  verification page), and ``tracker_spacing_uci`` adds the same proof on the
+  base-station build's core, but the two-CPU run has not been repeated.
 
 * Early termination at L = 16. On noise-only jobs the cycle ratio is 0.947
   (``make test``, ``dv/perf``, test ``et_noise_l16``), for the same reason as
@@ -516,9 +489,18 @@ Weaknesses
   netlist slack of the core's worst path, from the step register into the LLR
   memory's flop stages, fell from 118.8 to 55.3 ps with them in runs of the
   same script, while the estimate still meets the clock.
+* The proofs ``tracker_spacing`` and ``tracker_spacing_uci`` rest on 33
+  lemmas in their harness. They are written for a spacing of 6 and name the
+  core's internal registers (the node unit's valid flags, the sorter's two
+  stages and the controller's state), so a change to the core's pipeline
+  needs a change to them too. Both proofs tie the PC class table to zero.
+  The table reaches only the metrics and the decided bits, not the control
+  that they check. The other proofs that use pdr keep its
+  anytime schedule and have not been timed under load.
 * The proof ``tracker_spacing`` keeps the SCL core's sign flips off. With
   free flip bits it passed in 2,251 s against its 2,400 s limit, and with them
-  tied off in 80 s (``formal/run_formal.py --only tracker_spacing``). The
+  tied off in 80 s (``formal/run_formal.py --only tracker_spacing``, both with
+  pdr before the proof moved to induction). The
   channel words are free inputs, so a flip adds no value that they do not
   already take, but the flip registers themselves are not in that proof.
   A run with free flip bits and without pdr's anytime schedule was stopped

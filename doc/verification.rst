@@ -1474,10 +1474,12 @@ sorter two cycles after that, and the survivors and the done pulse come back
 two cycles later still. ``tracker_spacing`` proves on the whole core that two
 node events are never closer than six cycles, and that the event stage gives
 the tracker exactly what ``tracker_ready`` assumes. ``tracker_spacing_closest``
-reaches two events exactly six cycles apart, from two rate-0 nodes. In this
-proof the tracker, the LLR memory, the partial sums and the PE array are black
-boxes, so any early termination and any drain length are allowed, and jobs,
-aborts and LLRs are free. The node table may change in any cycle but keeps the
+reaches two events exactly six cycles apart, from two rate-0 nodes.
+``tracker_spacing_uci`` proves the same five assertions on the core of the
+base-station build (``UCI_EN`` set), whose walk also has PC leaves and nodes
+that cover the whole code. In these proofs the tracker, the LLR memory, the
+partial sums and the PE array are black boxes, so any early termination and
+any drain length are allowed, and jobs, aborts and LLRs are free. The node table may change in any cycle but keeps the
 code constructor's kinds and sizes (rate-1 up to 32 positions, repetition from
 2 to 32, parity from 4 to 32, rate-0 up to 512). That size rule is needed.
 The tracker's chunk counter has two bits, so an event of more than 32 bits
@@ -1520,6 +1522,11 @@ the cycle it is offered.
      - full size, tracker and datapath cut
      - unbounded
      - pass
+   * - The same on the base-station build's core (``tracker_spacing_uci``)
+     - SCL core, ``UCI_EN``
+     - full size, tracker and datapath cut
+     - unbounded
+     - pass
    * - Cover: two node events exactly 6 cycles apart (``tracker_spacing_closest``)
      - SCL core
      - full size, tracker and datapath cut
@@ -1532,67 +1539,79 @@ and why the test plan has no cover point for that wait.
 
 Both tracker files lower the core's processes pass by pass and leave out
 ``proc_prune``, which took three fifths of the front end and does not change
-the model that the engine reads. ``tracker_spacing`` also runs pdr without its
-anytime schedule. SymbiYosys turns that schedule on for every pdr run, and it
-gives each assertion a time-out in wall-clock time, so on a busy machine the
-search takes another path. On the same model file, one run with the schedule
-finished in 17 s of solving, and two others had no result after more than
-330 s. Without it the engine proves the
-five assertions in 10 to 14 s. ``tracker_spacing_closest`` runs the SMT
-engine, whose bounded search has no such time-outs, and took 245 s with a
-load average between 13 and 16, 200 s of them in the front end and 12 s to
-reach its cover at step 19.
+the model that the engine reads. ``tracker_spacing_closest`` runs the SMT
+engine and took 245 s with a load average between 13 and 16, 200 s of them in
+the front end and 12 s to reach its cover at step 19.
 
-We timed the task on the eight-core machine while other jobs ran on it, with
-``formal/run_formal.py --jobs 1 --only tracker_spacing``, or with SymbiYosys
-directly for the run that was stopped. The load average was between 3
-and 11 for the runs we call alone. For the runs under load, six more processes
-spun on the cores and the load average was between 12 and 28. Every run read
-the same model file, byte for byte.
+``tracker_spacing`` is proved by k-induction with the SMT engine (yices, depth
+8). The five assertions alone are not inductive. A state that no run reaches,
+for example one with a sorter round in flight while the controller still
+walks towards the node, keeps them true for many cycles before it breaks
+them. pdr had to find the missing invariant by itself, and its time spread
+from 116 s to more than an hour, likely because the anytime schedule that
+SymbiYosys turns on gives each assertion a time-out in wall-clock time. In a
+``.ci/run`` pinned to two CPUs neither of two racing pdr runs had an answer at
+3,600 s, and proved one at a time, the node spacing assertion had no answer
+after 10 minutes. The harness now adds 33 lemmas, which the induction proves
+together with the five assertions. Two counters give the cycles since the
+last node start and since the last node end, and the lemmas state these
+facts:
+
+* A node's work comes no earlier than its pipeline allows after its start:
+  the capture in cycle 2, the sums or the order in cycle 3, the ranks and the
+  first round in cycle 4, the sorter's stage in cycle 5 and its result in
+  cycle 6. A busy node started no earlier than the last node end.
+* From a node's last beat on, its steps (the last beat, its capture, the sums
+  or the order, the ranks, the first round, the sorter's stage and its result)
+  come one at a time, with no beat or capture behind them, and the controller
+  waits in its node state meanwhile.
+* Nothing of a node is in flight when the next one starts, apart from the
+  sorter result that ends the last one, and nothing is in flight between jobs.
+  Sorter results of a flushed node are gone by the third cycle of the drain.
+* The info unit's update, the node event and the tracker event come exactly
+  1, 2 and 3 cycles after a node end, and the two event gaps are bounded from
+  the cycles since that end.
+* Parity nodes keep 32 positions or fewer in the fetch register, in the
+  controller and in the info unit, so an event has at most 32 bits.
+
+The induction, which the engine tries back from step 8, succeeds from step 5,
+so a window of four cycles is enough, and the base case covers all 8. Each
+lemma only adds a proved fact, and the assumptions are those of the earlier
+form (a reset in the first cycle and the code constructor's node kinds and
+sizes). The lemmas hold for a spacing of 6, the
+only one the file proves.
+
+We timed the task with ``taskset -c 0,1 formal/run_formal.py --only
+tracker_spacing --jobs 2``, whose task is the one ``make formal`` runs. CPUs 0
+and 1 were shared with other jobs all the time (load average of 28 to 37 on
+the eight cores), so the wall time says little and the runner's CPU seconds
+are the figure. For the run under load a ``yes`` pinned to CPU 0 ran beside
+it, and for most of its time so did the run of ``tracker_spacing_uci``. Both
+runs proved every assertion by the same induction from step 5 of 8.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
    * - Run
+     - CPU time
+     - Front end (CPU)
      - Wall time
-     - Front end
-     - Engine
-   * - With ``proc_prune`` and the anytime schedule, alone
-     - 431 s
-     - 400 s
-     - 17 s
-   * - Without them, alone
-     - 215 s
-     - 188 s
-     - 12 s
-   * - With them, under load
-     - stopped at 1,497 s
-     - 776 s
-     - no result after 703 s, two assertions open at frame 25
-   * - Without them, under load
-     - 285 s
-     - 253 s
-     - 13 s
+   * - Alone on CPUs 0 and 1
+     - 157 s
+     - 151 s
+     - 1,007 s
+   * - With ``yes`` on CPU 0
+     - 154 s
+     - 149 s
+     - 901 s
 
-On the core with the base-station logic the times spread further. The race of
-pdr with and without the schedule ended in 242 s and 201 s in two ``.ci/run``
-pre-checks on eight and six CPUs, while in a ``.ci/run`` pinned to two CPUs
-and in a run alone at a load average of 30 to 60 neither engine had an
-answer at 3,600 s. The proof therefore races a second run of pdr with the
-schedule, whose wall-clock time-outs send it down another path than the
-first, and ``make formal`` gives each task 4,800 s. That form has been run
-once, alone on three CPUs beside a smoke test (``formal/run_formal.py --only
-tracker_spacing``), and had no answer after 16 minutes when it was stopped.
-A whole ``make formal`` on the idle eight-core machine then passed all 30
-tasks in 407 s of wall time (2,833 CPU seconds), ``tracker_spacing`` among
-them in 116 s.
-One task per assertion was tried on a copy of the harness, each with one pdr
-run, all five side by side on six CPUs: the four assertions on the tracker's
-events proved in 202 to 224 s each, most of it the front end, while the
-assertion that node events come at least six cycles apart had no answer
-after 10 minutes when it was stopped. The split was not kept, because it
-leaves the hard assertion as it was.
+Almost all of the time is the front end, which reads and lowers the whole SCL
+core before the cut logic is removed. The engine's part is a few seconds.
+``tracker_spacing_uci`` took 146 CPU seconds (140 of them in the front end,
+847 s of wall time) with ``taskset -c 0,1 formal/run_formal.py --only
+tracker_spacing_uci --jobs 2``, beside the run under load above, and its
+induction also succeeded from step 5 of 8.
 
 Mutants
 -------
@@ -1863,7 +1882,7 @@ Unit suites, both simulators                    2,902         2,902
 ``dv/top_bs``, shared cases                     4,103         1,991
 ``dv/top_bs``, UCI cases                        1,267         about 800
 ``dv/perf``                                     2,141         1,161
-``make formal``, ``tracker_spacing``            2,080         about 200
+``make formal``, ``tracker_spacing``            2,080         157
 ``make formal``, narrowed ``sorter_select``     363           0
 ``make formal``, the other 29 tasks             5,023         5,023
 ``make mutants`` (estimate)                     about 5,900   about 2,500
@@ -1872,12 +1891,12 @@ In all                                          about 33,300  about 24,100
 
 ``dv/top_bs``'s UCI cases cost less after because ``uci_short`` no longer hangs
 until the testbench's watchdog (828 s of wall time in Verilator in that log).
-The ``tracker_spacing`` figure after is the 150 s in which the form with the
-anytime schedule ended once, for each of the two racing engines. It is not
-reliable: run alone on this tree (``formal/run_formal.py --only
-tracker_spacing``) at a load average of 30 to 60 on eight cores, neither
-engine had an answer at the runner's limit of 3,600 s, when each had used
-about 16 minutes of CPU time.
+The ``tracker_spacing`` figure after is the proof by induction, 157 CPU
+seconds alone on two CPUs (``formal/run_formal.py --only tracker_spacing``,
+see the proofs above). The racing pdr runs it replaced had ended in 150 s
+once, and in a run alone at a load average of 30 to 60 neither had an answer
+at the runner's limit of 3,600 s, when each had used about 16 minutes of CPU
+time.
 Measured on this tree with ``JOBS=2`` at a load average of up to 13 on eight
 cores, ``make lint`` took 80 CPU seconds and ``make elab`` 11. The event runs
 of ``dv/unit/sched`` and ``dv/unit/code`` (``make test-event``, load average

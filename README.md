@@ -213,7 +213,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Reconfiguration stress with UCI descriptors | not measured yet | as the interface specification's targets | see the known issues |
 | Line / branch coverage over `rtl/`, both builds, lowest file | 94.9% (2,072 of 2,183) / 97.1% (8,752 of 9,011); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` (in the `.ci/run` of this state) |
 | Cover points of the test plan hit | 205 of 205 (36 of them for the base-station build, 39 for list size 16) | all | `make coverage` (in the `.ci/run` of this state) |
-| Formal proofs | 32 tasks. The last whole run passed 25 of 25, at release 1.2, before the base-station tasks (scheduler with the list code of prepared and core tokens, expansion, close queue, result records and the 16-slot path pick, FIFO, generations with the refusal of LIST codes 0 and 5 to 7, the sorter at 16 slots at the package widths and at narrowed widths, tracker, and the SCL progress bound by k-induction at depth 6 for list sizes 2, 4, 8 and 16). Since then the scheduler's 7 tasks (3 of them for UCI jobs) and the expansion's UCI task passed when run by file, and the base-station tasks of the result, generation and staging-memory proofs have no run recorded in this table | every proof passes | `make formal` (`formal/run_formal.py --only sched` and `--only expand_uci` for the newer tasks) |
+| Formal proofs | 34 tasks. The last whole run passed 25 of 25, at release 1.2, before the base-station tasks (scheduler with the list code of prepared and core tokens, expansion, close queue, result records and the 16-slot path pick, FIFO, generations with the refusal of LIST codes 0 and 5 to 7, the sorter at 16 slots at the package widths and at narrowed widths, tracker, and the SCL progress bound by k-induction at depth 6 for list sizes 2, 4, 8 and 16). Since then the scheduler's 7 tasks (3 of them for UCI jobs) and the expansion's UCI task passed when run by file, and the base-station tasks of the result, generation and staging-memory proofs have no run recorded in this table. The tracker event spacing, now by k-induction with lemmas, passed on both builds (`tracker_spacing` in 157 CPU seconds, `tracker_spacing_uci` in 146 CPU seconds, on two CPUs shared with other jobs) | every proof passes | `make formal` (`formal/run_formal.py --only sched`, `--only expand_uci`, `--only tracker_spacing` and `--only tracker_spacing_uci` for the newer tasks) |
 | Mutants killed, proved equivalent, waived | 68 / 3 / 2 of 73, none surviving (rows 44 and 48 waived, rows 3, 27 and 41 proved), in one whole-table run. Rows 57 to 74 were drawn over the base-station changes; row 64 is killed by the rate test `uci_restart` and row 70 by the staging memory's assertion `a_read_in_row_pass` | at most 2 waived, none surviving | `make mutants` (in the `.ci/run` of this state, CI form: waived rows built but not tested, proved rows decided by their proofs first) |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, release 1.2 | +42.2 ps, no failing endpoint (the worst is the SCL node unit's penalty select); 784,073 cells, 119,449 um². Before the close-token ready decision came from registers, the RTL gave +47.2 ps in one run and -81.2 ps at 132 endpoints (the scheduler's summary take) in two others, one of them the synthesis step of `make pnr` | no negative slack | `make synth` (two threads) |
 | Synthesis of the instance at 2.5 ns, slow corner, netlist worst slack, phone build with the UCI logic integrated | +9.3 ps, no failing endpoint (the worst is the SCL node unit's penalty select, then the path sorter's second stage at +49.8 ps); 785,696 cells, 119,592 um², 94,213 registers, 90 macros. The RTL before the sorter's prefix subtraction missed by 0.166 ps at one endpoint of that stage | no negative slack | `make synth` (two threads) |
