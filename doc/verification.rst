@@ -1612,6 +1612,10 @@ core before the cut logic is removed. The engine's part is a few seconds.
 847 s of wall time) with ``taskset -c 0,1 formal/run_formal.py --only
 tracker_spacing_uci --jobs 2``, beside the run under load above, and its
 induction also succeeded from step 5 of 8.
+The harness then took the ``UCI_EN`` parameter, and on that final file
+``tracker_spacing`` passed again in 147 CPU seconds and
+``tracker_spacing_closest`` reached its cover at step 19 in 164 CPU seconds,
+side by side on CPUs 0 and 1.
 
 Mutants
 -------
