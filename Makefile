@@ -143,11 +143,9 @@ elab:
 	$(ELAB_CMD) $(call ELAB_PARAM,UCI_EN=1) -f $(TOP_F)
 
 # Formal proofs: every task of every formal/*.sby must end in PASS
-# Each task gets 80 minutes of wall time. tracker_spacing has ended in 150 s
-# to 4 minutes in some runs and had no answer after an hour in others. On
-# eight cores every task starts within the first quarter hour of the lane, so
-# the lane still ends inside the CI limit.
-FORMAL_TIMEOUT ?= 4800
+# Each task gets 40 minutes of wall time, about eight times the longest task
+# on two busy CPUs
+FORMAL_TIMEOUT ?= 2400
 
 # make formal leaves the tasks of formal/release_only.txt to make formal-full
 formal:
