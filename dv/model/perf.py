@@ -979,12 +979,6 @@ def bler_subset(processes, count=50):
     return writer
 
 
-def pbch_frames(point, count):
-    """The realizations of one PBCH point (see bler.pbch_realizations)."""
-    return bler.pbch_realizations(PBCH_BLER_SNR[point], count, PBCH_MASKS[point],
-                                  f"perf/bler/{point}")
-
-
 def pbch_bler_writer(name, point, start, frames):
     """Realizations in groups of four, one slot each, the blocks on CCE 0 to 31.
     Every slot commits its group's N_ID, known values and V, so the packet holds
@@ -1027,71 +1021,119 @@ def batch_names(points, batches):
 
 def bler_batches(out, count, batches, processes, points=POINTS, first=None):
     """Writes the batches of each point, or only its first `first` batches."""
-    names = []
     size = -(-count // batches)
     if size % PBCH_PER_SLOT:
         raise ValueError(f"batches of {size} split the groups of {PBCH_PER_SLOT} PBCH blocks")
-    for point in points:
-        frames = bler_frames(DCI_POINTS[point], count) if point in DCI_POINTS \
-            else pbch_frames(point, count)
-        for batch in range(batches if first is None else min(first, batches)):
-            start = batch * size
-            name = f"{point}_batch{batch:02d}"
-            if point in DCI_POINTS:
-                writer, where = bler_writer(name, {DCI_POINTS[point]:
-                                                   (start, frames[start:start + size])},
-                                            processes)
-                where = {key: (point, index) for key, (_, index) in where.items()}
-            else:
-                writer, where = pbch_bler_writer(name, point, start, frames[start:start + size])
-            writer.write_all(out, processes)
-            with open(os.path.join(out, name, "frames.txt"), "w") as handle:
-                handle.write("# written by perf.py: epoch slot job point realization\n")
-                for (epoch, seq, job), (level, index) in sorted(where.items()):
-                    handle.write(f"{epoch} {seq} {job} {level} {index}\n")
-            names.append(name)
-    return names
+    write_batches(DCI_PBCH, out, count, batches, processes, points, first)
 
 
 # Error-rate verdict
 
 
+class ErrorRatePart:
+    """The points of one part of the error-rate run and how to judge them.
+    A part gives the realizations of a point, the float baseline's verdict on
+    one, its verdict on the instance's record of one and the label of a point.
+    The judge, the SNR search and the command line are shared."""
+
+    points = ()
+    baseline = "floating point"
+    ratio = False
+    source = None
+
+    def frames(self, point, count, snr_db=None):
+        raise NotImplementedError
+
+    def float_ok(self, point, frame):
+        raise NotImplementedError
+
+    def good(self, point, frame, record):
+        raise NotImplementedError
+
+    def label(self, point):
+        raise NotImplementedError
+
+    def writer(self, name, point, start, chunk):
+        """The writer of one batch and its map from (epoch, slot, job) to
+        (point, realization index)."""
+        raise NotImplementedError
+
+    def missed(self, points):
+        """Targets beyond the per-point one that these points miss"""
+        return []
+
+
+class DciPbchPart(ErrorRatePart):
+    points = POINTS
+    source = "perf.py"
+
+    def frames(self, point, count, snr_db=None):
+        if point in DCI_POINTS:
+            al = DCI_POINTS[point]
+            return list(bler.realizations(al, BLER_SNR[al] if snr_db is None else snr_db, count,
+                                          name=f"perf/bler/al{al}"))
+        return bler.pbch_realizations(PBCH_BLER_SNR[point] if snr_db is None else snr_db, count,
+                                      PBCH_MASKS[point], f"perf/bler/{point}")
+
+    def float_ok(self, point, frame):
+        if point in DCI_POINTS:
+            return bler.float_frame_ok(frame[0], frame[1], DCI_POINTS[point])
+        return bler.pbch_float_ok(frame, PBCH_MASKS[point])
+
+    def good(self, point, frame, record):
+        if point in DCI_POINTS:
+            payload = frame[0]
+            return (record["STATUS"] == records.DCI and record["RIDX"] == 0
+                    and list(record["PAYLOAD"]) == [int(b) for b in payload])
+        return record["STATUS"] == PBCH_FOUND and record["PAYLOAD"] == frame.payload
+
+    def label(self, point):
+        if point in DCI_POINTS:
+            return f"AL {DCI_POINTS[point]} at Es/N0 {BLER_SNR[DCI_POINTS[point]]:+.1f} dB"
+        known = "known SFN and half-frame bits" if PBCH_MASKS[point] else "no known bits"
+        return f"PBCH, {known}, at Es/N0 {PBCH_BLER_SNR[point]:+.1f} dB"
+
+    def writer(self, name, point, start, chunk):
+        if point not in DCI_POINTS:
+            return pbch_bler_writer(name, point, start, chunk)
+        writer, where = bler_writer(name, {DCI_POINTS[point]: (start, chunk)}, None)
+        return writer, {key: (point, index) for key, (_, index) in where.items()}
+
+    def missed(self, points):
+        if "pbch" in points and "pbch_known" in points \
+                and not PBCH_BLER_SNR["pbch_known"] < PBCH_BLER_SNR["pbch"]:
+            return ["TARGET MISSED bler_pbch_known: its point does not lie below the other's SNR"]
+        return []
+
+
+DCI_PBCH = DciPbchPart()
+
+# The part and realizations of the current count, which the forked baseline
+# processes inherit
+PART = None
 FRAMES = {}
 
 
 def float_errors(arguments):
-    point, part, parts = arguments
+    point, share, shares = arguments
     frames = FRAMES[point]
-    if point in DCI_POINTS:
-        al = DCI_POINTS[point]
-        return [index for index in range(part, len(frames), parts)
-                if not bler.float_frame_ok(frames[index][0], frames[index][1], al)]
-    return [index for index in range(part, len(frames), parts)
-            if not bler.pbch_float_ok(frames[index], PBCH_MASKS[point])]
+    return [index for index in range(share, len(frames), shares)
+            if not PART.float_ok(point, frames[index])]
 
 
-def load_frames(point, count, snr_db=None):
-    if point in DCI_POINTS:
-        al = DCI_POINTS[point]
-        return list(bler.realizations(al, BLER_SNR[al] if snr_db is None else snr_db, count,
-                                      name=f"perf/bler/al{al}"))
-    return bler.pbch_realizations(PBCH_BLER_SNR[point] if snr_db is None else snr_db, count,
-                                  PBCH_MASKS[point], f"perf/bler/{point}")
-
-
-def bler_snr(points, count, processes):
-    """Block errors of the floating-point baseline alone on the shared realizations,
-    at each (point, Es/N0) pair, for choosing the operating points of BLER_SNR and
-    PBCH_BLER_SNR."""
-    parts = processes * 2
-    for point, snr_db in points:
-        FRAMES[point] = load_frames(point, count, snr_db)
-        with multiprocessing.get_context("fork").Pool(processes) as pool:
-            done = pool.map(float_errors, [(point, part, parts) for part in range(parts)])
-        errors = sum(len(indexes) for indexes in done)
-        log(f"{point} at Es/N0 {snr_db:+.2f} dB: floating point {errors} of {count} "
-            f"({errors / count:.4f})")
-    return 0
+def float_counts(part, points, count, processes, snr_db=None):
+    """Block errors of the float baseline at each point, over its first `count`
+    realizations, at its own SNR or at `snr_db`."""
+    global PART
+    PART = part
+    shares = processes * 2
+    for point in points:
+        FRAMES[point] = part.frames(point, count, snr_db)
+    with multiprocessing.get_context("fork").Pool(processes) as pool:
+        done = pool.map(float_errors, [(point, share, shares) for point in points
+                                       for share in range(shares)])
+    return {point: sum(len(errors) for errors in done[position * shares:(position + 1) * shares])
+            for position, point in enumerate(points)}
 
 
 def pbch_fields(beats):
@@ -1139,22 +1181,7 @@ def rtl_outcomes(out, names):
     return outcome, missing
 
 
-def frame_good(point, frame, record):
-    if point in DCI_POINTS:
-        payload = frame[0]
-        return (record["STATUS"] == records.DCI and record["RIDX"] == 0
-                and list(record["PAYLOAD"]) == [int(b) for b in payload])
-    return record["STATUS"] == PBCH_FOUND and record["PAYLOAD"] == frame.payload
-
-
-def point_text(point):
-    if point in DCI_POINTS:
-        return f"AL {DCI_POINTS[point]} at Es/N0 {BLER_SNR[DCI_POINTS[point]]:+.1f} dB"
-    known = "known SFN and half-frame bits" if PBCH_MASKS[point] else "no known bits"
-    return f"PBCH, {known}, at Es/N0 {PBCH_BLER_SNR[point]:+.1f} dB"
-
-
-def bler_check(out, count, batches, processes, points=POINTS, first=None):
+def judge(part, out, count, batches, processes, points, first=None):
     """Verdict of a run. With `first`, only the realizations of the first batches
     of each point were run, and both sides are counted over those alone, which
     is no verdict on the target."""
@@ -1162,17 +1189,11 @@ def bler_check(out, count, batches, processes, points=POINTS, first=None):
         count = min(count, first * -(-count // batches))
         batches = first
     outcome, missing = rtl_outcomes(out, batch_names(points, batches))
-    parts = processes * 2
-    for point in points:
-        FRAMES[point] = load_frames(point, count)
-    with multiprocessing.get_context("fork").Pool(processes) as pool:
-        done = pool.map(float_errors, [(point, part, parts) for point in points
-                                       for part in range(parts)])
+    floating = float_counts(part, points, count, processes)
     failed = bool(missing)
     for name in missing:
         log(f"batch {name}: records missing")
-    for position, point in enumerate(points):
-        float_count = sum(len(errors) for errors in done[position * parts:(position + 1) * parts])
+    for point in points:
         rtl_count = 0
         seen = 0
         for index, frame in enumerate(FRAMES[point]):
@@ -1180,27 +1201,96 @@ def bler_check(out, count, batches, processes, points=POINTS, first=None):
             if record is None:
                 continue
             seen += 1
-            rtl_count += not frame_good(point, frame, record)
-        log(f"{point_text(point)}: instance {rtl_count} of {seen}, "
-            f"floating point {float_count} of {count}")
-        name = f"bler_{point}" if point not in DCI_POINTS else f"bler_al{DCI_POINTS[point]}"
-        log(f"FIGURE {name}_rtl {rtl_count / max(seen, 1):.5f}")
-        log(f"FIGURE {name}_float {float_count / count:.5f}")
+            rtl_count += not part.good(point, frame, record)
+        text = (f"{part.label(point)}: instance {rtl_count} of {seen}, "
+                f"{part.baseline} {floating[point]} of {count}")
+        if part.ratio:
+            ratio = f"{rtl_count / floating[point]:.2f}" if floating[point] else "undefined"
+            text += f", ratio {ratio}"
+        log(text)
+        log(f"FIGURE bler_{point}_rtl {rtl_count / max(seen, 1):.5f}")
+        log(f"FIGURE bler_{point}_float {floating[point] / count:.5f}")
         if seen != count:
             failed = True
-        elif rtl_count > BLER_FACTOR * float_count:
-            log(f"TARGET MISSED {name}: {rtl_count} block errors against "
-                f"{BLER_FACTOR} x {float_count}")
+        elif rtl_count > BLER_FACTOR * floating[point]:
+            log(f"TARGET MISSED bler_{point}: {rtl_count} block errors against "
+                f"{BLER_FACTOR} x {floating[point]}")
             failed = True
-    if "pbch" in points and "pbch_known" in points \
-            and not PBCH_BLER_SNR["pbch_known"] < PBCH_BLER_SNR["pbch"]:
-        log("TARGET MISSED bler_pbch_known: its point does not lie below the other's SNR")
+    for text in part.missed(points):
+        log(text)
         failed = True
     if first is not None and not failed:
         log(f"BLER PARTIAL: the first {count} realizations of each point only")
         return 1
     log("BLER FAILED" if failed else "BLER PASSED")
     return 1 if failed else 0
+
+
+def search(part, pairs, count, processes):
+    """Block errors of the float baseline alone on a point's shared realizations
+    at each (point, Es/N0) pair, for choosing the operating points."""
+    for point, snr_db in pairs:
+        errors = float_counts(part, [point], count, processes, snr_db)[point]
+        log(f"{point} at Es/N0 {snr_db:+.2f} dB: {part.baseline} {errors} of {count} "
+            f"({errors / count:.4f})")
+    return 0
+
+
+def write_batches(part, out, count, batches, processes, points, first=None):
+    """Writes the batches of each point, or only its first `first` batches, each
+    with the list of the realizations it holds."""
+    size = -(-count // batches)
+    for point in points:
+        frames = part.frames(point, count)
+        for batch in range(batches if first is None else min(first, batches)):
+            start = batch * size
+            name = f"{point}_batch{batch:02d}"
+            writer, where = part.writer(name, point, start, frames[start:start + size])
+            writer.write_all(out, processes)
+            with open(os.path.join(out, name, "frames.txt"), "w") as handle:
+                handle.write(f"# written by {part.source}: epoch slot job point realization\n")
+                for (epoch, seq, job), (label, index) in sorted(where.items()):
+                    handle.write(f"{epoch} {seq} {job} {label} {index}\n")
+
+
+def part_main(part, description, argv=None, count=BLER_COUNT, batches=10, extra=None):
+    """Command line of a part with a script of its own: batches, check and snr,
+    and the part's `extra` actions, each a function of the points."""
+    extra = extra or {}
+    uses = ["batches", "check"] + list(extra)
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument("action", choices=("batches", "check", "snr") + tuple(extra))
+    parser.add_argument("--out", help="with batches and check: the suite's build folder")
+    parser.add_argument("--count", type=int, default=count)
+    parser.add_argument("--batches", type=int, default=batches)
+    parser.add_argument("--processes", type=int, default=2)
+    parser.add_argument("--points", default=",".join(part.points),
+                        help=f"with {', '.join(uses[:-1])} and {uses[-1]}: the points, "
+                        "comma-separated")
+    parser.add_argument("--first", type=int, metavar="N",
+                        help="with batches and check: the first N batches of each point only "
+                        "(a partial run, never a pass)")
+    parser.add_argument("--point", action="append", default=[], metavar="POINT:DB",
+                        help="with snr: a point and the Es/N0 to measure it at")
+    args = parser.parse_args(argv)
+    points = args.points.split(",")
+    if any(point not in part.points for point in points):
+        parser.error(f"--points: choose from {', '.join(part.points)}")
+    if args.action in extra:
+        return extra[args.action](points)
+    if args.action == "snr":
+        pairs = [(text.split(":")[0], float(text.split(":")[1])) for text in args.point]
+        if not pairs or any(point not in part.points for point, _ in pairs):
+            parser.error(f"--point: give POINT:DB with a point of {', '.join(part.points)}")
+        return search(part, pairs, args.count, args.processes)
+    if args.out is None:
+        parser.error("--out is needed")
+    os.makedirs(args.out, exist_ok=True)
+    if args.action == "batches":
+        write_batches(part, args.out, args.count, args.batches, args.processes, points,
+                      args.first)
+        return 0
+    return judge(part, args.out, args.count, args.batches, args.processes, points, args.first)
 
 
 # Command line
@@ -1253,13 +1343,13 @@ def main(argv=None):
         bler_batches(args.out, args.count, args.batches, args.processes, points, args.first)
         return 0
     if args.action == "bler-check":
-        return bler_check(args.out, args.count, args.batches, args.processes, points,
-                          args.first)
+        return judge(DCI_PBCH, args.out, args.count, args.batches, args.processes, points,
+                     args.first)
     if args.action == "bler-snr":
         pairs = [(point.split(":")[0], float(point.split(":")[1])) for point in args.point]
         if any(point not in POINTS for point, _ in pairs):
             parser.error(f"--point: choose from {', '.join(POINTS)}")
-        return bler_snr(pairs, args.count, args.processes)
+        return search(DCI_PBCH, pairs, args.count, args.processes)
     for name in args.only or DEFAULT:
         SCENARIOS[name](args.processes).write_all(args.out, args.processes)
     return 0
