@@ -1,9 +1,7 @@
 #!/usr/bin/env python3
 """UCI error-rate points of the base-station build: vectors, the verdict against the float baseline with PC bits, and the SNR search."""
 
-import argparse
 import math
-import multiprocessing
 import os
 import sys
 
@@ -101,105 +99,28 @@ def writer_of(name, point, start, chunk):
     return writer, where
 
 
-def batch_names(points, batches):
-    return [f"{point}_batch{batch:02d}" for point in points for batch in range(batches)]
+class UciPart(perf.ErrorRatePart):
+    points = POINTS
+    ratio = True
+    source = "bler_uci.py"
 
+    def frames(self, point, count, snr_db=None):
+        return frames(point, count, snr_db)
 
-def write_batches(out, count, batches, processes, points, first=None):
-    size = -(-count // batches)
-    for point in points:
-        shared = frames(point, count)
-        for batch in range(batches if first is None else min(first, batches)):
-            start = batch * size
-            name = f"{point}_batch{batch:02d}"
-            writer, where = writer_of(name, point, start, shared[start:start + size])
-            writer.write_all(out, processes)
-            with open(os.path.join(out, name, "frames.txt"), "w") as handle:
-                handle.write("# written by bler_uci.py: epoch slot job point realization\n")
-                for (epoch, seq, job), (label, index) in sorted(where.items()):
-                    handle.write(f"{epoch} {seq} {job} {label} {index}\n")
+    def float_ok(self, point, frame):
+        return bler.uci_float_ok(frame[0], frame[1], POINTS[point][1], LIST_SIZE)
 
+    def good(self, point, frame, record):
+        return (record["TYPE"] == records.TYPE_UCI and record["STATUS"] == records.FOUND
+                and list(record["PAYLOAD"]) == [int(b) for b in frame[0]])
 
-SHARED = {}
+    def label(self, point):
+        a, e = POINTS[point]
+        return (f"UCI A = {a}, E = {e} at Es/N0 {SNR[point]:+.1f} dB, "
+                f"scale {scale_of(SNR[point]):g}")
 
-
-def float_errors(arguments):
-    """Indexes of the realizations that the float baseline gets wrong, of one
-    part of a point."""
-    point, part, parts = arguments
-    _, e = POINTS[point]
-    shared = SHARED[point]
-    return [index for index in range(part, len(shared), parts)
-            if not bler.uci_float_ok(shared[index][0], shared[index][1], e, LIST_SIZE)]
-
-
-def float_counts(points, count, processes, snr_db=None):
-    parts = processes * 2
-    for point in points:
-        SHARED[point] = frames(point, count, snr_db)
-    with multiprocessing.get_context("fork").Pool(processes) as pool:
-        done = pool.map(float_errors, [(point, part, parts) for point in points
-                                       for part in range(parts)])
-    return {point: sum(len(errors) for errors in done[position * parts:(position + 1) * parts])
-            for position, point in enumerate(points)}
-
-
-def frame_good(frame, record):
-    return (record["TYPE"] == records.TYPE_UCI and record["STATUS"] == records.FOUND
-            and list(record["PAYLOAD"]) == [int(b) for b in frame[0]])
-
-
-def point_text(point):
-    a, e = POINTS[point]
-    return (f"UCI A = {a}, E = {e} at Es/N0 {SNR[point]:+.1f} dB, "
-            f"scale {scale_of(SNR[point]):g}")
-
-
-def check(out, count, batches, processes, points, first=None):
-    """Verdict of a run. With `first`, only the realizations of the first batches
-    were run and both sides are counted over those alone, which is no verdict."""
-    if first is not None and first < batches:
-        count = min(count, first * -(-count // batches))
-        batches = first
-    outcome, missing = perf.rtl_outcomes(out, batch_names(points, batches))
-    floating = float_counts(points, count, processes)
-    failed = bool(missing)
-    for name in missing:
-        perf.log(f"batch {name}: records missing")
-    for point in points:
-        rtl_count = 0
-        seen = 0
-        for index, frame in enumerate(SHARED[point]):
-            record = outcome.get((point, index))
-            if record is None:
-                continue
-            seen += 1
-            rtl_count += not frame_good(frame, record)
-        ratio = f"{rtl_count / floating[point]:.2f}" if floating[point] else "undefined"
-        perf.log(f"{point_text(point)}: instance {rtl_count} of {seen}, "
-                 f"floating point {floating[point]} of {count}, ratio {ratio}")
-        perf.log(f"FIGURE bler_{point}_rtl {rtl_count / max(seen, 1):.5f}")
-        perf.log(f"FIGURE bler_{point}_float {floating[point] / count:.5f}")
-        if seen != count:
-            failed = True
-        elif rtl_count > perf.BLER_FACTOR * floating[point]:
-            perf.log(f"TARGET MISSED bler_{point}: {rtl_count} block errors against "
-                     f"{perf.BLER_FACTOR} x {floating[point]}")
-            failed = True
-    if first is not None and not failed:
-        perf.log(f"BLER PARTIAL: the first {count} realizations of each point only")
-        return 1
-    perf.log("BLER FAILED" if failed else "BLER PASSED")
-    return 1 if failed else 0
-
-
-def search(pairs, count, processes):
-    """Block errors of the float baseline alone at each (point, Es/N0) pair."""
-    for point, snr_db in pairs:
-        errors = float_counts([point], count, processes, snr_db)[point]
-        perf.log(f"{point} at Es/N0 {snr_db:+.2f} dB: floating point {errors} of {count} "
-                 f"({errors / count:.4f})")
-    return 0
+    def writer(self, name, point, start, chunk):
+        return writer_of(name, point, start, chunk)
 
 
 def scales(points):
@@ -213,37 +134,8 @@ def scales(points):
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("action", choices=("batches", "check", "snr", "scale"))
-    parser.add_argument("--out", help="with batches and check: the suite's build folder")
-    parser.add_argument("--count", type=int, default=COUNT)
-    parser.add_argument("--batches", type=int, default=BATCHES)
-    parser.add_argument("--processes", type=int, default=2)
-    parser.add_argument("--points", default=",".join(POINTS),
-                        help="with batches, check and scale: the points, comma-separated")
-    parser.add_argument("--first", type=int, metavar="N",
-                        help="with batches and check: the first N batches of each point only "
-                        "(a partial run, never a pass)")
-    parser.add_argument("--point", action="append", default=[], metavar="POINT:DB",
-                        help="with snr: a point and the Es/N0 to measure it at")
-    args = parser.parse_args(argv)
-    points = args.points.split(",")
-    if any(point not in POINTS for point in points):
-        parser.error(f"--points: choose from {', '.join(POINTS)}")
-    if args.action == "scale":
-        return scales(points)
-    if args.action == "snr":
-        pairs = [(text.split(":")[0], float(text.split(":")[1])) for text in args.point]
-        if not pairs or any(point not in POINTS for point, _ in pairs):
-            parser.error(f"--point: give POINT:DB with a point of {', '.join(POINTS)}")
-        return search(pairs, args.count, args.processes)
-    if args.out is None:
-        parser.error("--out is needed")
-    os.makedirs(args.out, exist_ok=True)
-    if args.action == "batches":
-        write_batches(args.out, args.count, args.batches, args.processes, points, args.first)
-        return 0
-    return check(args.out, args.count, args.batches, args.processes, points, args.first)
+    return perf.part_main(UciPart(), __doc__.splitlines()[0], argv, COUNT, BATCHES,
+                          {"scale": scales})
 
 
 if __name__ == "__main__":
