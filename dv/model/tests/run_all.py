@@ -26,6 +26,7 @@ MODULES = [
     "test_uci",
     "test_uci_fixture",
     "test_uci_slots",
+    "test_bler_judge",
 ]
 
 
