@@ -1063,6 +1063,12 @@ class ErrorRatePart:
         return []
 
 
+def dci_good(payload, record):
+    """A DCI record of the first RNTI with the sent payload"""
+    return (record["STATUS"] == records.DCI and record["RIDX"] == 0
+            and list(record["PAYLOAD"]) == [int(b) for b in payload])
+
+
 class DciPbchPart(ErrorRatePart):
     points = POINTS
     source = "perf.py"
@@ -1082,9 +1088,7 @@ class DciPbchPart(ErrorRatePart):
 
     def good(self, point, frame, record):
         if point in DCI_POINTS:
-            payload = frame[0]
-            return (record["STATUS"] == records.DCI and record["RIDX"] == 0
-                    and list(record["PAYLOAD"]) == [int(b) for b in payload])
+            return dci_good(frame[0], record)
         return record["STATUS"] == PBCH_FOUND and record["PAYLOAD"] == frame.payload
 
     def label(self, point):

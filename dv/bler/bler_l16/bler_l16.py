@@ -72,8 +72,7 @@ class L16Part(perf.ErrorRatePart):
         return bler.float_frame_ok(frame[0], frame[1], POINTS[point], LIST_SIZE)
 
     def good(self, point, frame, record):
-        return (record["STATUS"] == perf.records.DCI and record["RIDX"] == 0
-                and list(record["PAYLOAD"]) == [int(b) for b in frame[0]])
+        return perf.dci_good(frame[0], record)
 
     def label(self, point):
         al = POINTS[point]
