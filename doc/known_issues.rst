@@ -534,6 +534,16 @@ Weaknesses
   payload, and each SNR point comes from one scan of the baseline, about 50
   block errors deep, with no estimate of its spread. The generators of both
   error-rate suites start one process per CPU.
+* The error-rate judge stops with a Python traceback (exit 1) when a batch's
+  folder or ``frames.txt`` is missing, as after a generation that timed out,
+  instead of naming the batch as it does for a missing ``received.txt``. The
+  run still fails. ``dv/bler/run_bler.py --check-only`` does not check that
+  the records came from the current generator. It draws the realizations and
+  the baseline again from the current model, so a changed payload or noise
+  draw shows as block errors, but a changed baseline decoder changes the
+  baseline count silently. The UCI part alone prints the ratio to the
+  baseline on its point lines. We kept that difference when the judges were
+  merged, so that the output did not change.
 * The early-termination comparison with PBCH jobs (``et_pbch``) runs four
   slots per mode, 54 records of which 16 are PBCH records, so its cycle ratio
   is a small sample.

@@ -827,6 +827,40 @@ of which the vectors took under 13, on a machine shared with other jobs (load
 10 to 50 on eight cores). A batch took 73 to 252 s to simulate. The other parts
 of ``make bler`` were not run on this RTL.
 
+Error-rate judge
+----------------
+
+Every part of ``make bler`` is judged by the same code in ``dv/model/perf.py``.
+A part names its points and gives their realizations, the float baseline's
+verdict on one realization, the check of the instance's record of one, and the
+label of each point. The judge, the baseline's SNR search and the batch writer
+are shared, and so is the command line of ``bler_l16.py`` and ``bler_uci.py``.
+The DCI and PBCH points keep ``perf.py bler-check`` and ``bler-snr``.
+
+The judge matches each record to its realization through the batch's
+``frames.txt``, counts the instance's block errors and the baseline's over the
+same realizations, and prints one line and two ``FIGURE`` lines per point. A
+run fails when a batch has no ``received.txt`` or lacks records, when a point
+has fewer judged realizations than its count, or when a point misses the
+target. A run of only the first batches (``--first``) ends in ``BLER
+PARTIAL``, which is no pass. ``dv/bler/run_bler.py --check-only`` judges the
+records of an earlier run again without simulating. The model's test
+``test_bler_judge`` runs the judge on hand-written records for a pass, a missed
+target, a batch without records and a partial run.
+
+When the judges were merged, the old and the new code gave the same output,
+byte for byte, on the records of the first batch of ``dv/bler/bler_l16``
+(``al8_l16_batch00``) and of ``dv/bler/bler_uci`` (``uci_a12_e600_batch00``),
+each run in the event simulator and judged as one batch of 500. The L = 16
+batch passed (7 block errors against 6 of the baseline). On its 500
+realizations the UCI batch is short of the target (5 against 3), which says
+nothing about the point's 5,000. All
+three judges were also compared on records written from the model's
+expected records of small runs (100 realizations per point for L = 16 and UCI,
+40 for DCI and PBCH), with and without changed payloads and a missing batch. The batch
+writer of each script wrote the same files as before for the first two
+batches of such small runs.
+
 Coverage
 --------
 
