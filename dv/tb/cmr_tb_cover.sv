@@ -25,14 +25,9 @@ module cmr_tb_cover (
     input logic i_res_tlast
 );
 
-  logic running = 1'b0;
   logic in_packet = 1'b0;
-  logic reset_in_packet = 1'b0;
-  logic reset_in_decode = 1'b0;
-  logic reset_in_half_one = 1'b0;
   logic access_held = 1'b0;
-  logic first_after_reset;
-  logic setup_phase;
+  logic running;
   logic access_done;
   int unsigned hits_mid_packet = 0;
   int unsigned hits_mid_decode = 0;
@@ -42,30 +37,39 @@ module cmr_tb_cover (
   int unsigned hits_expiry_at_start = 0;
   int unsigned hits_expiry_after_start = 0;
 
-  assign first_after_reset = i_rst_n && !running;
-  assign setup_phase = i_psel && !i_penable;
   assign access_done = i_psel && i_penable && i_pready;
 
-  // What the reset interrupted, latched in its first cycle
+  // What the reset interrupted
+  localparam int RESET_IN_PACKET = 0;
+  localparam int RESET_IN_DECODE = 1;
+  localparam int RESET_IN_HALF_ONE = 2;
+  localparam int RESET_STATES = 3;
+
+  logic [RESET_STATES-1:0] reset_state;
+  logic [RESET_STATES-1:0] access_after_reset;
+
+  assign reset_state[RESET_IN_PACKET]   = in_packet;
+  assign reset_state[RESET_IN_DECODE]   = i_decode_owed;
+  assign reset_state[RESET_IN_HALF_ONE] = i_half_one;
+
+  cmr_tb_reset_watch #(
+      .WIDTH(RESET_STATES)
+  ) reset_watch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_psel        (i_psel),
+      .i_penable     (i_penable),
+      .i_state       (reset_state),
+      .o_running     (running),
+      .o_access_after(access_after_reset)
+  );
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      if (running) begin
-        reset_in_packet <= in_packet;
-        reset_in_decode <= i_decode_owed;
-        reset_in_half_one <= i_half_one;
-        access_held <= i_psel && i_penable;
-      end else begin
-        access_held <= access_held && i_psel && i_penable;
-      end
+      if (running) access_held <= i_psel && i_penable;
+      else access_held <= access_held && i_psel && i_penable;
       in_packet <= 1'b0;
-      running   <= 1'b0;
     end else begin
-      running <= 1'b1;
-      if (!first_after_reset) begin
-        reset_in_packet   <= 1'b0;
-        reset_in_decode   <= 1'b0;
-        reset_in_half_one <= 1'b0;
-      end
       if (access_done) access_held <= 1'b0;
       if (i_sb_tvalid && i_sb_tready && (i_sb_first || in_packet)) in_packet <= !i_sb_tlast;
     end
@@ -73,16 +77,16 @@ module cmr_tb_cover (
 
   // Reset in mid-packet, then a setup phase in the first cycle after reset
   cp_reset_mid_packet_apb :
-  cover property (@(posedge i_clk) first_after_reset && reset_in_packet && setup_phase);
+  cover property (@(posedge i_clk) access_after_reset[RESET_IN_PACKET]);
 
   // Reset while a slot owes job records, then a setup phase in the first cycle after it
   cp_reset_mid_decode_apb :
-  cover property (@(posedge i_clk) first_after_reset && reset_in_decode && setup_phase);
+  cover property (@(posedge i_clk) access_after_reset[RESET_IN_DECODE]);
 
   // Reset in a beat of path half 1 at L = 16, then a setup phase in the first
   // cycle after it
   cp_reset_half_one_apb :
-  cover property (@(posedge i_clk) first_after_reset && reset_in_half_one && setup_phase);
+  cover property (@(posedge i_clk) access_after_reset[RESET_IN_HALF_ONE]);
 
   // Access phase that began before reset completes after it
   cp_apb_held_through_reset :
@@ -111,9 +115,9 @@ module cmr_tb_cover (
   // The same conditions counted for the log, because not every simulator runs
   // the action of a cover property
   always @(posedge i_clk) begin
-    if (first_after_reset && reset_in_packet && setup_phase) hits_mid_packet++;
-    if (first_after_reset && reset_in_decode && setup_phase) hits_mid_decode++;
-    if (first_after_reset && reset_in_half_one && setup_phase) hits_half_one++;
+    if (access_after_reset[RESET_IN_PACKET]) hits_mid_packet++;
+    if (access_after_reset[RESET_IN_DECODE]) hits_mid_decode++;
+    if (access_after_reset[RESET_IN_HALF_ONE]) hits_half_one++;
     if (i_rst_n && access_held && access_done) hits_held++;
     if (i_rst_n && expiry_r && i_start_due) hits_expiry_before_start++;
     if (i_rst_n && i_deadline_expiry && i_start_due) hits_expiry_at_start++;

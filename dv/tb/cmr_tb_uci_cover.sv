@@ -21,7 +21,7 @@ module cmr_tb_uci_cover (
   localparam int ROW_AFTER_COLUMN = 40;
   localparam int COLUMN_BEATS = 4;
 
-  logic running = 1'b0;
+  logic running;
   logic phases_shown = 1'b0;
   longint unsigned now = 0;
   longint unsigned strobe_at = 0;
@@ -44,8 +44,6 @@ module cmr_tb_uci_cover (
   logic column_pass;
   logic row_pass;
   logic abort_write;
-  logic first_after_reset;
-  logic setup_phase;
 
   assign read_beat = cmr_tb_probe_pkg::read_beat === 1'b1;
   assign read_last = cmr_tb_probe_pkg::read_last === 1'b1;
@@ -67,8 +65,6 @@ module cmr_tb_uci_cover (
 
   assign abort_write = i_psel && i_penable && i_pready && i_pwrite && !i_pslverr &&
       i_paddr == CTRL_ADDR && i_pwdata[ABORT_BIT];
-  assign first_after_reset = i_rst_n && !running;
-  assign setup_phase = i_psel && !i_penable;
 
   always @(posedge i_clk) begin
     now <= now + 1;
@@ -91,18 +87,20 @@ module cmr_tb_uci_cover (
     end
   end
 
-  // Phase that a reset interrupted, latched in its first cycle
-  logic [3:0] reset_phase = '0;
+  // Phase that a reset interrupted
+  logic [3:0] access_after_reset;
 
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      if (running) reset_phase <= {last_sort, pc_leaf, row_pass, column_pass};
-      running <= 1'b0;
-    end else begin
-      running <= 1'b1;
-      if (!first_after_reset) reset_phase <= '0;
-    end
-  end
+  cmr_tb_reset_watch #(
+      .WIDTH(4)
+  ) reset_watch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_psel        (i_psel),
+      .i_penable     (i_penable),
+      .i_state       ({last_sort, pc_leaf, row_pass, column_pass}),
+      .o_running     (running),
+      .o_access_after(access_after_reset)
+  );
 
   cp_uci_abort_column_pass :
   cover property (@(posedge i_clk) i_rst_n && abort_write && column_pass);
@@ -117,16 +115,16 @@ module cmr_tb_uci_cover (
   cover property (@(posedge i_clk) i_rst_n && abort_new && last_sort);
 
   cp_uci_reset_column_pass_apb :
-  cover property (@(posedge i_clk) first_after_reset && reset_phase[0] && setup_phase);
+  cover property (@(posedge i_clk) access_after_reset[0]);
 
   cp_uci_reset_row_pass_apb :
-  cover property (@(posedge i_clk) first_after_reset && reset_phase[1] && setup_phase);
+  cover property (@(posedge i_clk) access_after_reset[1]);
 
   cp_uci_reset_pc_leaf_apb :
-  cover property (@(posedge i_clk) first_after_reset && reset_phase[2] && setup_phase);
+  cover property (@(posedge i_clk) access_after_reset[2]);
 
   cp_uci_reset_last_sort_apb :
-  cover property (@(posedge i_clk) first_after_reset && reset_phase[3] && setup_phase);
+  cover property (@(posedge i_clk) access_after_reset[3]);
 
   // The same conditions counted for the log and for the test's required covers
   int unsigned hits_abort[4] = '{0, 0, 0, 0};
@@ -137,8 +135,7 @@ module cmr_tb_uci_cover (
     if (i_rst_n && abort_write && row_pass) hits_abort[1]++;
     if (i_rst_n && abort_new && pc_leaf) hits_abort[2]++;
     if (i_rst_n && abort_new && last_sort) hits_abort[3]++;
-    for (int p = 0; p < 4; p++)
-    if (first_after_reset && reset_phase[p] && setup_phase) hits_reset[p]++;
+    for (int p = 0; p < 4; p++) if (access_after_reset[p]) hits_reset[p]++;
   end
 
   // With +uci_phases the phases are logged against the latest strobe, which is

@@ -7,5 +7,6 @@ dv/tb/cmr_tb_sb_source.sv
 dv/tb/cmr_tb_res_sink.sv
 dv/tb/cmr_tb_port_checks.sv
 dv/tb/cmr_tb_invariants.sv
+dv/tb/cmr_tb_reset_watch.sv
 dv/tb/cmr_tb_cover.sv
 dv/tb/tb_top.sv
