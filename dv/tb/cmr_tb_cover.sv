@@ -295,26 +295,22 @@ module cmr_tb_cover (
   logic [2:0] gen_list[SLOTS_KEPT];
   logic [15:0] strobes_seen = '0;
   logic [15:0] latest_gen = '0;
-  logic [2:0] decoded_list = '0;
   logic list_switch = 1'b0;
   logic [2:0] switch_from = '0;
   logic [2:0] switch_to = '0;
-  int unsigned hits_list_switch[5][5];
 
-  // The same for decoded UCI records (FOUND or NOT_FOUND) among themselves
-  logic [2:0] decoded_uci_list = '0;
-  int unsigned hits_uci_list_switch[5][5];
+  // Index 1 counts the same for decoded UCI records (FOUND or NOT_FOUND) among
+  // themselves
+  logic [2:0] decoded_list[2] = '{'0, '0};
+  int unsigned hits_list_switch[2][5][5];
 
   initial
-    for (int f = 0; f < 5; f++)
-    for (int t = 0; t < 5; t++) begin
-      hits_list_switch[f][t] = 0;
-      hits_uci_list_switch[f][t] = 0;
-    end
+    for (int u = 0; u < 2; u++)
+      for (int f = 0; f < 5; f++) for (int t = 0; t < 5; t++) hits_list_switch[u][f][t] = 0;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      shadow_list <= LIST_RESET;
+      shadow_list  <= LIST_RESET;
       strobes_seen <= '0;
     end else begin
       if (i_psel && i_penable && i_pready && i_pwrite && !i_pslverr && i_paddr == CFG_ADDR)
@@ -328,34 +324,33 @@ module cmr_tb_cover (
 
   always @(posedge i_clk) begin
     logic [2:0] record_list;
+    logic decoded;
+    logic uci;
     list_switch <= 1'b0;
     if (!i_rst_n) begin
-      latest_gen = '0;
-      gen_list[0] = LIST_RESET;
-      decoded_list = '0;
-      decoded_uci_list = '0;
+      latest_gen   = '0;
+      gen_list[0]  = LIST_RESET;
+      decoded_list = '{'0, '0};
     end else if (record_done && !(done_beat0[63:60] == 4'd2 && done_beat0[57])) begin
       if (done_beat0[39:24] != latest_gen) begin
         latest_gen = done_beat0[39:24];
         gen_list[latest_gen[5:0]] = strobe_list[done_slot];
       end
       record_list = gen_list[latest_gen[5:0]];
-      if ((done_beat0[63:60] == 4'd1 || done_beat0[63:60] == 4'd3) && done_beat0[59:58] <= 2'd1)
-      begin
-        if (decoded_list != '0 && decoded_list != record_list) begin
-          list_switch <= 1'b1;
-          switch_from <= decoded_list;
-          switch_to   <= record_list;
-          if (decoded_list <= 3'd4 && record_list <= 3'd4)
-            hits_list_switch[decoded_list][record_list]++;
+      uci = uci_record;
+      decoded = uci ? (uci_status <= 3'd1) :
+          (done_beat0[63:60] == 4'd1 || done_beat0[63:60] == 4'd3) && done_beat0[59:58] <= 2'd1;
+      if (decoded) begin
+        if (decoded_list[uci] != '0 && decoded_list[uci] != record_list) begin
+          if (!uci) begin
+            list_switch <= 1'b1;
+            switch_from <= decoded_list[uci];
+            switch_to   <= record_list;
+          end
+          if (decoded_list[uci] <= 3'd4 && record_list <= 3'd4)
+            hits_list_switch[uci][decoded_list[uci]][record_list]++;
         end
-        decoded_list = record_list;
-      end
-      if (done_beat0[63:60] == 4'd4 && done_beat0[59:57] <= 3'd1) begin
-        if (decoded_uci_list != '0 && decoded_uci_list != record_list &&
-            decoded_uci_list <= 3'd4 && record_list <= 3'd4)
-          hits_uci_list_switch[decoded_uci_list][record_list]++;
-        decoded_uci_list = record_list;
+        decoded_list[uci] = record_list;
       end
     end
   end
@@ -396,33 +391,26 @@ module cmr_tb_cover (
   cp_top_list_16_to_8 :
   cover property (@(posedge i_clk) list_switch && switch_from == 3'd4 && switch_to == 3'd3);
 
-  function automatic int list_switches_seen();
+  // Switches seen on job and PBCH records, or with uci set on UCI records
+  function automatic int list_switches_seen(input bit uci);
     int seen = 0;
-    for (int f = 1; f <= 4; f++) for (int t = 1; t <= 4; t++) if (f != t && hits_list_switch[f][t] > 0) seen++;
+    for (int f = 1; f <= 4; f++)
+    for (int t = 1; t <= 4; t++) if (f != t && hits_list_switch[uci][f][t] > 0) seen++;
     return seen;
   endfunction
 
-  function automatic int uci_list_switches_seen();
-    int seen = 0;
+  function automatic string list_switch_report(input bit uci, input string records);
+    string text = $sformatf("%0d of 12 switches %s:", list_switches_seen(uci), records);
     for (int f = 1; f <= 4; f++)
-    for (int t = 1; t <= 4; t++) if (f != t && hits_uci_list_switch[f][t] > 0) seen++;
-    return seen;
+    for (int t = 1; t <= 4; t++)
+    if (f != t)
+      text = {text, $sformatf(" %0d>%0d %0d", 1 << f, 1 << t, hits_list_switch[uci][f][t])};
+    return text;
   endfunction
 
-  final begin
-    string text = "";
-    for (int f = 1; f <= 4; f++)
-    for (int t = 1; t <= 4; t++)
-    if (f != t) text = {text, $sformatf(" %0d>%0d %0d", 1 << f, 1 << t, hits_list_switch[f][t])};
-    $display("List cover: %0d of 12 switches followed by a decoded record:%s",
-             list_switches_seen(), text);
-    text = "";
-    for (int f = 1; f <= 4; f++)
-    for (int t = 1; t <= 4; t++)
-    if (f != t) text = {text, $sformatf(" %0d>%0d %0d", 1 << f, 1 << t, hits_uci_list_switch[f][t])};
-    $display("UCI list cover: %0d of 12 switches between decoded UCI records:%s",
-             uci_list_switches_seen(), text);
-  end
+  final $display("List cover: %s", list_switch_report(1'b0, "followed by a decoded record"));
+
+  final $display("UCI list cover: %s", list_switch_report(1'b1, "between decoded UCI records"));
 
   final
     $display(

@@ -1241,11 +1241,12 @@ module tb_top;
       fail("no PBCH record with INCOMPLETE set");
     if ((covers_required & 16384) && cover_points.hits_incomplete_dci == 0)
       fail("no DCI record with INCOMPLETE set");
-    if ((covers_required & 32768) && cover_points.list_switches_seen() != 12)
-      fail($sformatf("%0d of the 12 list size switches seen", cover_points.list_switches_seen()));
-    if ((covers_required & 131072) && cover_points.uci_list_switches_seen() != 12)
+    if ((covers_required & 32768) && cover_points.list_switches_seen(1'b0) != 12)
+      fail($sformatf("%0d of the 12 list size switches seen",
+                     cover_points.list_switches_seen(1'b0)));
+    if ((covers_required & 131072) && cover_points.list_switches_seen(1'b1) != 12)
       fail($sformatf("%0d of the 12 list size switches seen on UCI records",
-                     cover_points.uci_list_switches_seen()));
+                     cover_points.list_switches_seen(1'b1)));
     if ((covers_required & 262144) && uci_cover_points.hits_abort[0] == 0)
       fail("no ABORT in the column pass of a UCI job");
     if ((covers_required & 524288) && uci_cover_points.hits_abort[1] == 0)
