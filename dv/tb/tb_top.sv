@@ -205,6 +205,25 @@ module tb_top;
   bit verbose = 0;
   int unsigned covers_required = 0;
 
+  // Required covers of ABORT and reset in the UCI phases take one bit a phase,
+  // upwards from these
+  localparam int unsigned COVER_UCI_ABORT = 262144;
+  localparam int unsigned COVER_UCI_RESET = 4194304;
+  localparam int UCI_PHASES = 4;
+
+  string uci_abort_place[UCI_PHASES] = '{
+      "in the column pass",
+      "in the row pass",
+      "seen by the core in a PC leaf",
+      "seen by the core in the last sort"
+  };
+  string uci_reset_place[UCI_PHASES] = '{
+      "the column pass",
+      "the row pass",
+      "a PC leaf",
+      "the last sort"
+  };
+
   // Control events (strobes and resets) as they happened
   longint unsigned control_time[MAX_CONTROL];
   int control_epoch[MAX_CONTROL];
@@ -1247,22 +1266,13 @@ module tb_top;
     if ((covers_required & 131072) && cover_points.list_switches_seen(1'b1) != 12)
       fail($sformatf("%0d of the 12 list size switches seen on UCI records",
                      cover_points.list_switches_seen(1'b1)));
-    if ((covers_required & 262144) && uci_cover_points.hits_abort[0] == 0)
-      fail("no ABORT in the column pass of a UCI job");
-    if ((covers_required & 524288) && uci_cover_points.hits_abort[1] == 0)
-      fail("no ABORT in the row pass of a UCI job");
-    if ((covers_required & 1048576) && uci_cover_points.hits_abort[2] == 0)
-      fail("no ABORT seen by the core in a PC leaf of a UCI job");
-    if ((covers_required & 2097152) && uci_cover_points.hits_abort[3] == 0)
-      fail("no ABORT seen by the core in the last sort of a UCI job");
-    if ((covers_required & 4194304) && uci_cover_points.hits_reset[0] == 0)
-      fail("no reset in the column pass of a UCI job with an access in the first cycle after it");
-    if ((covers_required & 8388608) && uci_cover_points.hits_reset[1] == 0)
-      fail("no reset in the row pass of a UCI job with an access in the first cycle after it");
-    if ((covers_required & 16777216) && uci_cover_points.hits_reset[2] == 0)
-      fail("no reset in a PC leaf of a UCI job with an access in the first cycle after it");
-    if ((covers_required & 33554432) && uci_cover_points.hits_reset[3] == 0)
-      fail("no reset in the last sort of a UCI job with an access in the first cycle after it");
+    for (int p = 0; p < UCI_PHASES; p++)
+    if ((covers_required & (COVER_UCI_ABORT << p)) && uci_cover_points.hits_abort[p] == 0)
+      fail({"no ABORT ", uci_abort_place[p], " of a UCI job"});
+    for (int p = 0; p < UCI_PHASES; p++)
+    if ((covers_required & (COVER_UCI_RESET << p)) && uci_cover_points.hits_reset[p] == 0)
+      fail({"no reset in ", uci_reset_place[p],
+            " of a UCI job with an access in the first cycle after it"});
     if (record_log != 0) $fclose(record_log);
     $display("TEST PASSED");
     $finish;
