@@ -564,15 +564,21 @@ module tb_top;
 
   // Record fields for messages
 
+  // Job, PBCH and UCI records share the first beat down to JOB, and STATUS
+  // reaches down to bit status_low
+  function automatic string header_field(input int bit_index, input int status_low);
+    if (bit_index >= 60) return "TYPE";
+    if (bit_index >= status_low) return "STATUS";
+    if (bit_index == 57) return "reserved";
+    if (bit_index == 56) return "INCOMPLETE";
+    if (bit_index >= 40) return "SLOT";
+    if (bit_index >= 24) return "GEN";
+    return "JOB";
+  endfunction
+
   function automatic string field_name(input int kind, input int beat, input int bit_index);
     if (kind == 1 && beat == 0) begin
-      if (bit_index >= 60) return "TYPE";
-      if (bit_index >= 58) return "STATUS";
-      if (bit_index == 57) return "reserved";
-      if (bit_index == 56) return "INCOMPLETE";
-      if (bit_index >= 40) return "SLOT";
-      if (bit_index >= 24) return "GEN";
-      if (bit_index >= 18) return "JOB";
+      if (bit_index >= 18) return header_field(bit_index, 58);
       if (bit_index >= 12) return "DESC";
       if (bit_index >= 5) return "CCE";
       if (bit_index >= 2) return "AL";
@@ -587,13 +593,7 @@ module tb_top;
     end
     if (kind == 1) return $sformatf("PAYLOAD[%0d]", (beat - 2) * 64 + 63 - bit_index);
     if (kind == 3 && beat == 0) begin
-      if (bit_index >= 60) return "TYPE";
-      if (bit_index >= 58) return "STATUS";
-      if (bit_index == 57) return "reserved";
-      if (bit_index == 56) return "INCOMPLETE";
-      if (bit_index >= 40) return "SLOT";
-      if (bit_index >= 24) return "GEN";
-      if (bit_index >= 18) return "JOB";
+      if (bit_index >= 18) return header_field(bit_index, 58);
       if (bit_index >= 14) return "reserved";
       if (bit_index >= 12) return "PDESC";
       if (bit_index >= 5) return "CCE";
@@ -635,12 +635,7 @@ module tb_top;
       return "UCIS";
     end
     if (kind == 4 && beat == 0) begin
-      if (bit_index >= 60) return "TYPE";
-      if (bit_index >= 57) return "STATUS";
-      if (bit_index == 56) return "INCOMPLETE";
-      if (bit_index >= 40) return "SLOT";
-      if (bit_index >= 24) return "GEN";
-      if (bit_index >= 18) return "JOB";
+      if (bit_index >= 18) return header_field(bit_index, 57);
       if (bit_index == 17) return "reserved";
       if (bit_index >= 12) return "UDESC";
       return "reserved";
