@@ -380,7 +380,31 @@ Weaknesses
   probes), because ``tb_top`` instantiates it. Neither suite has been run
   since that change. The netlist has no internal names to bind, so there the
   probes are absent and the cover points are never hit, which no netlist test
-  requires.
+  requires. The netlist tests of both builds also hold
+  ``dv/tb/cmr_tb_reset_watch.sv``, which both cover modules now use, and they
+  have not been run since either. The file list of the base-station netlist
+  test (``dv/gate_bs/netlist_top/tb.f``) lacks the UCI phase cover module, so
+  ``tb_top`` cannot elaborate there as it stands.
+* ``uci_full_list`` of ``dv/top_bs`` takes about three times the processor
+  time in Verilator that it takes in the event simulator (313.3 s against
+  91.4 s in the ``.ci/run`` of the base-station build on six CPUs, as ``make
+  test`` printed them), while the other UCI cases take about the same in
+  both. The case places its last four strobes 60,000 cycles apart, and each
+  of those slots posts its last record about 5,000 cycles after its strobe
+  (5,005, 5,082 and 5,164 cycles for the first three, in a run of the event
+  simulator with ``+verbose``). About 220,000 of its roughly 267,000 cycles
+  are therefore idle. Verilator's processor time a cycle hardly depends on
+  what the instance does (1.2 ms a cycle here and 1.3 ms in ``uci_codes``,
+  with the cycles taken from the speed and wall time that Verilator printed),
+  while the event simulator spends little on an idle cycle (0.34 ms a cycle
+  here and 1.4 ms in ``uci_codes``, each with the test's own compile). In the
+  gaps the testbench's monitors see no traffic and the case lists no read
+  starts or expiries, so the testbench does the same small amount of work in
+  every idle cycle. The cause is the length of the gaps, not the testbench.
+  The vector writer treats older slots as finished after any gap of at least
+  4,000 cycles, so gaps of about 10,000 cycles would drop some 200,000 cycles
+  (about 200 s in Verilator), but whether the case's records stay the same
+  with them has not been tried.
 * The deadline tests place the expiry against job start cycles that were
   observed from the design in a run with the deadline far away, because the
   specification does not give them. They check that every job starts in its

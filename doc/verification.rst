@@ -211,6 +211,10 @@ and the last beat of a UCI's read stream. The row pass is taken from T + 40
 cycles after the read's last beat (the latest end of the column pass that the
 staging timing of the rate recovery page allows) to ceil(E/8) cycles after
 it (the fewest row groups). The PC leaf and the last sort come from the core.
+The reset cover points of this module and of the instance's other cover
+module take the state that a reset interrupted from the same latch
+(``dv/tb/cmr_tb_reset_watch.sv``), which holds it until the first cycle
+after the reset and then looks for an APB setup phase.
 The testbench run with ``+uci_phases`` prints these phases against the latest
 strobe, which is how the cycles of the two cases were found. The required
 cover points of a case are bits of its ``covers`` value:
