@@ -384,9 +384,7 @@ Weaknesses
   probes are absent and the cover points are never hit, which no netlist test
   requires. The netlist tests of both builds also hold
   ``dv/tb/cmr_tb_reset_watch.sv``, which both cover modules now use, and they
-  have not been run since either. The file list of the base-station netlist
-  test (``dv/gate_bs/netlist_top/tb.f``) lacks the UCI phase cover module, so
-  ``tb_top`` cannot elaborate there as it stands.
+  have not been run since either.
 * ``uci_full_list`` of ``dv/top_bs`` takes about three times the processor
   time in Verilator that it takes in the event simulator (313.3 s against
   91.4 s in the ``.ci/run`` of the base-station build on six CPUs, as ``make
