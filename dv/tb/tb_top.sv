@@ -802,10 +802,12 @@ module tb_top;
     beat1 = received[1];
     log_record();
     if (as_alt > 0) records_retired++;
+    // A RANGE record's ABORTED form is its second alternative and any other job's
+    // can be its first, so the order rule reads the status received
     if (record_flags[record] & FLAG_JOB) begin
-      if (as_alt == 1 && queue_alt2_seen[chosen])
+      if (as_alt > 0 && status_of(beat0) == 2 && queue_alt2_seen[chosen])
         fail("a DEADLINE record follows an ABORTED one of the same slot");
-      if (as_alt == 2) queue_alt2_seen[chosen] = 1;
+      if (as_alt > 0 && status_of(beat0) == 3) queue_alt2_seen[chosen] = 1;
       if (as_alt > 0) queue_alt_seen[chosen] = 1;
       else if (queue_alt_seen[chosen] && record_alt_beats[record] + record_alt2_beats[record] > 0)
         fail("a decoded job record follows a retired one of the same slot");
