@@ -165,6 +165,8 @@ class PerfWriter(topvec.Writer):
         self.model.pbch_decode = self.decodes.pbch
         self.model.uci_decode = self.decodes.uci
         self.perf = []
+        # lines to log once the expected records are known
+        self.report = None
 
     def packet(self, event):
         spec = event["packet"]
@@ -242,6 +244,8 @@ class PerfWriter(topvec.Writer):
         jobs = sum(len(slot.jobs) for slot in self.model.queues)
         log(f"{self.name}: {len(self.model.queues)} slots, {jobs} jobs, "
             f"generation {self.model.generation}")
+        for line in self.report(expected) if self.report else []:
+            log(f"{self.name}: {line}")
 
 
 # PBCH configuration and blocks
@@ -831,12 +835,13 @@ def random_config(generator, whole, pbch_fields=False, lists=(2, 4, 8)):
 
 def packet_dcis(writer, generator):
     """Up to three DCIs on candidates of the slot just opened, sent under its own
-    configuration, so that a decode under another generation shows in the payload."""
+    configuration, so that a decode under another generation shows in the payload.
+    UCI jobs have no candidate."""
     slot_state = writer.model.last_open
     bank = slot_state.bank
     used = np.zeros(slots.MAX_CCE, dtype=bool)
     specs = []
-    for job in generator.permutation(slot_state.jobs):
+    for job in generator.permutation([job for job in slot_state.jobs if not job.uci]):
         if len(specs) == 3:
             break
         if used[job.cce:job.cce + job.al].any():
@@ -849,24 +854,45 @@ def packet_dcis(writer, generator):
     return specs
 
 
-def stress_packet(writer, generator, name):
-    """A full packet with up to three DCIs and a PBCH block at each valid PBCH
-    descriptor whose units no DCI uses. One block in five carries a payload that
-    contradicts the known values."""
+def stress_soft(writer, generator, name):
+    """Soft bits of a full packet with up to three DCIs and a PBCH block at each
+    valid PBCH descriptor whose units no DCI uses, and the CCEs they take. One
+    block in five carries a payload that contradicts the known values."""
     dcis = packet_dcis(writer, generator)
     soft = dci_packet_soft(writer, {"cces": 96, "content": "random", "dcis": dcis}, name)
     used = np.zeros(slots.MAX_CCE, dtype=bool)
     for dci in dcis:
         used[dci["cce"]:dci["cce"] + dci["al"]] = True
     place_pbch(writer, soft, generator, snr_db=1.0, used=used, agree=0.8)
-    writer.raw_packet(soft)
+    return soft, used
 
 
-def stress(name, slot_count, commit_count, abort_count, seed):
+class StressForm:
+    """Draws of the reconfiguration stress on the phone build. The base-station
+    form in perf_bs.py adds the UCI descriptors and their soft bits."""
+
+    def writer(self, name, params):
+        return PerfWriter(name, params)
+
+    def config(self, generator, whole):
+        return random_config(generator, whole, pbch_fields=True, lists=STRESS_LISTS)
+
+    def writes(self, generator):
+        """(address, value, PSTRB) of the writes of one partial change."""
+        return [(address, value, 0xF)
+                for address, value in config_writes(self.config(generator, False))]
+
+    def packet(self, writer, generator, name):
+        soft, _ = stress_soft(writer, generator, name)
+        writer.raw_packet(soft)
+
+
+def stress(name, slot_count, commit_count, abort_count, seed, form=None):
+    form = form or StressForm()
     generator = np.random.default_rng(seed)
-    writer = PerfWriter(name, {"seed": seed, "backpressure": 20, "gaps": 5,
-                               "watchdog": 60000 * (slot_count + 4)})
-    writer.config(random_config(generator, True, pbch_fields=True, lists=STRESS_LISTS))
+    writer = form.writer(name, {"seed": seed, "backpressure": 20, "gaps": 5,
+                                "watchdog": 60000 * (slot_count + 4)})
+    writer.config(form.config(generator, True))
     commit_slots = set(generator.choice(slot_count - 2, commit_count, replace=False).tolist())
     abort_slots = set(generator.choice(np.arange(1, slot_count), abort_count,
                                        replace=False).tolist())
@@ -879,7 +905,7 @@ def stress(name, slot_count, commit_count, abort_count, seed):
         accesses = []
         if strobe_commit:
             # COMMIT in the strobe cycle, applied at the next opening strobe
-            accesses.append((0, slots.CTRL, slots.CTRL_COMMIT))
+            accesses.append((0, slots.CTRL, slots.CTRL_COMMIT, 0xF))
             strobe_commit = False
             strobe_commits += 1
         if index in abort_slots:
@@ -887,24 +913,23 @@ def stress(name, slot_count, commit_count, abort_count, seed):
             region = ("strobe", "expansion", "later")[sum(aborts.values()) % 3]
             offset = {"strobe": 0, "expansion": int(generator.integers(1, 97)),
                       "later": int(generator.integers(97, 900))}[region]
-            accesses.append((offset, slots.CTRL, slots.CTRL_ABORT))
+            accesses.append((offset, slots.CTRL, slots.CTRL_ABORT, 0xF))
             aborts[region] += 1
         if index in commit_slots:
-            writes = config_writes(random_config(generator, False, pbch_fields=True,
-                                                 lists=STRESS_LISTS))
-            accesses += [(8 + 4 * i, address, value) for i, (address, value) in enumerate(writes)]
+            writes = form.writes(generator)
+            accesses += [(8 + 4 * i,) + write for i, write in enumerate(writes)]
             if index + 1 not in commit_slots and (generator.random() < 0.15
                                                   or strobe_commits == 0):
                 strobe_commit = True
             else:
-                accesses.append((8 + 4 * len(writes), slots.CTRL, slots.CTRL_COMMIT))
+                accesses.append((8 + 4 * len(writes), slots.CTRL, slots.CTRL_COMMIT, 0xF))
             commits += 1
         at = 0
-        for offset, address, value in sorted(accesses, key=lambda access: access[0]):
+        for offset, address, value, strobes in sorted(accesses, key=lambda access: access[0]):
             at = max(at, offset)
-            writer.apb_write({"at": at}, address, value)
+            writer.apb_write({"at": at}, address, value, strobes)
             at += 4
-        stress_packet(writer, generator, f"{name}/packet{index}")
+        form.packet(writer, generator, f"{name}/packet{index}")
     writer.apb_event({"apb": "sync"})
     writer.apb_event({"apb": "read", "addr": slots.STATUS,
                       "expect": writer.model.generation << 16, "mask": 0xFFFF0000})
