@@ -123,9 +123,9 @@ perf-bs perf-bs-event:
 	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) --sim event \
 		$(if $(filter perf-bs,$@),--sim verilator) --suite dv/perf_bs
 
-# Reconfiguration stress at full length: 200 commits and 20 aborts
+# Reconfiguration stress at full length, 200 commits and 20 aborts in each build
 perf-full:
-	$(PYTHON) scripts/run_tests.py --sim event --jobs $(JOBS) --timeout 7200 --suite dv/perf/reconfig_full
+	$(PYTHON) scripts/run_tests.py --sim event --jobs $(JOBS) --timeout 7200 --suite dv/perf/reconfig_full --suite dv/perf_bs/reconfig_full
 
 elab:
 	mkdir -p $(BUILD)/elab

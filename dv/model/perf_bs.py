@@ -7,8 +7,10 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import numpy as np  # noqa: E402
+
 import perf  # noqa: E402
-from cmrmodel import construct, slots, topvec, uci  # noqa: E402
+from cmrmodel import construct, records, slots, topvec, uci  # noqa: E402
 
 # Targets of the specification
 LATENCY_BASE = 1000
@@ -232,12 +234,182 @@ def uci_deadline_l16(processes):
     return uci_deadline(processes, 16)
 
 
+# Reconfiguration under traffic with UCI descriptors
+
+
+UCI_A_CHOICES = (12, 13, 16, 19, 20, 24, 32, 40, 53, 64, 100, 153)
+UCI_E_TYPICAL = 700
+UCI_E_LARGE = 4096
+RANGE_RULES = ("A below 12", "K above 164", "E above 8192", "K + n_PC above E", "N above 512",
+               "soft bits past the bank")
+LO_RESERVED = 0xFFFFFFFF & ~slots.UCI_FIELDS[slots.UCI_DESC0]
+HI_RESERVED = 0xFFFFFFFF & ~slots.UCI_FIELDS[slots.UCI_DESC0 + 4]
+
+
+def uci_floor(a):
+    """Least E in range for A: K + n_PC."""
+    params = construct.uci_params(a, UCI_E_TYPICAL)
+    return params["k"] + params["n_pc"]
+
+
+def last_start(e):
+    return (slots.SB_PER_BANK - e) // slots.SB_PER_START
+
+
+def out_of_range_fields(generator, rule):
+    """A, E and START that break one rule of the out-of-range list."""
+    a = int(generator.choice(UCI_A_CHOICES))
+    e = int(generator.integers(uci_floor(a), UCI_E_TYPICAL + 1))
+    start = None
+    if rule == "A below 12":
+        a = int(generator.integers(0, construct.UCI_A_MIN))
+    elif rule == "K above 164":
+        a = int(generator.integers(construct.UCI_K_MAX - 10, 1 << 11))
+    elif rule == "E above 8192":
+        e = int(generator.integers(construct.UCI_E_MAX + 1, 1 << 14))
+    elif rule == "K + n_PC above E":
+        e = int(generator.integers(1, uci_floor(a)))
+    elif rule == "N above 512":
+        a = int(generator.integers(100, 154))
+        e = int(generator.integers(1200, construct.UCI_E_MAX + 1))
+    else:
+        start = int(generator.integers(last_start(e) + 1, 1 << 12))
+    if start is None:
+        start = int(generator.integers(0, max(last_start(min(e, slots.SB_PER_BANK)), 0) + 1))
+    if slots.uci_range(a, e, start) != rule:
+        raise ValueError(f"A = {a}, E = {e}, START = {start} does not break '{rule}' alone")
+    return a, e, start
+
+
+def random_uci(generator, index, valid_share):
+    """One UCI descriptor: VALID with the given probability, in range mostly at
+    E up to 700 and now and then up to 4,096, and one in eight out of range by
+    one rule. One in ten is written with its reserved bits set."""
+    valid = int(generator.random() < valid_share)
+    if generator.random() < 0.125:
+        a, e, start = out_of_range_fields(generator, RANGE_RULES[int(generator.integers(
+            0, len(RANGE_RULES)))])
+    else:
+        a = int(generator.choice(UCI_A_CHOICES))
+        top = UCI_E_LARGE if generator.random() < 0.1 else UCI_E_TYPICAL
+        e = int(generator.integers(uci_floor(a), top + 1))
+        start = int(generator.integers(0, last_start(e) + 1))
+    desc = {"index": index, "valid": valid, "start": start, "e": e, "a": a}
+    if generator.random() < 0.1:
+        low, high = slots.uci_desc_words(valid, start, e, a)
+        desc["lo"] = low | int(generator.integers(0, 1 << 32)) & LO_RESERVED
+        desc["hi"] = high | int(generator.integers(0, 1 << 32)) & HI_RESERVED
+    return desc
+
+
+def random_uci_table(generator, whole):
+    """UCI descriptors of a configuration: all 32 when whole, else up to six.
+    One whole table in ten has no VALID descriptor."""
+    if whole:
+        share = 0.0 if generator.random() < 0.1 else 0.35
+        return [random_uci(generator, index, share) for index in range(slots.NUM_UCI)]
+    count = int(generator.integers(0, 7))
+    return [random_uci(generator, int(index), 0.5)
+            for index in sorted(generator.choice(slots.NUM_UCI, count, replace=False).tolist())]
+
+
+class UciStress(perf.StressForm):
+    """The reconfiguration stress of the base-station build: every change may
+    also rewrite UCI descriptors, and every packet carries the in-range UCIs of
+    its slot where the DCIs and PBCH blocks leave room."""
+
+    def __init__(self):
+        self.sent = {"codeword": 0, "noise": 0, "covered": 0}
+        self.refused = 0
+
+    def writer(self, name, params):
+        writer = perf.PerfWriter(name, dict(params, builds=["bs"]), uci_en=True)
+        writer.report = self.report
+        return writer
+
+    def config(self, generator, whole):
+        config = super().config(generator, whole)
+        if "guard" in config:
+            config["guard"] = GUARD_BS_L16 if config["cfg"]["list"] == 16 else GUARD_BS
+        config["uci"] = random_uci_table(generator, whole)
+        return config
+
+    def writes(self, generator):
+        """A partial change, and in three changes of ten a UCI descriptor write that
+        is refused: to the active copy, or with PSTRB other than 4'hF."""
+        writes = super().writes(generator)
+        if generator.random() < 0.3:
+            index = int(generator.integers(0, slots.NUM_UCI))
+            address = slots.UCI_DESC0 + 8 * index + 4 * int(generator.integers(0, 2))
+            value = int(generator.integers(0, 1 << 32))
+            if generator.random() < 0.5:
+                refused = (address + slots.ACTIVE_OFFSET, value, 0xF)
+            else:
+                refused = (address, value, int(generator.integers(0, 0xF)))
+            writes.insert(int(generator.integers(0, len(writes) + 1)), refused)
+            self.refused += 1
+        return writes
+
+    def packet(self, writer, generator, name):
+        soft, used = perf.stress_soft(writer, generator, name)
+        taken = np.repeat(used, slots.SB_PER_CCE)
+        for job in writer.model.last_open.jobs:
+            if not job.uci or job.out_of_range:
+                continue
+            begin = job.first_soft_bit
+            end = begin + job.e
+            if taken[begin:end].any():
+                self.sent["covered"] += 1
+                continue
+            item = {"a": job.a, "e": job.e}
+            if generator.random() < 0.15:
+                item.update(content="noise", sigma=round(float(generator.uniform(0.5, 2.0)), 1))
+            else:
+                item["snr"] = round(float(generator.uniform(-4.0, 3.0)), 1)
+            soft[begin:end], _ = topvec.uci_soft_bits(item, f"{name}/uci{job.index}")
+            taken[begin:end] = True
+            self.sent[item.get("content", "codeword")] += 1
+        writer.raw_packet(soft)
+
+    def report(self, expected):
+        counts = {}
+        for record in expected:
+            fields = records.unpack(record.beats)
+            if fields["TYPE"] == records.TYPE_UCI:
+                counts[fields["STATUS"]] = counts.get(fields["STATUS"], 0) + 1
+        names = {records.FOUND: "FOUND", records.NOT_FOUND: "NOT_FOUND",
+                 records.DEADLINE: "DEADLINE", records.ABORTED: "ABORTED",
+                 records.RANGE: "RANGE"}
+        text = ", ".join(f"{counts.get(code, 0)} {name}" for code, name in names.items())
+        return [f"UCI records expected: {text}",
+                f"UCIs sent: {self.sent['codeword']} codewords, {self.sent['noise']} noise only, "
+                f"{self.sent['covered']} in range but under a DCI or PBCH block, "
+                f"{self.refused} refused UCI descriptor writes"]
+
+
+def reconfig_bs(processes):
+    return perf.stress("reconfig_bs", 12, 9, 2, 2525, UciStress())
+
+
+# Full length in two halves of 100 commits and 10 aborts, as on the phone build
+def reconfig_full_bs_a(processes):
+    return perf.stress("reconfig_full_bs_a", 108, 99, 10, 4444, UciStress())
+
+
+def reconfig_full_bs_b(processes):
+    return perf.stress("reconfig_full_bs_b", 108, 99, 10, 4545, UciStress())
+
+
 SCENARIOS = {
     "uci_latency": uci_latency,
     "uci_slot": uci_slot,
     "uci_deadline": uci_deadline,
     "uci_deadline_l16": uci_deadline_l16,
+    "reconfig_bs": reconfig_bs,
+    "reconfig_full_bs_a": reconfig_full_bs_a,
+    "reconfig_full_bs_b": reconfig_full_bs_b,
 }
+DEFAULT = ["uci_latency", "uci_slot", "uci_deadline", "uci_deadline_l16"]
 
 
 def main(argv=None):
@@ -254,7 +426,7 @@ def main(argv=None):
         for list_size in (8, 16):
             uci_deadline(args.processes, list_size, True).write_all(args.out, args.processes)
         return 0
-    for name in args.only or list(SCENARIOS):
+    for name in args.only or DEFAULT:
         SCENARIOS[name](args.processes).write_all(args.out, args.processes)
     return 0
 

@@ -1,0 +1,1 @@
+-f dv/perf_bs/tb.f
