@@ -125,7 +125,7 @@ perf-bs perf-bs-event:
 
 # Reconfiguration stress at full length, 200 commits and 20 aborts in each build
 perf-full:
-	$(PYTHON) scripts/run_tests.py --sim event --jobs $(JOBS) --timeout 7200 --suite dv/perf/reconfig_full --suite dv/perf_bs/reconfig_full
+	$(PYTHON) scripts/run_tests.py --sim event --jobs $(JOBS) --timeout 7200 --suite dv/perf/reconfig_full --suite dv/perf_bs/reconfig_full_bs
 
 elab:
 	mkdir -p $(BUILD)/elab
