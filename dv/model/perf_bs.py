@@ -383,8 +383,8 @@ class UciStress(perf.StressForm):
         text = ", ".join(f"{counts.get(code, 0)} {name}" for code, name in names.items())
         return [f"UCI records expected: {text}",
                 f"UCIs sent: {self.sent['codeword']} codewords, {self.sent['noise']} noise only, "
-                f"{self.sent['covered']} in range but under a DCI or PBCH block, "
-                f"{self.refused} refused UCI descriptor writes"]
+                f"{self.sent['covered']} in range but not sent because a DCI, PBCH block or "
+                f"earlier UCI took their soft bits, {self.refused} refused UCI descriptor writes"]
 
 
 def reconfig_bs(processes):
