@@ -130,8 +130,10 @@ Not built or not proved
   verification page), and ``make release`` runs it in both. These parts of
   the feature have not run yet:
 
-  * the full reconfiguration stress with UCI descriptors (``make perf-full``),
-    and the DCI, PBCH and L = 16 parts of ``make bler`` on this RTL. Those
+  * the two full halves of the reconfiguration stress with UCI descriptors
+    (``dv/perf_bs/reconfig_full_bs`` in ``make perf-full``), of which only
+    the short run ``reconfig_bs`` has passed so far;
+  * the DCI, PBCH and L = 16 parts of ``make bler`` on this RTL. Those
     parts run the phone build, so no error-rate run sends DCIs or PBCH blocks
     through the base-station build;
   * the eight cover points of ABORT and reset in the phases of a UCI job in
@@ -565,9 +567,21 @@ Weaknesses
   The invariant checker does not see the soft-bit stream's written length, so
   it only refuses the bit on a FOUND PBCH record and on DEADLINE and ABORTED
   records. Incomplete slots come from directed cases only, because the
-  reconfiguration stress always sends whole packets. In
+  reconfiguration stress of both builds always sends whole packets, so no UCI
+  job of the base-station stress is incomplete either. In
   ``incomplete_retired`` the deadline part accepts DEADLINE from any job on,
   because the specification leaves the start cycles to the design.
+* The base-station reconfiguration stress sends a UCI only where no DCI, PBCH
+  block or earlier UCI of the packet took its soft bits. In ``reconfig_bs``
+  50 of the 129 in-range UCI jobs whose soft bits were drawn were not sent
+  and decoded the soft bits of the other job, which the model decodes in the
+  same way, so those records are checked but carry no codeword of their own.
+  Its slots at numerology 2 and 3 have a deadline near enough that the model
+  accepts DEADLINE for any tail of their jobs, as in the phone stress.
+* The stress packets place their DCIs on jobs drawn from the whole job list of
+  the slot, so a PBCH job can be taken as a DCI candidate (read in
+  ``packet_dcis``, not seen among the 36 DCIs of the phone ``reconfig``). The
+  DCI then takes the block's CCEs, and the block is not sent.
 * The result unit compares a job's last beat with its bank's written length
   when it takes the core's result, which is exact only because a job starts
   after its soft bits are written or the length is frozen, and a context is

@@ -610,6 +610,55 @@ is therefore not in ``make test``. ``make ci`` runs it in the event simulator
 only, after coverage (``make perf-bs-event``), and ``make release`` runs
 ``make perf-bs``.
 
+Reconfiguration stress on the base-station build
+------------------------------------------------
+
+``make perf-full`` runs the reconfiguration stress in both builds. The
+base-station suite, ``dv/perf_bs/reconfig_full_bs``, uses the testbench of
+``dv/perf_bs`` and the generator of ``dv/perf``: ``stress`` in
+``dv/model/perf.py`` draws the slots, commits, aborts, bank fields, PDCCH
+descriptors and PBCH fields in the same way for both builds, and the
+base-station form (``UciStress`` in ``dv/model/perf_bs.py``) adds the UCI
+descriptors and their soft bits. Every record (UCI, PDCCH, PBCH and summary)
+is compared with the model's, every field but CYCLES, and the invariant
+checks of the instance testbench run as in ``dv/perf``. The suite has three
+tests:
+
+====================== ========================================================
+Test                   Length
+====================== ========================================================
+``reconfig_bs``        12 slots, 10 commits and 2 aborts, a short run that
+                       shows a broken flow in a few minutes
+``reconfig_full_bs_a`` 108 slots, 100 commits and 10 aborts
+``reconfig_full_bs_b`` the same with another seed, so the two halves give 200
+                       commits and 20 aborts, as on the phone build
+====================== ========================================================
+
+The first configuration writes all 32 UCI descriptors, about a third of them
+VALID (none at all in one draw of ten), and each later change rewrites up to
+six descriptors, half of them VALID. A descriptor has A from 12 to 153, so
+CRC6 and CRC11 codes with and without PC bits, E from K + n_PC to 700 (to
+4,096 in one draw of ten) and a random START inside the bank. One descriptor
+in eight breaks exactly one rule of the out-of-range list (A below 12, K above
+164, E above 8,192, K + n_PC above E, N above 512, or soft bits past the
+bank), and one in ten is written with its reserved bits set. Three changes in
+ten also hold a UCI descriptor write that must be refused, either to the
+active copy or with PSTRB other than 4'hF. A change of LIST always writes the
+base-station DEADLINE_GUARD for that list size (5,376, or 6,912 at L = 16).
+
+Each packet starts as in ``dv/perf``, with up to three DCIs and the PBCH
+blocks. Then every in-range UCI job of the slot whose soft bits no DCI or PBCH
+block takes gets a codeword from the model's uplink encoder at an Es/N0 drawn
+from -4 to +3 dB, or noise only in about one case in seven. A UCI that lies
+under a DCI or a PBCH block is not sent, and its job decodes whatever soft
+bits are there. The generator logs how many UCI records it expects of each
+status and how many UCIs it sent.
+
+In these runs a RANGE record may be retired as ABORTED while the other jobs
+of the slot take ABORTED as their first alternative, so the testbench checks
+the order of retired records (no DEADLINE after an ABORTED in the same slot)
+by the status it receives.
+
 List size 16
 ------------
 
