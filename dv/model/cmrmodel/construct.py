@@ -200,17 +200,18 @@ def uci_params(a, e):
 
 
 def uci_out_of_range(a, e):
-    """Reason a UCI cannot be decoded by the core, or None."""
-    params = uci_params(a, e)
+    """Reason a UCI cannot be decoded by the core, or None. N is computed only
+    once the other rules hold, because the rule of N has no value at E = 1."""
     if a < UCI_A_MIN:
         return "A below 12"
     if e > UCI_E_MAX:
         return "E above 8192"
-    if params["k"] > UCI_K_MAX:
+    k = a + (6 if a <= 19 else 11)
+    if k > UCI_K_MAX:
         return "K above 164"
-    if params["k"] + params["n_pc"] > e:
+    if k + (3 if 18 <= k <= 25 else 0) > e:
         return "K + n_PC above E"
-    if (1 << params["n_log"]) > UCI_N_MAX:
+    if (1 << uci_params(a, e)["n_log"]) > UCI_N_MAX:
         return "N above 512"
     return None
 
