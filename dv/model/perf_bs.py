@@ -257,9 +257,14 @@ def last_start(e):
 
 
 def out_of_range_fields(generator, rule):
-    """A, E and START that break one rule of the out-of-range list."""
+    """A, E and START that break one rule of the out-of-range list. A and E are
+    drawn again until they are in range, because a large A at E above 576 can
+    need N = 1,024."""
     a = int(generator.choice(UCI_A_CHOICES))
     e = int(generator.integers(uci_floor(a), UCI_E_TYPICAL + 1))
+    while construct.uci_out_of_range(a, e) is not None:
+        a = int(generator.choice(UCI_A_CHOICES))
+        e = int(generator.integers(uci_floor(a), UCI_E_TYPICAL + 1))
     start = None
     if rule == "A below 12":
         a = int(generator.integers(0, construct.UCI_A_MIN))
