@@ -131,8 +131,9 @@ Not built or not proved
   the feature have not run yet:
 
   * the two full halves of the reconfiguration stress with UCI descriptors
-    (``dv/perf_bs/reconfig_full_bs`` in ``make perf-full``), of which only
-    the short run ``reconfig_bs`` has passed so far;
+    (``dv/perf_bs/reconfig_full_bs`` in ``make perf-full``). Only its short
+    run ``reconfig_bs`` has passed, run alone, and the phone halves of ``make
+    perf-full`` have not run on this RTL either;
   * the DCI, PBCH and L = 16 parts of ``make bler`` on this RTL. Those
     parts run the phone build, so no error-rate run sends DCIs or PBCH blocks
     through the base-station build;
@@ -573,9 +574,10 @@ Weaknesses
   because the specification leaves the start cycles to the design.
 * The base-station reconfiguration stress sends a UCI only where no DCI, PBCH
   block or earlier UCI of the packet took its soft bits. In ``reconfig_bs``
-  50 of the 129 in-range UCI jobs whose soft bits were drawn were not sent
-  and decoded the soft bits of the other job, which the model decodes in the
-  same way, so those records are checked but carry no codeword of their own.
+  50 of 129 in-range UCI jobs were not sent, and 670 of 1,205 in the first
+  generation of ``reconfig_full_bs_a``. Such a job decodes the soft bits of
+  the other job, and the model decodes them in the same way, so its record is
+  checked but carries no codeword of its own.
   Its slots at numerology 2 and 3 have a deadline near enough that the model
   accepts DEADLINE for any tail of their jobs, as in the phone stress.
 * The stress packets place their DCIs on jobs drawn from the whole job list of
