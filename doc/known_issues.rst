@@ -130,10 +130,9 @@ Not built or not proved
   verification page), and ``make release`` runs it in both. These parts of
   the feature have not run yet:
 
-  * the two full halves of the reconfiguration stress with UCI descriptors
-    (``dv/perf_bs/reconfig_full_bs`` in ``make perf-full``). Only its short
-    run ``reconfig_bs`` has passed, run alone, and the phone halves of ``make
-    perf-full`` have not run on this RTL either;
+  * the phone halves of the reconfiguration stress (``dv/perf/reconfig_full``
+    in ``make perf-full``) on this RTL. Its base-station suite
+    (``dv/perf_bs/reconfig_full_bs``) passed when run alone;
   * the DCI, PBCH and L = 16 parts of ``make bler`` on this RTL. Those
     parts run the phone build, so no error-rate run sends DCIs or PBCH blocks
     through the base-station build;
@@ -573,9 +572,11 @@ Weaknesses
   ``incomplete_retired`` the deadline part accepts DEADLINE from any job on,
   because the specification leaves the start cycles to the design.
 * The base-station reconfiguration stress sends a UCI only where no DCI, PBCH
-  block or earlier UCI of the packet took its soft bits. In ``reconfig_bs``
-  50 of 129 in-range UCI jobs were not sent, and 670 of 1,205 in the first
-  generation of ``reconfig_full_bs_a``. Such a job decodes the soft bits of
+  block or earlier UCI of the packet took its soft bits. Of the in-range UCI
+  jobs, 47 of 122 were not sent in ``reconfig_bs``, 670 of 1,205 in
+  ``reconfig_full_bs_a`` and 761 of 1,299 in ``reconfig_full_bs_b``. No
+  DEADLINE record was expected in any of the three runs, so the stress does
+  not mix UCI jobs with deadline retirement. Such a job decodes the soft bits of
   the other job, and the model decodes them in the same way, so its record is
   checked but carries no codeword of its own.
   Its slots at numerology 2 and 3 have a deadline near enough that the model

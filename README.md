@@ -211,7 +211,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Slot of one UCI, A = 53, E = 8,192, TLAST to summary / latency | 1,666 / 1,664 cycles | reported / at most 2,024 | `make perf-bs` (dv/perf_bs, uci_slot) |
 | UCI of A = 53, E = 8,192 reading its first soft bit one cycle before its deadline, numerology 3, sink held to the expiry / to 4,096 cycles after it: read start to the slot summary's last beat, L = 8 and L = 16 | 2,685 / 4,161 at L = 8 and 2,955 / 4,161 at L = 16 cycles, next slot opened, records as the model gives them | below DEADLINE_GUARD, 5,376 at L = 8 and 6,912 at L = 16 | `make perf-bs` (dv/perf_bs, uci_deadline and uci_deadline_l16) |
 | UCI block error rate, base-station build, L = 8, against the floating-point CA-SCL L = 8 with PC bits, 5,000 realizations, A = 12, E = 600 at -10.9 dB / A = 19, E = 120 at -2.6 dB / A = 40, E = 96 at +2.3 dB, soft bits at 8 / 8 / 4 steps per unit of LLR by the scale rule of `doc/verification.rst` (baseline 0.90e-2 / 1.02e-2 / 0.90e-2) | 1.04 / 1.06 / 0.96 times (47 / 54 / 43 block errors) | at most 1.3 times | `make bler BLER_ONLY=uci JOBS=3`, 42.7 minutes on a shared machine; the DCI, PBCH and L = 16 parts were not run on this RTL |
-| Reconfiguration on the base-station build: 200 commits and 20 aborts under traffic with UCI descriptors changing (refused writes and out-of-range descriptors included), list sizes 2, 4, 8 and 16, every UCI, PDCCH, PBCH and summary record as the model gives it | not measured yet: the short run `reconfig_bs` (10 commits, 2 aborts) passed with 492 records checked when run alone, on vectors drawn before the last fix of the out-of-range draw, and the two full halves had not finished | as stated | `make perf-full` (`dv/perf_bs/reconfig_full_bs`) |
+| Reconfiguration on the base-station build: 200 commits and 20 aborts under traffic with UCI descriptors changing (refused writes and out-of-range descriptors included), list sizes 2, 4, 8 and 16, every UCI, PDCCH, PBCH and summary record as the model gives it | passed: 4,428 and 4,428 records checked in the two halves, 1,542 and 1,582 of them UCI records (FOUND 382 / 392, NOT_FOUND 785 / 877, ABORTED 49 / 37, RANGE 326 / 276, no DEADLINE), 11 of the 12 list-size switches followed by a decoded record in each half and all 12 over both; the short run `reconfig_bs` passed with 492 records | as stated | `make perf-full` (its base-station suite `dv/perf_bs/reconfig_full_bs`, run alone; the phone halves were not run on this RTL) |
 | Line / branch coverage over `rtl/`, both builds, lowest file | 94.9% (2,072 of 2,183) / 97.1% (8,752 of 9,011); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` (in the `.ci/run` of this state) |
 | Cover points of the test plan hit | 205 of 205 (36 of them for the base-station build, 39 for list size 16) | all | `make coverage` (in the `.ci/run` of this state) |
 | Formal proofs | 32 tasks. The last whole run passed 25 of 25, at release 1.2, before the base-station tasks (scheduler with the list code of prepared and core tokens, expansion, close queue, result records and the 16-slot path pick, FIFO, generations with the refusal of LIST codes 0 and 5 to 7, the sorter at 16 slots at the package widths and at narrowed widths, tracker, and the SCL progress bound by k-induction at depth 6 for list sizes 2, 4, 8 and 16). Since then the scheduler's 7 tasks (3 of them for UCI jobs) and the expansion's UCI task passed when run by file, and the base-station tasks of the result, generation and staging-memory proofs have no run recorded in this table | every proof passes | `make formal` (`formal/run_formal.py --only sched` and `--only expand_uci` for the newer tasks) |
