@@ -107,8 +107,10 @@ Not built or not proved
   verification page), and ``make release`` runs it in both. These parts of
   the feature have not run yet:
 
-  * the full reconfiguration stress with UCI descriptors (``make perf-full``),
-    and the DCI, PBCH and L = 16 parts of ``make bler`` on this RTL. Those
+  * the phone halves of the reconfiguration stress (``dv/perf/reconfig_full``
+    in ``make perf-full``) on this RTL. Its base-station suite
+    (``dv/perf_bs/reconfig_full_bs``) passed when run alone;
+  * the DCI, PBCH and L = 16 parts of ``make bler`` on this RTL. Those
     parts run the phone build, so no error-rate run sends DCIs or PBCH blocks
     through the base-station build;
   * the eight cover points of ABORT and reset in the phases of a UCI job in
@@ -608,9 +610,24 @@ Weaknesses
   The invariant checker does not see the soft-bit stream's written length, so
   it only refuses the bit on a FOUND PBCH record and on DEADLINE and ABORTED
   records. Incomplete slots come from directed cases only, because the
-  reconfiguration stress always sends whole packets. In
+  reconfiguration stress of both builds always sends whole packets, so no UCI
+  job of the base-station stress is incomplete either. In
   ``incomplete_retired`` the deadline part accepts DEADLINE from any job on,
   because the specification leaves the start cycles to the design.
+* The base-station reconfiguration stress sends a UCI only where no DCI, PBCH
+  block or earlier UCI of the packet took its soft bits. Of the in-range UCI
+  jobs, 47 of 122 were not sent in ``reconfig_bs``, 670 of 1,205 in
+  ``reconfig_full_bs_a`` and 761 of 1,299 in ``reconfig_full_bs_b``. No
+  DEADLINE record was expected in any of the three runs, so the stress does
+  not mix UCI jobs with deadline retirement. Such a job decodes the soft bits of
+  the other job, and the model decodes them in the same way, so its record is
+  checked but carries no codeword of its own.
+  Its slots at numerology 2 and 3 have a deadline near enough that the model
+  accepts DEADLINE for any tail of their jobs, as in the phone stress.
+* The stress packets place their DCIs on jobs drawn from the whole job list of
+  the slot, so a PBCH job can be taken as a DCI candidate (read in
+  ``packet_dcis``, not seen among the 36 DCIs of the phone ``reconfig``). The
+  DCI then takes the block's CCEs, and the block is not sent.
 * The result unit compares a job's last beat with its bank's written length
   when it takes the core's result, which is exact only because a job starts
   after its soft bits are written or the length is frozen, and a context is
