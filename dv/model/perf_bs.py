@@ -67,6 +67,7 @@ class BsWriter(perf.PerfWriter):
         self.model.decode = self.decodes
         self.model.pbch_decode = self.decodes.pbch
         self.perf = []
+        self.report = None
 
     def uci_job(self, index):
         return next(job for job in self.model.last_open.jobs if job.uci and job.desc == index)
