@@ -130,10 +130,10 @@ simulator pass of `dv/top`, all but five of the cases of `dv/top_bs` that
 and one of the two passes of each `dv/unit/scl` test. `make test-plan` lists
 what it runs. `make formal` leaves out the tasks of `formal/release_only.txt`
 (the three sorter tasks at narrowed widths and four phone-build tasks that a
-base-station task repeats). `make mutants` builds the waived rows without
-running their tests, and decides a row with an equivalence proof by that
-proof before its tests, unless `dv/mutants/killers.tsv` lists a test that
-killed the row. The verification page (`doc/verification.rst`, section
+base-station task repeats). `make mutants` runs each row's killing test of
+`dv/mutants/killers.tsv` first, builds the waived rows without running their
+tests, and leaves the rows that an equivalence proof decides (rows 3, 27 and
+41) to `make mutants-full`, which runs their proofs and tests. The verification page (`doc/verification.rst`, section
 Continuous integration) gives the reasons and the CPU time of each step.
 `make ci` has not yet been run as a whole on two CPUs with this selection
 (see the known issues).
