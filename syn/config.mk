@@ -93,5 +93,14 @@ ifneq ($(filter cmr_scl_info cmr_regs,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 35
 endif
 
+# The code constructor of the base-station build has about 17,800 ports, a
+# fifth more than the phone build's, on a die of the same size. At 45 % the
+# router left one short between two output pins on M7 at the die edge, so
+# both builds take a larger die, with about as many pins per track as the
+# phone build had at 45 %.
+ifeq ($(DESIGN_NAME),cmr_code_constructor)
+export CORE_UTILIZATION = 30
+endif
+
 # Sign-off report, written after the flow's own final report
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/signoff.tcl
