@@ -79,8 +79,11 @@ endif
 # tree and a core with room for them. With 16 path slots the controller still
 # missed hold at BC by 0.3 ps on one output after that pass, so its repair
 # aims 20 ps further too, as does that of the soft-bit buffer, which missed by
-# 11.1 ps on one output.
-ifneq ($(filter cmr_scl_node cmr_scl_psum cmr_sched cmr_scl_ctrl cmr_softbit_buf,$(DESIGN_NAME)),)
+# 11.1 ps on one output. The code constructor of the base-station build
+# missed by 6.7 ps on 2,209 registered outputs at 30 % utilization, so it aims
+# 20 ps further as well.
+ifneq ($(filter cmr_scl_node cmr_scl_psum cmr_sched cmr_scl_ctrl cmr_softbit_buf \
+	cmr_code_constructor,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 20
 endif
 ifneq ($(filter cmr_scl_ctrl cmr_scl_info cmr_regs,$(DESIGN_NAME)),)
