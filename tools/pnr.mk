@@ -46,6 +46,10 @@ PNR_STEPS = $(if $(filter $1,$(PNR_TIMING_TOPS)),synth layout,synth layout equiv
 # Gate-level simulation: four states from unknown, cells without timing
 PNR_GATE_SIM_RUN = $(POPPY) sim -f {filelist} --top {top} --seed {seed} -nospecify {plusargs}
 PNR_GATE_TEST ?= regs
+# Wall-time limit in seconds of the vector writer and of each test. The writer of the
+# instance suite writes every case, not only PNR_GATE_TEST, and on a busy
+# machine that alone can pass the runner's default of 1,200 s.
+PNR_GATE_TIMEOUT ?= 1200
 # The base-station build has testbenches of its own that read its netlist
 PNR_GATE_DIR ?= $(if $(filter UCI_EN=1,$(PNR_PARAMS)),dv/gate_bs,dv/gate)
 
@@ -84,9 +88,11 @@ pnr-gate:
 	PNR_BUILD=$(PNR_BUILD) bash tools/pnr.sh cmr_top rtl/top/top.f gate
 	rm -rf $(PNR_BUILD)/tests
 	CMR_SIM_RUN='$(PNR_GATE_SIM_RUN)' $(PYTHON) scripts/run_tests.py --sim event --jobs 2 \
-	  --build-root $(PNR_BUILD)/tests --suite $(PNR_GATE_DIR)/netlist_top --only $(PNR_GATE_TEST)
+	  --timeout $(PNR_GATE_TIMEOUT) --build-root $(PNR_BUILD)/tests \
+	  --suite $(PNR_GATE_DIR)/netlist_top --only $(PNR_GATE_TEST)
 	CMR_SIM_RUN='$(PNR_GATE_SIM_RUN)' $(PYTHON) scripts/run_tests.py --sim event --jobs 1 \
-	  --build-root $(PNR_BUILD)/tests --suite $(PNR_GATE_DIR)/netlist_reset
+	  --timeout $(PNR_GATE_TIMEOUT) --build-root $(PNR_BUILD)/tests \
+	  --suite $(PNR_GATE_DIR)/netlist_reset
 
 pnr-check:
 	$(PYTHON) scripts/check_pnr.py --build $(PNR_BUILD) \
