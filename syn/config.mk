@@ -79,11 +79,8 @@ endif
 # tree and a core with room for them. With 16 path slots the controller still
 # missed hold at BC by 0.3 ps on one output after that pass, so its repair
 # aims 20 ps further too, as does that of the soft-bit buffer, which missed by
-# 11.1 ps on one output. The code constructor of the base-station build
-# missed by 6.7 ps on 2,209 registered outputs at 30 % utilization, so it aims
-# 20 ps further as well.
-ifneq ($(filter cmr_scl_node cmr_scl_psum cmr_sched cmr_scl_ctrl cmr_softbit_buf \
-	cmr_code_constructor,$(DESIGN_NAME)),)
+# 11.1 ps on one output.
+ifneq ($(filter cmr_scl_node cmr_scl_psum cmr_sched cmr_scl_ctrl cmr_softbit_buf,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 20
 endif
 ifneq ($(filter cmr_scl_ctrl cmr_scl_info cmr_regs,$(DESIGN_NAME)),)
@@ -96,13 +93,16 @@ ifneq ($(filter cmr_scl_info cmr_regs,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 35
 endif
 
-# The code constructor of the base-station build has about 17,800 ports, a
-# fifth more than the phone build's, on a die of the same size. At 45 % the
-# router left one short between two output pins on M7 at the die edge, so
-# both builds take a larger die, with about as many pins per track as the
-# phone build had at 45 %.
+# The code constructor now has about 17,800 ports, a fifth more than in
+# release 1.2, on a die of about the same size. At 45 % the router left one
+# short between two output pins on M7 at the die edge, so it takes a larger
+# die, with about as many pins per track as it had then. On that die its
+# registered outputs met hold after global route with 20 ps to spare and
+# missed it at BC after detailed route by up to 8.4 ps, so its repair aims
+# 50 ps further.
 ifeq ($(DESIGN_NAME),cmr_code_constructor)
 export CORE_UTILIZATION = 30
+export HOLD_SLACK_MARGIN = 50
 endif
 
 # Sign-off report, written after the flow's own final report
