@@ -389,11 +389,17 @@ cells, and wall times in seconds.
 The whole instance of the base-station build (``make pnr-block-cmr_top
 PNR_PARAMS=UCI_EN=1``) synthesized to 834,418 cells (130,516 um\ :sup:`2`,
 103,102 registers, 114 macros) with a worst slack of +82.9 ps and no failing
-endpoint, in 2,133 s. Its layout was stopped for want of time in detailed
-routing, after 9,168 s, so the build has no whole-instance timing
-sign-off yet. The stages that ended are kept in its results folder, and the
-flow's own stage targets can take the layout on from the last of them, as for
-release 1.2. The flow's stage logs give:
+endpoint, in 2,133 s. Its layout ran in two parts, as in release 1.2. The
+first was stopped for want of time in detailed routing after 9,168 s, with
+every stage up to global routing complete. The flow's own stage targets
+(``do-5_2_route``, ``do-5_3_fillcell``, ``do-5_route``, ``do-5_route.sdc``,
+``do-finish`` and ``do-gds``) then took it on from the globally routed design
+in the same build folder, with the same settings and netlist, started as the
+layout step starts the flow but with two threads (``NUM_CORES=2``). That
+part took 1,819 s (``taskset -c 5-7``, beside the unit runs below). The layout line of
+``cmr_top.times`` was then set by hand to the sum, 10,987 s, with exit status
+0, because the first part had been stopped (exit 2) and no step of the flow
+script resumes a layout. The flow's stage logs give:
 
 =============================== ============ ==============
 Stage                           Wall time    Peak memory
@@ -406,8 +412,47 @@ Placement repair                351 s        5.7 GB
 Detailed placement              1,704 s      5.9 GB
 Clock tree and its repair       2,530 s      10.2 GB
 Global routing and its repair   786 s        10.1 GB
-Detailed routing                not finished 9.1 GB when read
+Detailed routing                794 s        12.8 GB
+Fill cells and density fill     36 s         6.0 GB
+Final report and sign-off hook  678 s        10.8 GB
+GDS merge                       229 s        5.9 GB
 =============================== ============ ==============
+
+The detailed routing row is that of the second part. The first part had
+spent 170 s in that stage (9.5 GB) when it was stopped.
+
+The routed instance meets every timing, routing and design rule check of
+``scripts/check_pnr.py --timing-top cmr_top``. As a timing layout it has no
+proof. Hold repair found 77 endpoints after the clock tree (171 buffers) and
+24 after global routing (912 buffers).
+
+==================================== ====================================
+Figure                               Base-station build
+==================================== ====================================
+WC setup / hold                      462.0 / 49.9
+BC setup / hold                      674.5 / 4.7
+Failing endpoints, every corner      0
+Slew, capacitance, fan-out faults    0
+Router DRC violations                0
+Design rule faults, final layout     0
+Unrouted nets                        0
+Cells after layout (without fill)    934,617
+Macros                               114
+Cell / macro area                    121,099 / 18,948
+Core area / utilization              329,065 / 42.6 %
+Synthesis / layout wall time (s)     2,133 / 10,987
+==================================== ====================================
+
+The worst setup path at WC ends in the partial sums (``u_scl_core.u_psum.ps_r``),
+about 11 ps ahead of the node unit's penalty select (``next_pen_r``,
++472.9 ps).
+The worst hold endpoint at BC is an address pin of a staging RAM tile in
+rate recovery. The 19 input bits that nothing reads (``i_pprot`` and bits 6
+and 7 of each soft-bit lane) are listed as unused, as in the phone build. The
+netlist was synthesized from the RTL of commit 001894b. The two RTL commits
+after it fold the scheduler's two mother-code-length functions into one and
+add an assertion to rate recovery, and the instance was not laid out again
+after them.
 
 The units of the base-station build are the blocks whose RTL takes
 ``UCI_EN`` (``make pnr-block-<top> PNR_PARAMS=UCI_EN=1``, and ``make
@@ -458,9 +503,6 @@ takes it off before the proof (see ``tools/README.rst``), and both rows of the
 glue are from that form. The proof does not see the parameters, so that each
 box is the sub-unit of its own build rests on that check and on the sub-unit's
 own run.
-
-Hold repair found 77 endpoints after the clock tree (171 buffers) and 24
-after global routing (912 buffers).
 
 The code constructor of the base-station build (``make
 pnr-block-cmr_code_constructor PNR_PARAMS=UCI_EN=1``, three threads) is a
