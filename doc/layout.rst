@@ -85,6 +85,8 @@ Variable                 Meaning
 ``PNR_EQ_BUDGET_S``      wall-time budget of each proof in seconds (3,600)
 ``PNR_EQ_RESET_<top>``   the reset named to the checker for one block, as
                          ``NAME=LEVEL``
+``PNR_GATE_TIMEOUT``     wall-time limit in seconds of the netlist tests'
+                         vector writer and of each test (1,200)
 ``PNR_PARAMS``           top parameters as ``NAME=VALUE`` words, given to every
                          block of the run (``UCI_EN=1`` for the base-station
                          build, which then writes to ``build/pnr_UCI_EN1/``)
@@ -374,17 +376,25 @@ Results
 Release 1.3 in development
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs below are of the RTL of commit 001894b, both builds, under the
-constraints with the minimum input delays on a register's clock pin. The
-commits after it change the flow scripts, the netlist testbenches and the
-documents, not ``rtl/`` or ``syn/``. Every run was pinned to three CPUs of the
-eight-core machine (``taskset -c 5-7``), which other jobs also used (one-minute
-load average 8 to 65 when read), so the wall times are long and say little about
-the flow. The whole instance ran with ``PNR_CORES=3`` and
+The runs below are of two states, both under the constraints with the
+minimum input delays on a register's clock pin. The first runs are of the RTL
+of commit 001894b in both builds. They were pinned to three CPUs of the
+eight-core machine (``taskset -c 5-7``), which other jobs also used
+(one-minute load average 8 to 65 when read), so their wall times are long and
+say little about the flow. The whole instance ran with ``PNR_CORES=3`` and
 ``PNR_SYNTH_THREADS=3``. The units ran beside it, two or three at a time,
-with one thread for the rows marked 1 and three threads for the rest. Slacks
-are in ps at the worst endpoint, areas in um\ :sup:`2` without fill and tap
-cells, and wall times in seconds.
+with one thread for the rows marked 1 and three threads for the rest.
+
+The later runs (the second part of the base-station instance's layout and
+the units under Later unit runs) are of the RTL of commit 8dc1910. It differs
+from 001894b in the scheduler, whose two functions for the mother code length
+became one, and in an assertion of rate recovery, and neither change reaches
+the code constructor's logic or the SCL. The code constructor ran under
+settings of its own, given with its runs. These runs used the
+same three CPUs, which no other job used when read, with the flow's thread
+settings at three in total across the runs in progress. Slacks are in ps at
+the worst endpoint, areas in um\ :sup:`2` without fill and tap cells, and
+wall times in seconds.
 
 The whole instance of the base-station build (``make pnr-block-cmr_top
 PNR_PARAMS=UCI_EN=1``) synthesized to 834,418 cells (130,516 um\ :sup:`2`,
@@ -504,17 +514,59 @@ glue are from that form. The proof does not see the parameters, so that each
 box is the sub-unit of its own build rests on that check and on the sub-unit's
 own run.
 
-The code constructor of the base-station build (``make
-pnr-block-cmr_code_constructor PNR_PARAMS=UCI_EN=1``, three threads) is a
-miss after one attempt. Detailed routing left one short on M7 between the
-outputs ``o_crc_col[4567]`` and ``o_flip[494]``, near (122.3, 168.3) um, and
-the flow's final report stopped on it (RCX-0577), so the unit has no timing
-figures and no proof. Its synthesis took 80 s and its layout 696 s. No second
-attempt was made. These runs were not made for want of time: the SCL LLR
-memory of the base-station build, its node unit (synthesized in 1,411 s and stopped
-in the clock tree stage after 7,710 s of layout, at one thread), and the code constructor, SCL LLR memory, SCL
-information bits, node unit and partial sums of the phone build. For them the release 1.2 rows below still describe
-the last layout, of older RTL.
+Later unit runs
+^^^^^^^^^^^^^^^
+
+The units below were left over from the first runs. Each was started as
+``make pnr-block-<top>`` (with ``PNR_PARAMS=UCI_EN=1`` in the base-station
+build) with ``PNR_CORES=1`` and ``PNR_SYNTH_THREADS=1``, one to three at a
+time. The node unit of the base-station build is the one exception. It kept
+the synthesis netlist and reference of its first attempt, made from the RTL
+of 001894b (its SCL files are those of 8dc1910, and the package's one change
+is a function that the node unit does not call), and only its layout and
+proof steps ran, through the flow script with the same settings
+(``tools/pnr.sh cmr_scl_node rtl/scl/scl.f layout equivalence``, one thread).
+
+======================== ============= ======== ======= ======== ======= ====== ====== ======= ====== === ======== =========== =========================== ====================
+Top                      Build         WC setup WC hold BC setup BC hold Area   Util % Cells   Macros DRC Unrouted Equivalence Wall synth / layout / proof Settings
+======================== ============= ======== ======= ======== ======= ====== ====== ======= ====== === ======== =========== =========================== ====================
+``cmr_code_constructor`` base-station  995.0    10.4    1,181.1  -6.7    13,911 34.3   112,941 0      0   0        proved      50 / 561 / 104              30 %
+``cmr_scl_llr_mem``      base-station  205.9    17.6    519.9    6.8     10,694 48.7   47,411  48     0   0        proved      17 / 485 / 39               -
+``cmr_code_constructor`` phone         1,185.8  41.6    1,268.8  -8.4    12,122 34.9   98,558  0      0   0        proved      45 / 482 / 65               30 %, margin 20 ps
+``cmr_scl_llr_mem``      phone         180.2    10.2    503.8    5.8     10,739 49.0   48,095  48     0   0        proved      15 / 437 / 35               -
+``cmr_scl_info``         phone         1,191.1  16.7    1,267.3  5.1     6,479  40.9   52,301  0      0   0        proved      17 / 638 / 63               -
+``cmr_scl_psum``         phone         80.7     88.6    466.5    39.7    19,015 49.2   147,819 0      0   0        proved      73 / 1,266 / 470            -
+======================== ============= ======== ======= ======== ======= ====== ====== ======= ====== === ======== =========== =========================== ====================
+
+The Settings column gives the code constructor's own settings of each run
+(``CORE_UTILIZATION`` and ``HOLD_SLACK_MARGIN``), and a dash the settings of
+the tables above. The node unit of both builds had not ended when this page
+was written.
+
+Every routed netlist of the table was proved in its place with exit 0, and
+no reset was named to the checker. The LLR memory compared 6,112 points in
+each build (1,024 outputs and 5,088 pins of its 48 macros), the code
+constructor 17,096 outputs and the information bits 3,231.
+
+The code constructor now has 17,797 ports in both builds, a fifth more than
+the 14,633 of release 1.2, when it routed at 45 %. Its first attempt in the
+base-station build (``CORE_UTILIZATION`` 45 %, a die of 168.6 um, three
+threads, with the first runs) left one short after detailed routing, on M7
+between the outputs ``o_crc_col[4567]`` and ``o_flip[494]``, near
+(122.3, 168.3) um on the top edge, where 3,745 pins sit on M5 and M7. The
+flow's final report stopped on it (RCX-0577), so that attempt has no timing
+figures and no proof. Its synthesis took 80 s and its layout 696 s. The
+second attempt gave the unit 30 % (a die of 205.5 um), which routed with no
+violation and was proved, but missed hold at BC by 6.7 ps on 2,209
+registered outputs (total -5,615.1 ps). The phone build's first run, at 30 %
+and with a hold margin of 20 ps, missed it by 8.4 ps on 4,943 outputs (total
+-13,184.9 ps), although repair after global routing had found only 6
+endpoints under that margin. Detailed routing therefore took more than 28 ps
+off the hold slack of these outputs at BC, where each is a register, an
+inverter and an output buffer launched by the unit's own tree (about 200 to
+225 ps at BC) against the 275 ps of ``i_clk_outputs``. ``syn/config.mk`` now
+gives the code constructor 30 % and a hold margin of 50 ps. The runs under
+these settings had not ended when this page was written.
 
 The register block of the base-station build and the PE array of the phone
 build ended with make exit 2 after their last step, because the flow script
@@ -523,10 +575,20 @@ step of both had exited with 0, and their ``.times`` records say so.
 
 The netlist tests of the base-station build (``make pnr-gate
 PNR_PARAMS=UCI_EN=1``, on the synthesis netlist of the whole instance above)
-passed: ``netlist_top/regs`` in 83.7 s and ``netlist_reset/reset_from_x`` in
-20.4 s. The instance testbench found no core result in the netlist to bind
-its decode tap to and checked the DCI records as on the phone build's
-netlist. The phone build's whole instance and its netlist tests were not run.
+passed with the first runs: ``netlist_top/regs`` in 83.7 s and
+``netlist_reset/reset_from_x`` in 20.4 s. They were run again on the same
+netlist after the instance testbench gained the UCI phase cover module. The
+first of these runs stopped when the vector writer, which writes every case
+of the suite and not only ``regs``, passed the runner's wall limit of 1,200 s
+on two CPUs shared with other jobs. The second did not build, because the
+file list of ``dv/gate_bs/netlist_top`` lacked the cover module that
+``tb_top`` now instantiates, which the phone build's list already held. With
+the module in the list and ``PNR_GATE_TIMEOUT=3600`` both tests passed:
+``netlist_top/regs`` in 329.6 s (99.0 s of CPU time, and 230 s for the
+vector writer) and ``netlist_reset/reset_from_x`` in 31.3 s (10.5 s). The
+instance testbench found no core result in the netlist to bind its decode
+tap to and checked the DCI records as on the phone build's netlist. The
+phone build's whole instance and its netlist tests were not run.
 
 Whole instance
 ~~~~~~~~~~~~~~

@@ -223,7 +223,7 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Layout of the whole instance at 2.5 ns, WC and BC corners, timing sign-off of the paths between units, release 1.2 | worst setup +354.9 ps (WC), worst hold +11.7 ps (BC), 0 router DRC violations, every net routed, 883,377 cells and 90 macros, 5,765 hold buffers; routed netlist not proved (equivalence is signed off unit by unit); the layout step was taken on from the placed design after the clock tree stage was stopped for memory | no negative slack, no DRC violation, every net routed | `make pnr` (synthesis and layout steps of `cmr_top`) |
 | Units and SCL sub-units laid out alone, release 1.2, each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 14 of 14 routed netlists and the glue proved, every setup and hold check met at WC and BC (worst BC hold +3.0 ps, `cmr_rate_recovery`); the scheduler and the result unit laid out again on the RTL with the close-ready decision from registers, 0 router DRC violations, every net routed; the SCL controller and the soft-bit buffer met hold at BC on a second run with a hold margin of 20 ps | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
 | Synthesized instance: one top-level test, and reset from unknown state with every control output known, release 1.2 | passed | as stated | `make pnr` (pnr-gate) |
-| Layout of the whole instance at 2.5 ns, base-station build | not finished: synthesis +82.9 ps with 834,418 cells; the layout passed global routing (10.2 GB at peak) and was stopped in detailed routing for want of time | no negative slack, no DRC violation, every net routed | `make pnr-block-cmr_top PNR_PARAMS=UCI_EN=1` |
+| Layout of the whole instance at 2.5 ns, WC and BC corners, timing sign-off of the paths between units, base-station build | worst setup +462.0 ps (WC), worst hold +4.7 ps (BC), no failing endpoint, 0 router DRC violations and none in the final layout, every net routed, 934,617 cells and 114 macros; routed netlist not proved (equivalence is signed off unit by unit); the layout ran in two parts, the second taken on from global routing with the flow's own stage targets | no negative slack, no DRC violation, every net routed | `make pnr-block-cmr_top PNR_PARAMS=UCI_EN=1` (its layout finished by the flow's stage targets, see `doc/layout.rst`) |
 | Units laid out alone, base-station build (the blocks that take `UCI_EN`), each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 5 of 8 units and the glue: the scheduler, result unit, rate recovery, register block and SCL controller routed with no DRC violation, met setup and hold at WC and BC (worst BC hold +5.1 ps, `cmr_regs`) and were proved, and the glue was proved; the code constructor missed on one attempt (one short left by the router, no timing figures, no proof), and the SCL LLR memory and node unit were not laid out to the end | no negative slack, no DRC violation, every net routed, proved | `make pnr PNR_PARAMS=UCI_EN=1` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
 | Units laid out alone, phone build on main (every unit whose RTL changed since release 1.2) | 8 of 13 units and the glue: the scheduler, result unit, rate recovery, register block, SCL controller, PE array, path sorter and CRC tracker routed with no DRC violation, met setup and hold at WC and BC (worst BC hold +1.9 ps, `cmr_crc_tracker`) and were proved, and the glue was proved; the code constructor, SCL LLR memory, SCL information bits, node unit and partial sums were not run | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
 | Synthesized instance, base-station build: one top-level test, and reset from unknown state | passed | as stated | `make pnr-gate PNR_PARAMS=UCI_EN=1` |
