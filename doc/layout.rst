@@ -146,7 +146,7 @@ Unit                     Settings                               Reason
 ``cmr_result``           ``PLACE_PINS_ARGS`` with pins on       5,012 ports, more than every second
                          every track                            track of its die can take
 ``cmr_scl_pe_array``     the same                               1,601 ports on a die of about 44 um
-``cmr_code_constructor`` pins on every track of M4 and M6       14,633 ports
+``cmr_code_constructor`` pins on every track of M4 and M6       17,797 ports
                          (``IO_PLACER_H``) and of M5 and M7
                          (``IO_PLACER_V``)
 ``cmr_crc_tracker``      the same                               5,797 ports on a die of about 69 um,
@@ -161,6 +161,10 @@ Unit                     Settings                               Reason
 ``cmr_regs``             (``syn/hold_repair.tcl``), and         add (a fifth of the instances)
                          ``CORE_UTILIZATION`` 25 % (controller)
                          or 35 % for room
+``cmr_code_constructor`` ``CORE_UTILIZATION`` 30 % and          17,797 ports. At 45 % the router left a
+                         ``HOLD_SLACK_MARGIN`` 50 ps            short between two pins, and at 30 % its
+                                                                registered outputs lost more than 28 ps
+                                                                of hold slack at BC in detailed routing
 ======================== ====================================== ==========================================
 
 The hold settings were made under the first form of the port budgets (see
@@ -531,22 +535,49 @@ proof steps ran, through the flow script with the same settings
 Top                      Build         WC setup WC hold BC setup BC hold Area   Util % Cells   Macros DRC Unrouted Equivalence Wall synth / layout / proof Settings
 ======================== ============= ======== ======= ======== ======= ====== ====== ======= ====== === ======== =========== =========================== ====================
 ``cmr_code_constructor`` base-station  995.0    10.4    1,181.1  -6.7    13,911 34.3   112,941 0      0   0        proved      50 / 561 / 104              30 %
+``cmr_code_constructor`` base-station  989.0    75.5    1,184.8  12.5    16,058 39.6   139,633 0      0   0        proved      40 / 691 / 100              30 %, margin 50 ps
 ``cmr_scl_llr_mem``      base-station  205.9    17.6    519.9    6.8     10,694 48.7   47,411  48     0   0        proved      17 / 485 / 39               -
+``cmr_scl_node``         base-station  140.3    62.3    491.4    22.7    41,691 50.3   333,605 0      0   0        proved      1,411 / 3,407 / 844         -
 ``cmr_code_constructor`` phone         1,185.8  41.6    1,268.8  -8.4    12,122 34.9   98,558  0      0   0        proved      45 / 482 / 65               30 %, margin 20 ps
+``cmr_code_constructor`` phone         1,172.0  95.4    1,258.8  14.6    14,266 41.0   124,167 0      0   0        proved      48 / 574 / 71               30 %, margin 50 ps
 ``cmr_scl_llr_mem``      phone         180.2    10.2    503.8    5.8     10,739 49.0   48,095  48     0   0        proved      15 / 437 / 35               -
 ``cmr_scl_info``         phone         1,191.1  16.7    1,267.3  5.1     6,479  40.9   52,301  0      0   0        proved      17 / 638 / 63               -
+``cmr_scl_node``         phone         180.5    51.4    508.8    19.8    41,115 49.9   327,853 0      0   0        proved      172 / 3,189 / 841           -
 ``cmr_scl_psum``         phone         80.7     88.6    466.5    39.7    19,015 49.2   147,819 0      0   0        proved      73 / 1,266 / 470            -
 ======================== ============= ======== ======= ======== ======= ====== ====== ======= ====== === ======== =========== =========================== ====================
 
 The Settings column gives the code constructor's own settings of each run
 (``CORE_UTILIZATION`` and ``HOLD_SLACK_MARGIN``), and a dash the settings of
-the tables above. The node unit of both builds had not ended when this page
-was written.
+the tables above.
+
+A full disk stopped both node units near the end of their layout, the
+base-station build's when the fill cells were written after detailed routing
+(3,407 s in all, of which 448 s after the stop) and the phone build's in the
+GDS merge (3,189 s, of which 400 s after it). Each was taken on with the
+flow's own stage targets from its last complete result (``do-5_3_fillcell``,
+``do-5_route``, ``do-5_route.sdc``, ``do-finish`` and ``do-gds`` in the
+base-station build, ``do-finish`` and ``do-gds`` in the phone build, one
+thread), and its layout record set by hand to the sum with exit status 0,
+as for the whole instance. The proof step then ran on each routed netlist
+through the flow script. The first attempt at the base-station node unit,
+with the first runs, had been stopped in the clock tree stage after 7,710 s
+of layout at one thread.
+
+``make pnr-check PNR_PARAMS=UCI_EN=1`` with the blocks of the base-station
+build (``PNR_TOPS`` as in Running it) read the whole instance, the eight
+units, the glue and both netlist tests, and met every sign-off check. Its
+rows are those of the first runs for the scheduler, the result unit, rate
+recovery, the register block, the SCL controller and the glue, and those of
+the later runs for the rest. ``scripts/check_pnr.py`` over the thirteen
+units and the glue of the phone build (``--top`` for each, ``--glue
+cmr_scl_core``, without the instance or the netlist tests) met every check
+as well. The phone build's soft-bit buffer keeps its release 1.2 run.
 
 Every routed netlist of the table was proved in its place with exit 0, and
 no reset was named to the checker. The LLR memory compared 6,112 points in
 each build (1,024 outputs and 5,088 pins of its 48 macros), the code
-constructor 17,096 outputs and the information bits 3,231.
+constructor 17,096 outputs, the node unit 1,588, the partial sums 64 and the
+information bits 3,231.
 
 The code constructor now has 17,797 ports in both builds, a fifth more than
 the 14,633 of release 1.2, when it routed at 45 %. Its first attempt in the
@@ -565,8 +596,16 @@ endpoints under that margin. Detailed routing therefore took more than 28 ps
 off the hold slack of these outputs at BC, where each is a register, an
 inverter and an output buffer launched by the unit's own tree (about 200 to
 225 ps at BC) against the 275 ps of ``i_clk_outputs``. ``syn/config.mk`` now
-gives the code constructor 30 % and a hold margin of 50 ps. The runs under
-these settings had not ended when this page was written.
+gives the code constructor 30 % and a hold margin of 50 ps, under which both
+builds met every check (third attempt in the base-station build, second in
+the phone build). The margin costs hold buffers. Repair added 23,468 after
+the clock tree and 3,300 after global routing in the base-station build,
+and 20,411 and 5,500 in the phone build, against 298 and 4 in the phone
+build's run with 20 ps. The unit grew from 112,941 to 139,633 cells
+(13,911 to 16,058 um\ :sup:`2`) in the base-station build and from 98,558
+to 124,167 cells (12,122 to 14,266 um\ :sup:`2`) in the phone build. Inside
+the instance these outputs never reach pins, and the instance's own layout
+has none of these buffers.
 
 The register block of the base-station build and the PE array of the phone
 build ended with make exit 2 after their last step, because the flow script
@@ -880,9 +919,11 @@ unit (-2.3 ps). Every path from an input into a register met hold at BC there
 (+16.1 and +13.7 ps at worst), so the input registers of these units had not
 relied on the margin that the virtual clock gave them at BC.
 
-The whole instance was not laid out again with the reference pin. Its figures
-above are from the virtual clock, and which register its constraints pick, and
-that register's place on the tree, have not been looked at.
+The whole instance of release 1.2 was not laid out again with the reference
+pin. Its figures above are from the virtual clock. The base-station build's
+whole instance of release 1.3 was laid out with it (see Release 1.3 in
+development), and which register its constraints pick, and that register's
+place on the tree, have not been looked at.
 
 Units laid out alone, release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1044,10 +1085,9 @@ macros' typical timing views stand in at both corners, so the macro pins are
 not timed at the slow and fast conditions. No power or IR-drop figure is read.
 The flow's KLayout DRC deck and LVS were not run, and the only design rule
 checks are the router's own and the check of the final layout with fill cells.
-The base-station build's whole instance was not laid out to the end, and
-several units of both builds were not laid out on the RTL of release 1.3
-(see Release 1.3 in development). The minimum input delays from a register's
-clock pin were laid out on the register block and the result unit in release
-1.2 and on every unit of the release 1.3 tables. No whole instance has been
-laid out to the end with them, and the release 1.2 figures of the other units
-are from the virtual clock.
+The phone build's whole instance was not laid out on the RTL of release 1.3,
+and its soft-bit buffer keeps its release 1.2 run (see Release 1.3 in
+development). The minimum input delays from a register's clock pin were laid
+out on the register block and the result unit in release 1.2, and on every
+unit of the release 1.3 tables and the base-station build's whole instance.
+The release 1.2 figures of the other units are from the virtual clock.
