@@ -138,29 +138,21 @@ Not built or not proved
     ``dv/coverage/cover_points.txt``. They are required by the tests that aim
     at them (``uci_abort_phases`` and ``uci_reset_phases``), not by ``make
     coverage``;
-  * the whole layout sign-off (``make pnr``) of either build. The
-    base-station whole instance (``make pnr-block-cmr_top
-    PNR_PARAMS=UCI_EN=1``) synthesized with +82.9 ps, and its layout had
-    passed global routing (10.2 GB at peak) and was in detailed routing
-    after 9,168 s when it was stopped for want of time, so that build
-    has no whole-instance timing sign-off. Its results folder keeps every
-    stage up to global routing, from which the flow's own stage targets can
-    take it on. Of its units, the scheduler, the result unit, rate recovery,
-    the register block, the SCL controller and the glue met every check and
-    were proved. The code constructor
-    missed on its first attempt with one short left by the router (M7,
-    ``o_crc_col[4567]`` against ``o_flip[494]``), where the final report
-    stopped, so it has no timing figures and no proof, and no second attempt
-    was made. The SCL LLR memory and the node unit were not laid out to the
-    end. The phone build's changed units (every unit but
-    the soft-bit buffer, through the wider job token, the 3-bit node kind and
-    the sorter's prefix subtract) met every check and were proved where they
-    ran (the scheduler, the result unit, the register block, the SCL
-    controller, the PE array, the path sorter, the CRC tracker, rate recovery
-    and the glue). The code constructor, the SCL LLR memory, the SCL
-    information bits, the node unit and the partial sums were not run. The phone build's whole instance was not laid
-    out again. The layout page gives every figure. Both builds meet 2.5 ns in
-    synthesis (see the synthesis page);
+  * the whole layout sign-off (``make pnr``) of the phone build, whose whole
+    instance has not been laid out on this RTL and whose netlist tests have
+    not been run. Its thirteen changed units and the glue met every check
+    and were proved (the soft-bit buffer keeps its release 1.2 run). The
+    base-station build met every check of ``make pnr-check
+    PNR_PARAMS=UCI_EN=1`` over its whole instance, its eight units, the glue
+    and both netlist tests, but from block runs rather than one ``make pnr``
+    run, and from two states of the RTL (see the layout page). Its whole
+    instance and the node units of both builds were stopped part way, the
+    instance for time and the node units by a full disk, and were taken on
+    with the flow's own stage targets, so their layout records were written
+    by hand.
+    The code constructor met every check in both builds only at 30 %
+    utilization with a hold margin of 50 ps. The layout page gives every
+    figure. Both builds meet 2.5 ns in synthesis (see the synthesis page);
 * ``make ci`` does not fit its time. Its aim is about 9,000 CPU seconds and
   its limit 120 minutes on two CPUs. Before the runs that CI now leaves to
   ``make release`` were taken out, we estimated about 24,100 CPU seconds for
@@ -305,6 +297,26 @@ Weaknesses
 * The result unit picks the path among 16 slots in one cycle. It meets 2.5 ns
   with +370.4 ps on that path in the unit alone, 240 ps less than at eight
   slots.
+* The code constructor laid out alone meets hold at BC only with a hold
+  margin of 50 ps, which adds about 26,000 hold buffers on its registered
+  outputs and 15 to 18 % to its area. Those outputs are timed against the
+  275 ps of ``i_clk_outputs`` while the unit's own tree reaches them at about
+  200 to 225 ps at BC, and inside the instance they never reach pins. At
+  30 % utilization and a margin of 20 ps they lost more than 28 ps of hold
+  slack at BC between global and detailed routing, which has not been
+  explained.
+* The base-station whole instance was laid out from a netlist of the RTL of
+  commit 001894b, as were its scheduler, result unit, rate recovery, register
+  block and SCL controller alone. The later RTL folds the scheduler's two
+  mother-code-length functions into one and adds an assertion to rate
+  recovery, and the scheduler and rate recovery of neither build have been
+  laid out from it. The
+  base-station node unit was laid out and proved from its synthesis of
+  001894b, whose SCL files are those of the later RTL.
+* The netlist test's vector writer writes every case of the instance suite
+  although ``make pnr-gate`` runs only ``regs``. It took 230 CPU seconds in
+  the base-station build, and on two CPUs shared with other jobs it passed
+  the runner's wall limit of 1,200 s once, hence ``PNR_GATE_TIMEOUT``.
 
 * ``o_pready``, ``o_pslverr``, ``o_irq``, ``o_res_tvalid`` and ``o_sb_tready``
   are gated by ``i_rst_n`` so that they are low in the first cycle of a reset,
