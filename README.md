@@ -17,8 +17,9 @@ broadcast channel path to release 1.0). Release 1.3 is in development: the
 base-station build is built, its units pass their tests in both builds, and
 it decodes UCI jobs in the instance tests of `dv/top_bs`. Its latency, slot
 and deadline targets are measured by `make perf-bs`, and it meets the error
-rate at the three UCI points of `make bler`, but its layout sign-off is
-partial (see `doc/known_issues.rst`). Release 1.2
+rate at the three UCI points of `make bler`. Its layout met every sign-off
+check, from block runs, while the phone build's whole instance has not been
+laid out on this RTL (see `doc/known_issues.rst`). Release 1.2
 is built, simulated, synthesized and laid out, and its layout sign-off
 (`make pnr`) met every check. Its known issues, among them the missed
 early-termination target, are listed in `doc/known_issues.rst`.
@@ -224,9 +225,9 @@ targets of their own, while `make test` runs a fixed subset of both.
 | Units and SCL sub-units laid out alone, release 1.2, each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 14 of 14 routed netlists and the glue proved, every setup and hold check met at WC and BC (worst BC hold +3.0 ps, `cmr_rate_recovery`); the scheduler and the result unit laid out again on the RTL with the close-ready decision from registers, 0 router DRC violations, every net routed; the SCL controller and the soft-bit buffer met hold at BC on a second run with a hold margin of 20 ps | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
 | Synthesized instance: one top-level test, and reset from unknown state with every control output known, release 1.2 | passed | as stated | `make pnr` (pnr-gate) |
 | Layout of the whole instance at 2.5 ns, WC and BC corners, timing sign-off of the paths between units, base-station build | worst setup +462.0 ps (WC), worst hold +4.7 ps (BC), no failing endpoint, 0 router DRC violations and none in the final layout, every net routed, 934,617 cells and 114 macros; routed netlist not proved (equivalence is signed off unit by unit); the layout ran in two parts, the second taken on from global routing with the flow's own stage targets | no negative slack, no DRC violation, every net routed | `make pnr-block-cmr_top PNR_PARAMS=UCI_EN=1` (its layout finished by the flow's stage targets, see `doc/layout.rst`) |
-| Units laid out alone, base-station build (the blocks that take `UCI_EN`), each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 5 of 8 units and the glue: the scheduler, result unit, rate recovery, register block and SCL controller routed with no DRC violation, met setup and hold at WC and BC (worst BC hold +5.1 ps, `cmr_regs`) and were proved, and the glue was proved; the code constructor missed on one attempt (one short left by the router, no timing figures, no proof), and the SCL LLR memory and node unit were not laid out to the end | no negative slack, no DRC violation, every net routed, proved | `make pnr PNR_PARAMS=UCI_EN=1` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
-| Units laid out alone, phone build on main (every unit whose RTL changed since release 1.2) | 8 of 13 units and the glue: the scheduler, result unit, rate recovery, register block, SCL controller, PE array, path sorter and CRC tracker routed with no DRC violation, met setup and hold at WC and BC (worst BC hold +1.9 ps, `cmr_crc_tracker`) and were proved, and the glue was proved; the code constructor, SCL LLR memory, SCL information bits, node unit and partial sums were not run | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
-| Synthesized instance, base-station build: one top-level test, and reset from unknown state | passed | as stated | `make pnr-gate PNR_PARAMS=UCI_EN=1` |
+| Units laid out alone, base-station build (the blocks that take `UCI_EN`), each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 8 of 8 units and the glue: every unit routed with no DRC violation, met setup and hold at WC and BC (worst BC hold +5.1 ps, `cmr_regs`) and was proved, and the glue was proved; the code constructor on its third attempt (30 % utilization, hold margin 50 ps: BC hold +12.5 ps, 139,633 cells), after a router short at 45 % and a BC hold miss of -6.7 ps at 30 %; the scheduler, result unit, rate recovery, register block and SCL controller, and the node unit's netlist, are from the RTL of commit 001894b; `make pnr-check PNR_PARAMS=UCI_EN=1` over the instance, the units, the glue and the netlist tests met every check | no negative slack, no DRC violation, every net routed, proved | `make pnr PNR_PARAMS=UCI_EN=1` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`, `pnr-check`) |
+| Units laid out alone, phone build on main (every unit whose RTL changed since release 1.2) | 13 of 13 units and the glue: every unit routed with no DRC violation, met setup and hold at WC and BC (worst BC hold +1.9 ps, `cmr_crc_tracker`; worst WC setup +67.2 ps, `cmr_scl_pe_array`) and was proved, and the glue was proved; the code constructor on its second attempt (30 % utilization, hold margin 50 ps: BC hold +14.6 ps), after a BC hold miss of -8.4 ps with a margin of 20 ps | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
+| Synthesized instance, base-station build: one top-level test, and reset from unknown state | passed (`netlist_top/regs` 329.6 s, `netlist_reset/reset_from_x` 31.3 s) | as stated | `make pnr-gate PNR_PARAMS=UCI_EN=1 PNR_GATE_TIMEOUT=3600` |
 | CI run (`.ci/run` on a clean clone, empty HOME) | 29.2 min for the CI run of release 1.2 on 8 cores. With the base-station build (commit b1b167a): 68.8 min on six CPUs of the eight-core machine (`taskset -c 2-7`, shared with a layout run), passed (768 suite tests, 132 model tests, 30 proofs, coverage, the UCI targets and 73 mutant rows); pinned to two CPUs (`taskset -c 0,1`) it failed after 84.8 min when the proof `tracker_spacing` reached its 3,600 s limit, before any simulation had started, see the known issues | about half an hour, and well inside 120 min on two CPUs | `.ci/run` |
 
 The synthesis figures and their variation between runs are in
