@@ -410,10 +410,10 @@ every stage up to global routing complete. The flow's own stage targets
 ``do-finish`` and ``do-gds``) then took it on from the globally routed design
 in the same build folder, with the same settings and netlist, started as the
 layout step starts the flow but with two threads (``NUM_CORES=2``). That
-part took 1,819 s (``taskset -c 5-7``, beside the unit runs below). The layout line of
-``cmr_top.times`` was then set by hand to the sum, 10,987 s, with exit status
-0, because the first part had been stopped (exit 2) and no step of the flow
-script resumes a layout. The flow's stage logs give:
+part took 1,819 s (``taskset -c 5-7``, beside the unit runs below). The
+layout line of ``cmr_top.times`` was then set by hand to the sum, 10,987 s,
+with exit status 0, because the first part had been stopped (exit 2) and no
+step of the flow script resumes a layout. The flow's stage logs give:
 
 =============================== ============ ==============
 Stage                           Wall time    Peak memory
@@ -435,9 +435,8 @@ GDS merge                       229 s        5.9 GB
 The detailed routing row is that of the second part. The first part had
 spent 170 s in that stage (9.5 GB) when it was stopped.
 
-The routed instance meets every timing, routing and design rule check of
-``scripts/check_pnr.py --timing-top cmr_top``. As a timing layout it has no
-proof. Hold repair found 77 endpoints after the clock tree (171 buffers) and
+The routed instance meets every timing, routing and design rule check that
+``scripts/check_pnr.py`` makes of a timing layout, and has no proof. Hold repair found 77 endpoints after the clock tree (171 buffers) and
 24 after global routing (912 buffers).
 
 ==================================== ====================================
