@@ -584,7 +584,7 @@ base-station build (``CORE_UTILIZATION`` 45 %, a die of 168.6 um, three
 threads, with the first runs) left one short after detailed routing, on M7
 between the outputs ``o_crc_col[4567]`` and ``o_flip[494]``, near
 (122.3, 168.3) um on the top edge, where 3,745 pins sit on M5 and M7. The
-flow's final report stopped on it (RCX-0577), so that attempt has no timing
+flow's final report stopped on it, so that attempt has no timing
 figures and no proof. Its synthesis took 80 s and its layout 696 s. The
 second attempt gave the unit 30 % (a die of 205.5 um), which routed with no
 violation and was proved, but missed hold at BC by 6.7 ps on 2,209
