@@ -85,6 +85,8 @@ Variable                 Meaning
 ``PNR_EQ_BUDGET_S``      wall-time budget of each proof in seconds (3,600)
 ``PNR_EQ_RESET_<top>``   the reset named to the checker for one block, as
                          ``NAME=LEVEL``
+``PNR_GATE_TIMEOUT``     wall-time limit in seconds of the netlist tests'
+                         vector writer and of each test (1,200)
 ``PNR_PARAMS``           top parameters as ``NAME=VALUE`` words, given to every
                          block of the run (``UCI_EN=1`` for the base-station
                          build, which then writes to ``build/pnr_UCI_EN1/``)
@@ -144,7 +146,7 @@ Unit                     Settings                               Reason
 ``cmr_result``           ``PLACE_PINS_ARGS`` with pins on       5,012 ports, more than every second
                          every track                            track of its die can take
 ``cmr_scl_pe_array``     the same                               1,601 ports on a die of about 44 um
-``cmr_code_constructor`` pins on every track of M4 and M6       14,633 ports
+``cmr_code_constructor`` pins on every track of M4 and M6       17,797 ports
                          (``IO_PLACER_H``) and of M5 and M7
                          (``IO_PLACER_V``)
 ``cmr_crc_tracker``      the same                               5,797 ports on a die of about 69 um,
@@ -159,6 +161,10 @@ Unit                     Settings                               Reason
 ``cmr_regs``             (``syn/hold_repair.tcl``), and         add (a fifth of the instances)
                          ``CORE_UTILIZATION`` 25 % (controller)
                          or 35 % for room
+``cmr_code_constructor`` ``CORE_UTILIZATION`` 30 % and          17,797 ports. At 45 % the router left a
+                         ``HOLD_SLACK_MARGIN`` 50 ps            short between two pins, and at 30 % its
+                                                                registered outputs lost more than 28 ps
+                                                                of hold slack at BC in detailed routing
 ======================== ====================================== ==========================================
 
 The hold settings were made under the first form of the port budgets (see
@@ -374,26 +380,40 @@ Results
 Release 1.3 in development
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs below are of the RTL of commit 001894b, both builds, under the
-constraints with the minimum input delays on a register's clock pin. The
-commits after it change the flow scripts, the netlist testbenches and the
-documents, not ``rtl/`` or ``syn/``. Every run was pinned to three CPUs of the
-eight-core machine (``taskset -c 5-7``), which other jobs also used (one-minute
-load average 8 to 65 when read), so the wall times are long and say little about
-the flow. The whole instance ran with ``PNR_CORES=3`` and
+The runs below are of two states, both under the constraints with the
+minimum input delays on a register's clock pin. The first runs are of the RTL
+of commit 001894b in both builds. They were pinned to three CPUs of the
+eight-core machine (``taskset -c 5-7``), which other jobs also used
+(one-minute load average 8 to 65 when read), so their wall times are long and
+say little about the flow. The whole instance ran with ``PNR_CORES=3`` and
 ``PNR_SYNTH_THREADS=3``. The units ran beside it, two or three at a time,
-with one thread for the rows marked 1 and three threads for the rest. Slacks
-are in ps at the worst endpoint, areas in um\ :sup:`2` without fill and tap
-cells, and wall times in seconds.
+with one thread for the rows marked 1 and three threads for the rest.
+
+The later runs (the second part of the base-station instance's layout and
+the units under Later unit runs) are of the RTL of commit 8dc1910. It differs
+from 001894b in the scheduler, whose two functions for the mother code length
+became one, and in an assertion of rate recovery, and neither change reaches
+the code constructor's logic or the SCL. The code constructor ran under
+settings of its own, given with its runs. These runs used the
+same three CPUs, which no other job used when read, with the flow's thread
+settings at three in total across the runs in progress. Slacks are in ps at
+the worst endpoint, areas in um\ :sup:`2` without fill and tap cells, and
+wall times in seconds.
 
 The whole instance of the base-station build (``make pnr-block-cmr_top
 PNR_PARAMS=UCI_EN=1``) synthesized to 834,418 cells (130,516 um\ :sup:`2`,
 103,102 registers, 114 macros) with a worst slack of +82.9 ps and no failing
-endpoint, in 2,133 s. Its layout was stopped for want of time in detailed
-routing, after 9,168 s, so the build has no whole-instance timing
-sign-off yet. The stages that ended are kept in its results folder, and the
-flow's own stage targets can take the layout on from the last of them, as for
-release 1.2. The flow's stage logs give:
+endpoint, in 2,133 s. Its layout ran in two parts, as in release 1.2. The
+first was stopped for want of time in detailed routing after 9,168 s, with
+every stage up to global routing complete. The flow's own stage targets
+(``do-5_2_route``, ``do-5_3_fillcell``, ``do-5_route``, ``do-5_route.sdc``,
+``do-finish`` and ``do-gds``) then took it on from the globally routed design
+in the same build folder, with the same settings and netlist, started as the
+layout step starts the flow but with two threads (``NUM_CORES=2``). That
+part took 1,819 s (``taskset -c 5-7``, beside the unit runs below). The
+layout line of ``cmr_top.times`` was then set by hand to the sum, 10,987 s,
+with exit status 0, because the first part had been stopped (exit 2) and no
+step of the flow script resumes a layout. The flow's stage logs give:
 
 =============================== ============ ==============
 Stage                           Wall time    Peak memory
@@ -406,8 +426,46 @@ Placement repair                351 s        5.7 GB
 Detailed placement              1,704 s      5.9 GB
 Clock tree and its repair       2,530 s      10.2 GB
 Global routing and its repair   786 s        10.1 GB
-Detailed routing                not finished 9.1 GB when read
+Detailed routing                794 s        12.8 GB
+Fill cells and density fill     36 s         6.0 GB
+Final report and sign-off hook  678 s        10.8 GB
+GDS merge                       229 s        5.9 GB
 =============================== ============ ==============
+
+The detailed routing row is that of the second part. The first part had
+spent 170 s in that stage (9.5 GB) when it was stopped.
+
+The routed instance meets every timing, routing and design rule check that
+``scripts/check_pnr.py`` makes of a timing layout, and has no proof. Hold repair found 77 endpoints after the clock tree (171 buffers) and
+24 after global routing (912 buffers).
+
+==================================== ====================================
+Figure                               Base-station build
+==================================== ====================================
+WC setup / hold                      462.0 / 49.9
+BC setup / hold                      674.5 / 4.7
+Failing endpoints, every corner      0
+Slew, capacitance, fan-out faults    0
+Router DRC violations                0
+Design rule faults, final layout     0
+Unrouted nets                        0
+Cells after layout (without fill)    934,617
+Macros                               114
+Cell / macro area                    121,099 / 18,948
+Core area / utilization              329,065 / 42.6 %
+Synthesis / layout wall time (s)     2,133 / 10,987
+==================================== ====================================
+
+The worst setup path at WC ends in the partial sums (``u_scl_core.u_psum.ps_r``),
+about 11 ps ahead of the node unit's penalty select (``next_pen_r``,
++472.9 ps).
+The worst hold endpoint at BC is an address pin of a staging RAM tile in
+rate recovery. The 19 input bits that nothing reads (``i_pprot`` and bits 6
+and 7 of each soft-bit lane) are listed as unused, as in the phone build. The
+netlist was synthesized from the RTL of commit 001894b. The two RTL commits
+after it fold the scheduler's two mother-code-length functions into one and
+add an assertion to rate recovery, and the instance was not laid out again
+after them.
 
 The units of the base-station build are the blocks whose RTL takes
 ``UCI_EN`` (``make pnr-block-<top> PNR_PARAMS=UCI_EN=1``, and ``make
@@ -459,20 +517,94 @@ glue are from that form. The proof does not see the parameters, so that each
 box is the sub-unit of its own build rests on that check and on the sub-unit's
 own run.
 
-Hold repair found 77 endpoints after the clock tree (171 buffers) and 24
-after global routing (912 buffers).
+Later unit runs
+^^^^^^^^^^^^^^^
 
-The code constructor of the base-station build (``make
-pnr-block-cmr_code_constructor PNR_PARAMS=UCI_EN=1``, three threads) is a
-miss after one attempt. Detailed routing left one short on M7 between the
-outputs ``o_crc_col[4567]`` and ``o_flip[494]``, near (122.3, 168.3) um, and
-the flow's final report stopped on it (RCX-0577), so the unit has no timing
-figures and no proof. Its synthesis took 80 s and its layout 696 s. No second
-attempt was made. These runs were not made for want of time: the SCL LLR
-memory of the base-station build, its node unit (synthesized in 1,411 s and stopped
-in the clock tree stage after 7,710 s of layout, at one thread), and the code constructor, SCL LLR memory, SCL
-information bits, node unit and partial sums of the phone build. For them the release 1.2 rows below still describe
-the last layout, of older RTL.
+The units below were left over from the first runs. Each was started as
+``make pnr-block-<top>`` (with ``PNR_PARAMS=UCI_EN=1`` in the base-station
+build) with ``PNR_CORES=1`` and ``PNR_SYNTH_THREADS=1``, one to three at a
+time. The node unit of the base-station build is the one exception. It kept
+the synthesis netlist and reference of its first attempt, made from the RTL
+of 001894b (its SCL files are those of 8dc1910, and the package's one change
+is a function that the node unit does not call), and only its layout and
+proof steps ran, through the flow script with the same settings
+(``tools/pnr.sh cmr_scl_node rtl/scl/scl.f layout equivalence``, one thread).
+
+======================== ============= ======== ======= ======== ======= ====== ====== ======= ====== === ======== =========== =========================== ====================
+Top                      Build         WC setup WC hold BC setup BC hold Area   Util % Cells   Macros DRC Unrouted Equivalence Wall synth / layout / proof Settings
+======================== ============= ======== ======= ======== ======= ====== ====== ======= ====== === ======== =========== =========================== ====================
+``cmr_code_constructor`` base-station  995.0    10.4    1,181.1  -6.7    13,911 34.3   112,941 0      0   0        proved      50 / 561 / 104              30 %
+``cmr_code_constructor`` base-station  989.0    75.5    1,184.8  12.5    16,058 39.6   139,633 0      0   0        proved      40 / 691 / 100              30 %, margin 50 ps
+``cmr_scl_llr_mem``      base-station  205.9    17.6    519.9    6.8     10,694 48.7   47,411  48     0   0        proved      17 / 485 / 39               -
+``cmr_scl_node``         base-station  140.3    62.3    491.4    22.7    41,691 50.3   333,605 0      0   0        proved      1,411 / 3,407 / 844         -
+``cmr_code_constructor`` phone         1,185.8  41.6    1,268.8  -8.4    12,122 34.9   98,558  0      0   0        proved      45 / 482 / 65               30 %, margin 20 ps
+``cmr_code_constructor`` phone         1,172.0  95.4    1,258.8  14.6    14,266 41.0   124,167 0      0   0        proved      48 / 574 / 71               30 %, margin 50 ps
+``cmr_scl_llr_mem``      phone         180.2    10.2    503.8    5.8     10,739 49.0   48,095  48     0   0        proved      15 / 437 / 35               -
+``cmr_scl_info``         phone         1,191.1  16.7    1,267.3  5.1     6,479  40.9   52,301  0      0   0        proved      17 / 638 / 63               -
+``cmr_scl_node``         phone         180.5    51.4    508.8    19.8    41,115 49.9   327,853 0      0   0        proved      172 / 3,189 / 841           -
+``cmr_scl_psum``         phone         80.7     88.6    466.5    39.7    19,015 49.2   147,819 0      0   0        proved      73 / 1,266 / 470            -
+======================== ============= ======== ======= ======== ======= ====== ====== ======= ====== === ======== =========== =========================== ====================
+
+The Settings column gives the code constructor's own settings of each run
+(``CORE_UTILIZATION`` and ``HOLD_SLACK_MARGIN``), and a dash the settings of
+the tables above.
+
+A full disk stopped both node units near the end of their layout, the
+base-station build's when the fill cells were written after detailed routing
+(3,407 s in all, of which 448 s after the stop) and the phone build's in the
+GDS merge (3,189 s, of which 400 s after it). Each was taken on with the
+flow's own stage targets from its last complete result (``do-5_3_fillcell``,
+``do-5_route``, ``do-5_route.sdc``, ``do-finish`` and ``do-gds`` in the
+base-station build, ``do-finish`` and ``do-gds`` in the phone build, one
+thread), and its layout record set by hand to the sum with exit status 0,
+as for the whole instance. The proof step then ran on each routed netlist
+through the flow script. The first attempt at the base-station node unit,
+with the first runs, had been stopped in the clock tree stage after 7,710 s
+of layout at one thread.
+
+``make pnr-check PNR_PARAMS=UCI_EN=1`` with the blocks of the base-station
+build (``PNR_TOPS`` as in Running it) read the whole instance, the eight
+units, the glue and both netlist tests, and met every sign-off check. Its
+rows are those of the first runs for the scheduler, the result unit, rate
+recovery, the register block, the SCL controller and the glue, and those of
+the later runs for the rest. ``scripts/check_pnr.py`` over the thirteen
+units and the glue of the phone build (``--top`` for each, ``--glue
+cmr_scl_core``, without the instance or the netlist tests) met every check
+as well. The phone build's soft-bit buffer keeps its release 1.2 run.
+
+Every routed netlist of the table was proved in its place with exit 0, and
+no reset was named to the checker. The LLR memory compared 6,112 points in
+each build (1,024 outputs and 5,088 pins of its 48 macros), the code
+constructor 17,096 outputs, the node unit 1,588, the partial sums 64 and the
+information bits 3,231.
+
+The code constructor now has 17,797 ports in both builds, a fifth more than
+the 14,633 of release 1.2, when it routed at 45 %. Its first attempt in the
+base-station build (``CORE_UTILIZATION`` 45 %, a die of 168.6 um, three
+threads, with the first runs) left one short after detailed routing, on M7
+between the outputs ``o_crc_col[4567]`` and ``o_flip[494]``, near
+(122.3, 168.3) um on the top edge, where 3,745 pins sit on M5 and M7. The
+flow's final report stopped on it, so that attempt has no timing
+figures and no proof. Its synthesis took 80 s and its layout 696 s. The
+second attempt gave the unit 30 % (a die of 205.5 um), which routed with no
+violation and was proved, but missed hold at BC by 6.7 ps on 2,209
+registered outputs (total -5,615.1 ps). The phone build's first run, at 30 %
+and with a hold margin of 20 ps, missed it by 8.4 ps on 4,943 outputs (total
+-13,184.9 ps), although repair after global routing had found only 6
+endpoints under that margin. Detailed routing therefore took more than 28 ps
+off the hold slack of these outputs at BC, where each is a register, an
+inverter and an output buffer launched by the unit's own tree (about 200 to
+225 ps at BC) against the 275 ps of ``i_clk_outputs``. ``syn/config.mk`` now
+gives the code constructor 30 % and a hold margin of 50 ps, under which both
+builds met every check (third attempt in the base-station build, second in
+the phone build). The margin costs hold buffers. Repair added 23,468 after
+the clock tree and 3,300 after global routing in the base-station build,
+and 20,411 and 5,500 in the phone build, against 298 and 4 in the phone
+build's run with 20 ps. The unit grew from 112,941 to 139,633 cells
+(13,911 to 16,058 um\ :sup:`2`) in the base-station build and from 98,558
+to 124,167 cells (12,122 to 14,266 um\ :sup:`2`) in the phone build. Inside
+the instance these outputs never reach pins, and the instance's own layout
+has none of these buffers.
 
 The register block of the base-station build and the PE array of the phone
 build ended with make exit 2 after their last step, because the flow script
@@ -481,10 +613,20 @@ step of both had exited with 0, and their ``.times`` records say so.
 
 The netlist tests of the base-station build (``make pnr-gate
 PNR_PARAMS=UCI_EN=1``, on the synthesis netlist of the whole instance above)
-passed: ``netlist_top/regs`` in 83.7 s and ``netlist_reset/reset_from_x`` in
-20.4 s. The instance testbench found no core result in the netlist to bind
-its decode tap to and checked the DCI records as on the phone build's
-netlist. The phone build's whole instance and its netlist tests were not run.
+passed with the first runs: ``netlist_top/regs`` in 83.7 s and
+``netlist_reset/reset_from_x`` in 20.4 s. They were run again on the same
+netlist after the instance testbench gained the UCI phase cover module. The
+first of these runs stopped when the vector writer, which writes every case
+of the suite and not only ``regs``, passed the runner's wall limit of 1,200 s
+on two CPUs shared with other jobs. The second did not build, because the
+file list of ``dv/gate_bs/netlist_top`` lacked the cover module that
+``tb_top`` now instantiates, which the phone build's list already held. With
+the module in the list and ``PNR_GATE_TIMEOUT=3600`` both tests passed:
+``netlist_top/regs`` in 329.6 s (99.0 s of CPU time, and 230 s for the
+vector writer) and ``netlist_reset/reset_from_x`` in 31.3 s (10.5 s). The
+instance testbench found no core result in the netlist to bind its decode
+tap to and checked the DCI records as on the phone build's netlist. The
+phone build's whole instance and its netlist tests were not run.
 
 Whole instance
 ~~~~~~~~~~~~~~
@@ -776,9 +918,11 @@ unit (-2.3 ps). Every path from an input into a register met hold at BC there
 (+16.1 and +13.7 ps at worst), so the input registers of these units had not
 relied on the margin that the virtual clock gave them at BC.
 
-The whole instance was not laid out again with the reference pin. Its figures
-above are from the virtual clock, and which register its constraints pick, and
-that register's place on the tree, have not been looked at.
+The whole instance of release 1.2 was not laid out again with the reference
+pin. Its figures above are from the virtual clock. The base-station build's
+whole instance of release 1.3 was laid out with it (see Release 1.3 in
+development), and which register its constraints pick, and that register's
+place on the tree, have not been looked at.
 
 Units laid out alone, release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -940,10 +1084,9 @@ macros' typical timing views stand in at both corners, so the macro pins are
 not timed at the slow and fast conditions. No power or IR-drop figure is read.
 The flow's KLayout DRC deck and LVS were not run, and the only design rule
 checks are the router's own and the check of the final layout with fill cells.
-The base-station build's whole instance was not laid out to the end, and
-several units of both builds were not laid out on the RTL of release 1.3
-(see Release 1.3 in development). The minimum input delays from a register's
-clock pin were laid out on the register block and the result unit in release
-1.2 and on every unit of the release 1.3 tables. No whole instance has been
-laid out to the end with them, and the release 1.2 figures of the other units
-are from the virtual clock.
+The phone build's whole instance was not laid out on the RTL of release 1.3,
+and its soft-bit buffer keeps its release 1.2 run (see Release 1.3 in
+development). The minimum input delays from a register's clock pin were laid
+out on the register block and the result unit in release 1.2, and on every
+unit of the release 1.3 tables and the base-station build's whole instance.
+The release 1.2 figures of the other units are from the virtual clock.

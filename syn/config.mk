@@ -56,7 +56,7 @@ export MACRO_PLACE_HALO ?= 2 2
 # A unit alone can have more ports than its die has places for pins, because
 # its buses to the neighbours are wide. The result unit (about 5,000 ports)
 # and the SCL PE array (about 1,600 on a die of some 44 um) put pins on every
-# track. The code constructor (about 14,600) and the CRC tracker (about 5,800
+# track. The code constructor (about 17,800) and the CRC tracker (about 5,800
 # on some 69 um) put them on every track of two layers in each direction.
 PINS_EVERY_TRACK = cmr_result cmr_scl_pe_array
 PINS_TWO_LAYERS = cmr_code_constructor cmr_crc_tracker
@@ -91,6 +91,18 @@ export CORE_UTILIZATION = 25
 endif
 ifneq ($(filter cmr_scl_info cmr_regs,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 35
+endif
+
+# The code constructor now has about 17,800 ports, a fifth more than in
+# release 1.2, on a die of about the same size. At 45 % the router left one
+# short between two output pins on M7 at the die edge, so it takes a larger
+# die, with about as many pins per track as it had then. On that die its
+# registered outputs met hold after global route with 20 ps to spare and
+# missed it at BC after detailed route by up to 8.4 ps, so its repair aims
+# 50 ps further.
+ifeq ($(DESIGN_NAME),cmr_code_constructor)
+export CORE_UTILIZATION = 30
+export HOLD_SLACK_MARGIN = 50
 endif
 
 # Sign-off report, written after the flow's own final report
