@@ -97,22 +97,13 @@ Not built or not proved
   pending skip count, the overrun count and beat counts) and arms of the
   sorter's simulation-only checks.
 * No KLayout DRC, LVS or power analysis was run on the routed units.
-* The base-station build is not complete. Its units, the top's wiring, the
-  model of the uplink chain and the instance suite ``dv/top_bs`` are in place,
-  and ``make test`` runs that suite (its UCI cases in both simulators). The UCI latency, row
-  pass, core, slot and deadline targets are measured by ``dv/perf_bs``
-  (``make perf-bs``). CI runs that suite in the event simulator only
-  (``make perf-bs-event``), because its Verilator pass adds a build of the
-  whole instance, which took about 12 minutes on the shared machine (see the
-  verification page), and ``make release`` runs it in both. These parts of
-  the feature have not run yet:
+* The sign-off of release 1.3 is partial. The UCI latency, row pass, core,
+  slot and deadline targets are measured by ``dv/perf_bs`` (``make
+  perf-bs``), which CI runs in the event simulator only (``make
+  perf-bs-event``), because its Verilator pass adds a build of the whole
+  instance, and ``make release`` runs it in both. These parts are missing or
+  weaker than release 1.2's:
 
-  * the phone halves of the reconfiguration stress (``dv/perf/reconfig_full``
-    in ``make perf-full``) on this RTL. Its base-station suite
-    (``dv/perf_bs/reconfig_full_bs``) passed when run alone;
-  * the DCI, PBCH and L = 16 parts of ``make bler`` on this RTL. Those
-    parts run the phone build, so no error-rate run sends DCIs or PBCH blocks
-    through the base-station build;
   * the eight cover points of ABORT and reset in the phases of a UCI job in
     ``dv/coverage/cover_points.txt``. They are required by the tests that aim
     at them (``uci_abort_phases`` and ``uci_reset_phases``), not by ``make
@@ -571,14 +562,9 @@ Weaknesses
   A run with free flip bits and without pdr's anytime schedule was stopped
   after 8 minutes at a load average between 14 and 28, still lowering
   processes in its front end (``proc_mux``).
-* The error-rate figures of ``make bler`` (both halves) were measured on the
-  RTL of release 1.1 as it landed, before the read wait state, the expansion
-  restructure and the INCOMPLETE bit of this sign-off. None of these changes
-  the decoding of a complete packet, and the chip pick that moved into a shared
-  function was compared with both old forms for every input by a SAT proof that
-  is not committed, but the figures were not measured again on the final RTL.
-  Both PBCH points are at L_max 8 with known values that agree with the
-  payload, and each SNR point comes from one scan of the baseline, about 50
+* Both PBCH points of ``make bler`` are at L_max 8 with known values that
+  agree with the payload, and each DCI and PBCH SNR point comes from one scan
+  of the baseline, about 50
   block errors deep, with no estimate of its spread. The generators of both
   error-rate suites start one process per CPU.
 * The error-rate judge stops with a Python traceback (exit 1) when a batch's

@@ -680,6 +680,13 @@ list-size switches with a decoded record (``reconfig_full_bs_a`` missed 8 to
 generator took 768 s of CPU time for the three runs and the simulator 1,097
 s, the build included.
 
+A whole ``make perf-full JOBS=3`` then ran on the final state, pinned to
+three CPUs of the shared machine, and passed its five tests in 2,960 s. The
+phone halves checked 4,426 and 4,402 records, the counts of release 1.2, and
+followed 11 and 12 of the 12 list-size switches with a decoded record. The
+base-station tests gave the records of the table above again (492, 4,428 and
+4,428). The runner printed 3,879 CPU seconds, 1,575 of them for the vectors.
+
 List size 16
 ------------
 
@@ -894,8 +901,16 @@ A = 40, E = 96  +2.3 dB    4     43 of 5,000 (0.86e-2) 45         0.96
 
 The run (``make bler BLER_ONLY=uci JOBS=3``) took 42.7 minutes of wall time,
 of which the vectors took under 13, on a machine shared with other jobs (load
-10 to 50 on eight cores). A batch took 73 to 252 s to simulate. The other parts
-of ``make bler`` were not run on this RTL.
+10 to 50 on eight cores). A batch took 73 to 252 s to simulate.
+
+A whole ``make bler JOBS=3`` then ran on the final RTL of release 1.3, pinned
+to three CPUs of the shared machine, in 110 minutes. Every batch of the four
+parts passed against the fixed-point model, and every point gave the block
+error counts of its earlier run: AL 8 and AL 16 at L = 8 59 and 61 (baseline
+55 and 58), at L = 16 43 and 57 (42 and 54), PBCH 54 and 55 (52 and 51), and
+the UCI points 47, 54 and 43 (45, 51 and 45). ``dv/bler/run_bler.py
+--check-only`` judged the same records again with the shared judge below and
+printed the same counts.
 
 Error-rate judge
 ----------------

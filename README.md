@@ -189,9 +189,9 @@ test-full` runs them.
 | Early termination on and off, every record field but CYCLES, random slots with real DCIs | identical (cycle ratio 0.936) | identical | `make test` (dv/perf, et_dci) |
 | Early termination at L = 16, every record field but CYCLES on noise-only jobs, and mean decode cycles on / off, A = 40, AL 8 and 16 | identical, 0.947 | identical, ratio reported | `make test` (dv/perf, et_noise_l16) |
 | The same with four PBCH jobs in each slot (no known bits, SFN and half-frame known, partial mask, L_max 64 with a_29 to a_31) and real DCIs | identical (cycle ratio 0.947 over 54 records, 0.962 over the 16 PBCH records) | identical | `make test` (dv/perf, et_pbch) |
-| Block error rate against the floating-point CA-SCL L = 8, A = 40, 5,000 realizations, AL 8 at -7.3 dB / AL 16 at -10.4 dB (baseline 1.10e-2 / 1.16e-2) | 1.07 / 1.05 times (59 / 61 block errors, 1.18e-2 / 1.22e-2) | at most 1.3 times | `make bler JOBS=3`, on the RTL of release 1.1 as it landed, before the sign-off changes (see the known issues), 60 minutes for both halves on a machine at load 22 to 40 on 8 cores |
-| Block error rate at L = 16 against the floating-point CA-SCL L = 16, A = 40, 5,000 realizations, AL 8 at -7.5 dB / AL 16 at -10.6 dB (baseline 0.84e-2 / 1.08e-2) | 1.02 / 1.06 times (43 / 57 block errors) | at most 1.3 times | `make bler` (its L = 16 part, `dv/bler/run_bler.py --only dci16`, three jobs, 43 minutes including generation), on the release 1.2 RTL before the last changes to the partial-sum unit's form and the proof scripts |
-| Reconfiguration: 200 commits and 20 aborts under traffic, no record lost, duplicated or under the wrong generation | passed on release 1.2 over list sizes 2, 4, 8 and 16: 4,426 and 4,402 records checked, every one of the 12 list-size switches followed by a decoded record | as stated | `make perf-full` |
+| Block error rate against the floating-point CA-SCL L = 8, A = 40, 5,000 realizations, AL 8 at -7.3 dB / AL 16 at -10.4 dB (baseline 1.10e-2 / 1.16e-2) | 1.07 / 1.05 times (59 / 61 block errors, 1.18e-2 / 1.22e-2) | at most 1.3 times | `make bler JOBS=3` on the release 1.3 RTL (all four parts in 110 minutes on three CPUs of a shared machine), the same counts as on release 1.1 |
+| Block error rate at L = 16 against the floating-point CA-SCL L = 16, A = 40, 5,000 realizations, AL 8 at -7.5 dB / AL 16 at -10.6 dB (baseline 0.84e-2 / 1.08e-2) | 1.02 / 1.06 times (43 / 57 block errors) | at most 1.3 times | the L = 16 part of the same `make bler JOBS=3` run, the same counts as on release 1.2 |
+| Reconfiguration: 200 commits and 20 aborts under traffic, no record lost, duplicated or under the wrong generation | passed on release 1.3 over list sizes 2, 4, 8 and 16: 4,426 and 4,402 records checked, 11 and 12 of the 12 list-size switches followed by a decoded record (all 12 over both halves), the same record counts as on release 1.2 | as stated | `make perf-full JOBS=3` (49 minutes with the base-station suite) |
 | SCL core cycles, (N, K) = (512, 64) / (512, 164), L = 8, early termination off | 498 / 790 | at most 650 / 800 | `make test` (dv/unit/scl, budget) |
 | SCL core cycles at L = 16, (512, 64) / (512, 164), early termination off | 768 / 1,138 to 1,194 | at most 1,000 / 1,400 | `make test` (dv/unit/scl, l16_budget) |
 | SCL core cycles at L of 8 or less against release 1.1 on the same jobs | identical on all 172 jobs of release 1.1's SCL tests | identical | `make test` (dv/unit/scl, every test, against `dv/unit/scl/release_1_1_cycles.txt`) |
@@ -202,7 +202,7 @@ test-full` runs them.
 | The same with the SFN and half-frame bits known | 579 / 481 cycles | at most 1,000 | `make test` (dv/perf, pbch_latency) |
 | DCI latency, CSS AL 8 at CCE 0, in a slot that also holds four PBCH jobs | 517 cycles | at most 1,000 | `make test` (dv/perf, pbch_latency) |
 | Slot of 4 PBCH and 36 PDCCH jobs, N = 512, L = 8, early termination off, TLAST to summary: 36 pairs / 40 pairs with 4 skipped | 26,498 / 28,749 cycles | at most 45,000 | `make test` (dv/perf, pbch_slot) |
-| PBCH error rate against the floating-point CA-SCL L = 8 with known bits frozen at their values, 5,000 realizations, L_max 8: no known bits at -7.9 dB / SFN and half-frame bits known at -8.8 dB (baseline 1.04e-2 / 1.02e-2) | 1.04 / 1.08 times (54 / 55 block errors) | at most 1.3 times | the PBCH half of the same `make bler JOBS=3` run |
+| PBCH error rate against the floating-point CA-SCL L = 8 with known bits frozen at their values, 5,000 realizations, L_max 8: no known bits at -7.9 dB / SFN and half-frame bits known at -8.8 dB (baseline 1.04e-2 / 1.02e-2) | 1.04 / 1.08 times (54 / 55 block errors) | at most 1.3 times | the PBCH part of the same `make bler JOBS=3` run on the release 1.3 RTL, the same counts as on release 1.1 |
 | Rate recovery, last soft bit written to its LLR buffer done, N = 512 | 6 to 7 cycles | at most 16 | `make test` (dv/unit/rate, cycles) |
 | Rate recovery cycles of a PBCH job against an AL 8 PDCCH job at the same CCE | equal in 21 of 21 pairs | no extra cycles | `make test` (dv/unit/rate, pbch_cycles) |
 | Code constructor cycles per job, N = 512 | 108 to 109 | at most 120 | `make test` (dv/unit/code, cycles) |
@@ -219,8 +219,8 @@ test-full` runs them.
 | Slot of 32 UCI jobs, A = 53, E = 320, N = 512, L = 8, early termination off, last soft bit (TLAST) to summary | 14,825 cycles | at most 45,000 | `make perf-bs` (dv/perf_bs, uci_slot) |
 | Slot of one UCI, A = 53, E = 8,192, TLAST to summary / latency | 1,666 / 1,664 cycles | reported / at most 2,024 | `make perf-bs` (dv/perf_bs, uci_slot) |
 | UCI of A = 53, E = 8,192 reading its first soft bit one cycle before its deadline, numerology 3, sink held to the expiry / to 4,096 cycles after it: read start to the slot summary's last beat, L = 8 and L = 16 | 2,685 / 4,161 at L = 8 and 2,955 / 4,161 at L = 16 cycles, next slot opened, records as the model gives them | below DEADLINE_GUARD, 5,376 at L = 8 and 6,912 at L = 16 | `make perf-bs` (dv/perf_bs, uci_deadline and uci_deadline_l16) |
-| UCI block error rate, base-station build, L = 8, against the floating-point CA-SCL L = 8 with PC bits, 5,000 realizations, A = 12, E = 600 at -10.9 dB / A = 19, E = 120 at -2.6 dB / A = 40, E = 96 at +2.3 dB, soft bits at 8 / 8 / 4 steps per unit of LLR by the scale rule of `doc/verification.rst` (baseline 0.90e-2 / 1.02e-2 / 0.90e-2) | 1.04 / 1.06 / 0.96 times (47 / 54 / 43 block errors) | at most 1.3 times | `make bler BLER_ONLY=uci JOBS=3`, 42.7 minutes on a shared machine; the DCI, PBCH and L = 16 parts were not run on this RTL |
-| Reconfiguration on the base-station build: 200 commits and 20 aborts under traffic with UCI descriptors changing (refused writes and out-of-range descriptors included), list sizes 2, 4, 8 and 16, every UCI, PDCCH, PBCH and summary record as the model gives it | passed: 4,428 and 4,428 records checked in the two halves, 1,542 and 1,582 of them UCI records (FOUND 382 / 392, NOT_FOUND 785 / 877, ABORTED 49 / 37, RANGE 326 / 276, no DEADLINE), 11 of the 12 list-size switches followed by a decoded record in each half and all 12 over both; the short run `reconfig_bs` passed with 492 records | as stated | `make perf-full` (its base-station suite `dv/perf_bs/reconfig_full_bs`, run alone; the phone halves were not run on this RTL) |
+| UCI block error rate, base-station build, L = 8, against the floating-point CA-SCL L = 8 with PC bits, 5,000 realizations, A = 12, E = 600 at -10.9 dB / A = 19, E = 120 at -2.6 dB / A = 40, E = 96 at +2.3 dB, soft bits at 8 / 8 / 4 steps per unit of LLR by the scale rule of `doc/verification.rst` (baseline 0.90e-2 / 1.02e-2 / 0.90e-2) | 1.04 / 1.06 / 0.96 times (47 / 54 / 43 block errors) | at most 1.3 times | the UCI part of the same `make bler JOBS=3` run, the same counts as in the first UCI run |
+| Reconfiguration on the base-station build: 200 commits and 20 aborts under traffic with UCI descriptors changing (refused writes and out-of-range descriptors included), list sizes 2, 4, 8 and 16, every UCI, PDCCH, PBCH and summary record as the model gives it | passed: 4,428 and 4,428 records checked in the two halves, 1,542 and 1,582 of them UCI records (FOUND 382 / 392, NOT_FOUND 785 / 877, ABORTED 49 / 37, RANGE 326 / 276, no DEADLINE), 11 of the 12 list-size switches followed by a decoded record in each half and all 12 over both; the short run `reconfig_bs` passed with 492 records | as stated | `make perf-full JOBS=3` (both builds, 49 minutes on three CPUs of a shared machine) |
 | Line / branch coverage over `rtl/`, both builds, lowest file | 94.9% (2,072 of 2,183) / 97.1% (8,752 of 9,011); lowest `cmr_ram_1p` 25.0% of lines, `cmr_ram_1r1w` 35.0% of branches | at least 90% / 90% | `make coverage` (in the `.ci/run` of this state) |
 | Cover points of the test plan hit | 205 of 205 (36 of them for the base-station build, 39 for list size 16) | all | `make coverage` (in the `.ci/run` of this state) |
 | Formal proofs | 34 tasks. The last whole run passed 25 of 25, at release 1.2, before the base-station tasks (scheduler with the list code of prepared and core tokens, expansion, close queue, result records and the 16-slot path pick, FIFO, generations with the refusal of LIST codes 0 and 5 to 7, the sorter at 16 slots at the package widths and at narrowed widths, tracker, and the SCL progress bound by k-induction at depth 6 for list sizes 2, 4, 8 and 16). Since then the scheduler's 7 tasks (3 of them for UCI jobs) and the expansion's UCI task passed when run by file, and the base-station tasks of the result, generation and staging-memory proofs have no run recorded in this table. The tracker event spacing, now by k-induction with lemmas, passed on both builds (`tracker_spacing` in 157 CPU seconds, `tracker_spacing_uci` in 146 CPU seconds, on two CPUs shared with other jobs) | every proof passes | `make formal` (`formal/run_formal.py --only sched`, `--only expand_uci`, `--only tracker_spacing` and `--only tracker_spacing_uci` for the newer tasks) |
