@@ -13,13 +13,14 @@ known-bit aiding from the SFN and half-frame bits that the host predicts.
 The VERSION register reads 0x00010003 (release 1.3, which adds the
 base-station build of the interface specification and the CAPS register that
 tells the builds apart; release 1.2 added list size 16 and release 1.1 the
-broadcast channel path to release 1.0). Release 1.3 is in development: the
-base-station build is built, its units pass their tests in both builds, and
-it decodes UCI jobs in the instance tests of `dv/top_bs`. Its latency, slot
-and deadline targets are measured by `make perf-bs`, and it meets the error
-rate at the three UCI points of `make bler`. Its layout met every sign-off
-check, from block runs, while the phone build's whole instance has not been
-laid out on this RTL (see `doc/known_issues.rst`). Release 1.2
+broadcast channel path to release 1.0). Release 1.3 is built: the
+base-station build passes its unit suites and the instance tests of
+`dv/top_bs`, its latency, slot and deadline targets are measured by `make
+perf-bs`, `make bler` meets the error rate at every point (the DCI, PBCH and L = 16
+points on the phone build, the UCI points on the base-station build), and
+`make perf-full` passes in both builds. Its layout met every sign-off check
+from block runs, while the phone build's whole instance has not been laid out
+on this RTL (see `doc/known_issues.rst`). Release 1.2
 is built, simulated, synthesized and laid out, and its layout sign-off
 (`make pnr`) met every check. Its known issues, among them the missed
 early-termination target, are listed in `doc/known_issues.rst`.
