@@ -33,26 +33,12 @@ Missed targets
   netlist (226,742 cells) after 2,700 s, with 0 of 4,194 compare points
   decided. The glue is proved on a synthesis netlist only, because the core is
   never laid out with its sub-units as boxes.
-* CI time on two CPUs. A ``.ci/run`` of the base-station build (commit
-  b1b167a, a clean clone with an empty HOME, pinned to CPUs 0 and 1 of the
-  eight-core machine with ``taskset -c 0,1``, with no other job on those two
-  CPUs) failed after 5,089 s (84.8 minutes). On two CPUs ``make ci`` runs its
-  lanes one after the other, and the proof lane came first: lint and elab
-  passed, 29 of the 30 proof tasks passed in 2,952 CPU seconds, and
-  ``tracker_spacing`` reached the task limit of that run (3,600 s) with no
-  answer from either of its two racing engines. The simulation lane (``make
-  test``, coverage, the UCI targets and the mutants) did not start. In the
-  ``.ci/run`` of the same commit on six CPUs (see the verification page)
-  ``make test`` alone took 13,940 CPU seconds and the proofs 3,413, so even
-  with a quick ``tracker_spacing`` the run needs well over two hours on two
-  CPUs. The limit of 120 minutes on two CPUs is therefore missed. On the
-  eight-core machine the same run passes (68.8 minutes on six of its CPUs,
-  shared with a layout). CI has since left more runs to ``make release``,
-  and that selection has not been run on two CPUs (see Not built or not proved).
-  ``tracker_spacing`` is now proved by induction in 157 CPU seconds
-  (``formal/run_formal.py --only tracker_spacing``, see the verification
-  page), and ``tracker_spacing_uci`` adds the same proof on the base-station
-  build's core.
+* CI time on two CPUs. A ``.ci/run`` of commit 90bf477 (a clean clone with an
+  empty HOME, pinned to CPUs 0 and 1 with ``taskset -c 0,1``) passed in 5,624 s
+  (93.7 minutes), inside the limit of 120 minutes but well above the aim of
+  half an hour. Its proof lane took 2,683 CPU seconds (``tracker_spacing`` in
+  138 s). CI reaches this only by leaving the runs listed below to ``make
+  release``.
 
 * Early termination at L = 16. On noise-only jobs the cycle ratio is 0.947
   (``make test``, ``dv/perf``, test ``et_noise_l16``, which ``make test-full``
@@ -123,19 +109,13 @@ Not built or not proved
     The code constructor met every check in both builds only at 30 %
     utilization with a hold margin of 50 ps. The layout page gives every
     figure. Both builds meet 2.5 ns in synthesis (see the synthesis page);
-* ``make ci`` has not been run as a whole on two CPUs since CI left more runs
-  to ``make release``. From the per-test CPU seconds of the ``.ci/run`` of
-  commit b1b167a on six CPUs and the parts measured on this tree, ``make ci``
-  now needs about 11,460 CPU seconds, against about 20,130 before and an
-  aim of about 10,000. That projects to about 96 minutes on two CPUs with
-  the figures of the six-CPU run, or about 82 minutes with the CPU times
-  of the two-CPU run of the same commit, both without the installation. The
-  projection is inside the limit of 120 minutes but not clearly inside the aim,
-  and ``tracker_spacing`` alone can still take the lane past the limit (see
-  above). The verification page (section Continuous integration) gives the
-  figures.
-* ``make ci`` leaves these runs to ``make release``, which has not been run
-  yet: the event-simulator pass of ``dv/top`` and of the UCI cases of
+* ``make ci`` leaves these runs to ``make release``. One ``make release``
+  (``JOBS=6``, commit ede1f71) passed 34 of 34 proofs, 852 of 852 suite
+  tests, 136 model tests, coverage of every test and ``make compare-builds``
+  (71 of 71 cases identical), then failed in ``make perf-bs``: Verilator
+  refused the rate probe listed twice in ``dv/perf_bs/tb.f``. The list is
+  fixed, and ``make perf-bs`` then passed 8 of 8 in both simulators.
+  ``make mutants-full`` did not run. The runs left out: the event-simulator pass of ``dv/top`` and of the UCI cases of
   ``dv/top_bs``, 66 of the 71 phone cases of ``dv/top_bs`` (five stay in CI in
   Verilator), the Verilator pass of ``dv/perf`` and its five long cases
   (``reconfig``, ``et_noise``, ``et_noise_l16``, ``slot_l16`` and

@@ -137,8 +137,7 @@ base-station task repeats). `make mutants` runs each row's killing test of
 tests, and leaves the rows that an equivalence proof decides (rows 3, 27 and
 41) to `make mutants-full`, which runs their proofs and tests. The verification page (`doc/verification.rst`, section
 Continuous integration) gives the reasons and the CPU time of each step.
-`make ci` has not yet been run as a whole on two CPUs with this selection
-(see the known issues).
+`.ci/run` pinned to two CPUs passed in 93.7 minutes (see the known issues).
 
 Outside CI, `make bler` runs the error-rate comparison (at L = 8, for PBCH, at
 L = 16, and the UCI points of the base-station build, which `make bler
@@ -238,7 +237,7 @@ test-full` runs them.
 | Units laid out alone, base-station build (the blocks that take `UCI_EN`), each routed netlist proved equal to its RTL, SCL glue proved on its synthesis netlist | 8 of 8 units and the glue: every unit routed with no DRC violation, met setup and hold at WC and BC (worst BC hold +5.1 ps, `cmr_regs`) and was proved, and the glue was proved; the code constructor on its third attempt (30 % utilization, hold margin 50 ps: BC hold +12.5 ps, 139,633 cells), after a router short at 45 % and a BC hold miss of -6.7 ps at 30 %; the scheduler, result unit, rate recovery, register block and SCL controller, and the node unit's netlist, are from the RTL of commit 001894b; `make pnr-check PNR_PARAMS=UCI_EN=1` over the instance, the units, the glue and the netlist tests met every check | no negative slack, no DRC violation, every net routed, proved | `make pnr PNR_PARAMS=UCI_EN=1` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`, `pnr-check`) |
 | Units laid out alone, phone build on main (every unit whose RTL changed since release 1.2) | 13 of 13 units and the glue: every unit routed with no DRC violation, met setup and hold at WC and BC (worst BC hold +1.9 ps, `cmr_crc_tracker`; worst WC setup +67.2 ps, `cmr_scl_pe_array`) and was proved, and the glue was proved; the code constructor on its second attempt (30 % utilization, hold margin 50 ps: BC hold +14.6 ps), after a BC hold miss of -8.4 ps with a margin of 20 ps | no negative slack, no DRC violation, every net routed, proved | `make pnr` (`pnr-block-<unit>`, `pnr-glue-cmr_scl_core`) |
 | Synthesized instance, base-station build: one top-level test, and reset from unknown state | passed (`netlist_top/regs` 329.6 s, `netlist_reset/reset_from_x` 31.3 s) | as stated | `make pnr-gate PNR_PARAMS=UCI_EN=1 PNR_GATE_TIMEOUT=3600` |
-| CI run (`.ci/run` on a clean clone, empty HOME) | 29.2 min for the CI run of release 1.2 on 8 cores. With the base-station build (commit b1b167a): 68.8 min on six CPUs of the eight-core machine (`taskset -c 2-7`, shared with a layout run), passed (768 suite tests, 132 model tests, 30 proofs, coverage, the UCI targets and 73 mutant rows); pinned to two CPUs (`taskset -c 0,1`) it failed after 84.8 min when the proof `tracker_spacing` reached its 3,600 s limit, before any simulation had started, see the known issues | about half an hour, and well inside 120 min on two CPUs | `.ci/run` |
+| CI run (`.ci/run` on a clean clone, empty HOME) | 29.2 min for the CI run of release 1.2 on 8 cores. With the base-station build (commit b1b167a): 68.8 min on six CPUs of the eight-core machine (`taskset -c 2-7`, shared with a layout run), passed (768 suite tests, 132 model tests, 30 proofs, coverage, the UCI targets and 73 mutant rows); pinned to two CPUs (`taskset -c 0,1`) it failed after 84.8 min when the proof `tracker_spacing` reached its 3,600 s limit, before any simulation had started; commit 90bf477 pinned to two CPUs passed in 93.7 min, see the known issues | about half an hour, and well inside 120 min on two CPUs | `.ci/run` |
 
 The synthesis figures and their variation between runs are in
 `doc/synthesis.rst`, the layout figures in `doc/layout.rst`, and the coverage,
