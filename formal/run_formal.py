@@ -14,7 +14,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "scripts"))
-from run_tests import KnownError, read_known, wait_usage  # noqa: E402
+from run_tests import KnownError, list_lines, read_known, wait_usage  # noqa: E402
 
 # Final status of a task -> kind of failure; anything else is an error
 KIND_OF_STATUS = {"FAIL": "counterexample", "UNKNOWN": "undecided", "TIMEOUT": "undecided"}
@@ -50,17 +50,13 @@ def read_release_only():
     listed = {}
     if not os.path.exists(path):
         return listed
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            fields = line.split(None, 1)
-            if len(fields) < 2:
-                raise KnownError(f"formal/release_only.txt:{number}: no reason given")
-            if fields[0] in listed:
-                raise KnownError(f"formal/release_only.txt:{number}: {fields[0]} is listed twice")
-            listed[fields[0]] = fields[1]
+    for number, line in list_lines(path):
+        fields = line.split(None, 1)
+        if len(fields) < 2:
+            raise KnownError(f"formal/release_only.txt:{number}: no reason given")
+        if fields[0] in listed:
+            raise KnownError(f"formal/release_only.txt:{number}: {fields[0]} is listed twice")
+        listed[fields[0]] = fields[1]
     return listed
 
 

@@ -78,6 +78,16 @@ class KnownError(Exception):
     pass
 
 
+def list_lines(path):
+    """(line number, text) of the lines of a list file that are neither blank
+    nor comments."""
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if line and not line.startswith("#"):
+                yield number, line
+
+
 def read_known(path):
     """Listed tests and proofs as {(name, simulator or *): (kind, reason)}.
     A line without a kind takes the default kind of its target."""
@@ -85,31 +95,27 @@ def read_known(path):
     if not os.path.exists(path):
         return known
     where = os.path.relpath(path, ROOT)
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            fields = line.split(None, 3)
-            if len(fields) < 3:
-                raise KnownError(f"{where}:{number}: expected a name, a simulator or *, "
-                                 f"a kind and a reason")
-            name, sim = fields[0], fields[1]
-            target = "proof" if name.startswith("formal/") else "test"
-            if fields[2] in KINDS:
-                if len(fields) < 4:
-                    raise KnownError(f"{where}:{number}: no reason given")
-                kind, reason = fields[2], fields[3]
-            else:
-                kind, reason = DEFAULT_KIND[target], line.split(None, 2)[2]
-            if KINDS[kind] != target:
-                raise KnownError(f"{where}:{number}: kind '{kind}' is for a {KINDS[kind]}, "
-                                 f"not a {target}")
-            if sim not in (("event", "verilator", "*") if target == "test" else ("*",)):
-                raise KnownError(f"{where}:{number}: no simulator '{sim}' for a {target}")
-            if (name, sim) in known:
-                raise KnownError(f"{where}:{number}: {name} {sim} is listed twice")
-            known[(name, sim)] = (kind, reason)
+    for number, line in list_lines(path):
+        fields = line.split(None, 3)
+        if len(fields) < 3:
+            raise KnownError(f"{where}:{number}: expected a name, a simulator or *, "
+                             f"a kind and a reason")
+        name, sim = fields[0], fields[1]
+        target = "proof" if name.startswith("formal/") else "test"
+        if fields[2] in KINDS:
+            if len(fields) < 4:
+                raise KnownError(f"{where}:{number}: no reason given")
+            kind, reason = fields[2], fields[3]
+        else:
+            kind, reason = DEFAULT_KIND[target], line.split(None, 2)[2]
+        if KINDS[kind] != target:
+            raise KnownError(f"{where}:{number}: kind '{kind}' is for a {KINDS[kind]}, "
+                             f"not a {target}")
+        if sim not in (("event", "verilator", "*") if target == "test" else ("*",)):
+            raise KnownError(f"{where}:{number}: no simulator '{sim}' for a {target}")
+        if (name, sim) in known:
+            raise KnownError(f"{where}:{number}: {name} {sim} is listed twice")
+        known[(name, sim)] = (kind, reason)
     return known
 
 
@@ -120,21 +126,17 @@ def read_release_only(path):
     if not os.path.exists(path):
         raise KnownError(f"{where} is missing")
     listed = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            fields = line.split(None, 2)
-            if len(fields) < 3:
-                raise KnownError(f"{where}:{number}: expected <suite>/<test>, a simulator or * "
-                                 f"and a reason")
-            name, sim, reason = fields
-            if "/" not in name:
-                raise KnownError(f"{where}:{number}: {name} is not <suite>/<test>")
-            if sim not in ("event", "verilator", "*"):
-                raise KnownError(f"{where}:{number}: no simulator '{sim}'")
-            listed.append((name, sim, reason, number))
+    for number, line in list_lines(path):
+        fields = line.split(None, 2)
+        if len(fields) < 3:
+            raise KnownError(f"{where}:{number}: expected <suite>/<test>, a simulator or * "
+                             f"and a reason")
+        name, sim, reason = fields
+        if "/" not in name:
+            raise KnownError(f"{where}:{number}: {name} is not <suite>/<test>")
+        if sim not in ("event", "verilator", "*"):
+            raise KnownError(f"{where}:{number}: no simulator '{sim}'")
+        listed.append((name, sim, reason, number))
     return listed
 
 
