@@ -354,6 +354,46 @@ A UCI job with early termination on that stops early reports metric_base 0,
 while the same job with it off reports its offset. Neither report has a live
 path, so the UCI records agree (no payload, metric 0).
 
+SC pre-screen
+-------------
+
+The screen decodes a DCI job with one path over the job's node list, from the
+same channel LLRs and with the same f, g and partial sums as the core. Every
+node is decided as the core would decide it at L = 1 and adds its penalty to
+the 16-bit screen metric P, which starts at 0 and saturates at 65,535 after
+each addition:
+
+* rate-0: ``beta = 0``, penalty the sum of ``|alpha[i]|`` over
+  ``alpha[i] < 0``,
+* repetition: the penalties ``p0`` of all zeros (as rate-0) and ``p1`` of all
+  ones (the sum of ``alpha[i]`` over ``alpha[i] > 0``). ``beta`` is all ones
+  with penalty ``p1`` when ``p1 < p0``, and all zeros with penalty ``p0``
+  otherwise,
+* rate-1: ``beta = hd(alpha)``, penalty 0,
+* single parity check: ``beta = hd(alpha)`` and ``gamma`` the XOR of
+  ``beta``. When ``gamma = 1``, ``beta[p_0]`` is inverted and the penalty is
+  ``m_0``, where ``p_0`` is the position of the smallest ``|alpha[i]|``, the
+  lowest such position on a tie, and ``m_0`` its magnitude. Otherwise the
+  penalty is 0.
+
+A node of one position is rate-0 or rate-1, as in the core. The screen has no
+CRC check and no information bits. The confidence sum M is the sum of
+``|y[x]|`` over the positions that are not shortened, and the job is rejected
+exactly when ``256 P > T M`` with the job's threshold T (see the interface
+specification).
+
+For example, a rate-0 leaf on ``alpha = -9`` adds 9, and a parity node of four
+positions on ``alpha = (5, -3, 7, 2)`` has ``gamma = 1`` and ``m_0 = 2``, so
+it inverts its last bit and adds 2.
+
+The thresholds after reset are provisional (255 at every level) until the
+threshold rule below has been run. For each aggregation level the default is
+the smallest T under which at most 0.02% of valid A = 40 codewords that the
+bit-exact L = 8 model decodes, at the SNR where the floating-point L = 8
+baseline has a block error rate near 1e-2 at that level, are rejected,
+measured on at least 50,000 training codewords per level on seeds that share
+nothing with the error-rate realizations or the noise sets of the targets.
+
 Worked examples
 ---------------
 

@@ -1121,3 +1121,112 @@ A packet that ends with beat 1,149 (soft bits 0 to 9,199) leaves UCI 2
 incomplete and UCI 0 and UCI 1 complete. Because 4 x START need not be a
 multiple of eight, a UCI can begin in the middle of a beat. START 1,513, for
 example, begins at soft bit 6,052, lane 4 of beat 756.
+
+SC pre-screen
+-------------
+
+The pre-screen runs a single-path SC decode of each DCI job beside the SCL
+core and rejects the jobs whose SC path metric is too large for a codeword, so
+that the core is freed for the other candidates. It is built in both builds
+and is off after reset. With it off, every record, count and cycle figure is
+that of release 1.3. With it on, a candidate that list decoding would have
+decoded can be rejected, which the error-rate target of the screen bounds.
+
+Configuration
+~~~~~~~~~~~~~
+
+SCREEN_EN and five thresholds are bank fields like every other. They are
+written in the shadow bank, copied at a commit, taken into the slot's snapshot
+at the strobe, and refused while COMMIT_PENDING is set. No value of them is
+refused.
+
+======= ================ ====== =========== =====================================================
+Address Register         Access Reset       Fields
+======= ================ ====== =========== =====================================================
+0x040   CFG              RW     0x00000003  bit 12 SCREEN_EN, beside the fields above
+0x058   SCREEN_THR0      RW     see below   bits 7:0 T_1, bits 15:8 T_2, bits 23:16 T_4,
+                                            bits 31:24 T_8 (threshold of AL 1, 2, 4 and 8)
+0x05C   SCREEN_THR1      RW     see below   bits 7:0 T_16 (threshold of AL 16)
+======= ================ ====== =========== =====================================================
+
+The active copies are at 0x458 and 0x45C. CAPS bit 1 (SCREEN) is set in both
+builds, so CAPS reads 0x00000002 in the phone build and 0x00002003 in the
+base-station build, and VERSION reads 0x00010004. The reset thresholds are the
+defaults of the decoding specification (section SC pre-screen).
+
+Rule
+~~~~
+
+Every job of a slot whose snapshot has SCREEN_EN set, except PBCH and UCI
+jobs, is screened. Rate recovery forms the confidence sum M of the job, the
+sum of ``|y[x]|`` over the positions x of the channel LLR buffer that are not
+shortened (16 bits, it never saturates because 512 x 127 fits). The screen
+decodes the job with one path and forms the SC path metric P (16 bits,
+saturating), as the decoding specification defines. The job is rejected
+exactly when 256 P > T M, with T the threshold of the job's aggregation
+level. Otherwise it passes.
+
+A passed job is decoded and reported exactly as with the screen off, CYCLES
+included. A rejected job yields a job record with status SCREENED and no
+payload.
+
+Order of verdict and decode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The screen and the core each take jobs in job order. The core starts the
+oldest prepared job that has not been rejected without waiting for its
+verdict, so an idle instance starts a decode at the same cycle whatever
+SCREEN_EN says. A reject that arrives while the core decodes that job cancels
+the decode within the abort's cycle bound. A job rejected before the core
+reaches it never enters the core. The record is posted once the verdict and,
+where the core started the job, the core's result or cancellation are both
+known, so it depends on the verdict and never on which came first:
+
+=============================================== ============================================
+Case                                            Outcome
+=============================================== ============================================
+reject before the core starts the job           SCREENED, the core never starts the job
+reject while the core decodes the job           SCREENED, the decode is cancelled
+reject in the cycle the core's result is ready  SCREENED
+or after it
+pass after the core finished the job            the core's record, unchanged
+core ends the job (early termination) before    the core's record once the verdict passes,
+the verdict                                     SCREENED if it rejects
+ABORT while the job is in the screen or the     ABORTED, whatever the verdict
+core
+deadline expiry before the job's rate recovery  DEADLINE, no screen decode
+begins
+commit changing SCREEN_EN or a threshold,       applies from the slot opened at the next
+written before the strobe's cycle               strobe, every job keeps its own slot's
+                                                snapshot
+commit written in the strobe's cycle            applies at the following strobe
+SCREEN_EN set, every threshold 255              only a job with 256 P > 255 M is rejected
+SCREEN_EN set, every threshold 0                every job with P above 0 is rejected
+=============================================== ============================================
+
+With the screen on the core can be freed early, so a job that the deadline
+retires with the screen off can start and be decoded with it on. The
+deadline guard is unchanged, because the screen adds no cycle to a started
+job.
+
+SCREENED record
+~~~~~~~~~~~~~~~
+
+STATUS of a job record widens to bits 59:57, and SCREENED is 4. Bit 57 is 0
+in every other record, so the other status codes keep their values.
+
+====== ========== ==================================================
+Bits   Field      Meaning
+====== ========== ==================================================
+63:60  TYPE       1
+59:57  STATUS     4 SCREENED
+56     INCOMPLETE as for NO_DCI
+55:0   ...        as in a job record
+====== ========== ==================================================
+
+Beat 1 of a SCREENED record carries A, RIDX 15, M in bits 51:36 (the RNTI
+field of a DCI), P in bits 35:16 (the METRIC field, zero-extended) and CYCLES
+0. It has no payload beats. A SCREENED job counts in JOBS and in the new
+SCREENED field of its summary (beat 1, bits 11:6), and in RECORDS. An ABORTED
+record is posted whenever the abort check at the record's entry into the FIFO
+finds the context aborted, whatever the verdict, as for every record.

@@ -103,6 +103,19 @@ package cmr_pkg;
   localparam int unsigned METRIC_ABS_W = 16;
   localparam int unsigned UCI_CNT_W = 6;
 
+  // SC pre-screen of DCI jobs, one threshold per aggregation level
+  localparam int unsigned NUM_AL = 5;
+  localparam int unsigned SCR_THR_W = 8;
+  localparam int unsigned SCR_P_W = 16;
+  localparam int unsigned SCR_M_W = 16;
+  localparam int unsigned SCR_PE = 16;
+  localparam int unsigned SCR_RD_WORDS = 2 * SCR_PE / LLR_WORD;
+  localparam int unsigned SCR_CNT_W = 6;
+
+  // Thresholds after reset, index = AL code. Provisional until the threshold
+  // rule of the decoding specification has been run.
+  localparam logic [NUM_AL-1:0][SCR_THR_W-1:0] SCREEN_THR_DEFAULT = {5{8'd255}};
+
   typedef logic [5:0] job_idx_t;
   typedef logic [5:0] desc_idx_t;
   typedef logic [6:0] cce_t;
@@ -118,6 +131,9 @@ package cmr_pkg;
   typedef logic [GEN_W-1:0] gen_t;
   typedef logic signed [CH_W-1:0] ch_sb_t;
   typedef logic signed [LLR_W-1:0] llr_t;
+  typedef logic [SCR_THR_W-1:0] scr_thr_t;
+  typedef logic [SCR_P_W-1:0] scr_metric_t;
+  typedef logic [SCR_M_W-1:0] scr_conf_t;
 
   // List size as written in the register field, log2 of the list size. Codes
   // 0 and 5 to 7 are refused.
@@ -194,6 +210,8 @@ package cmr_pkg;
     logic               et_en;
     logic [GUARD_W-1:0] deadline_guard;
     logic [CPMS_W-1:0]  cycles_per_ms;
+    logic                  screen_en;
+    scr_thr_t [NUM_AL-1:0] screen_thr;
   } glob_cfg_t;
 
   // PBCH descriptor: valid, first of eight CCE units, SSB index LSBs v
@@ -269,6 +287,7 @@ package cmr_pkg;
     logic                out_of_range;
     logic [UCI_A_W-1:0]  uci_a;
     logic                buf_sel;
+    logic                screen;
   } job_t;
 
   // Node list entry written by the code constructor
@@ -311,7 +330,24 @@ package cmr_pkg;
     logic [LMAX-1:0][PM_W-1:0] metric;
     logic [LMAX-1:0][K_MAX-1:0] info;
     logic [METRIC_ABS_W-1:0] metric_base;
+    logic cancelled;
   } core_res_t;
+
+  // Screen verdict of a job, issued in job order
+  typedef struct packed {
+    logic        ctx;
+    job_idx_t    job;
+    logic        reject;
+    scr_metric_t p;
+    scr_conf_t   m;
+  } verdict_t;
+
+  // Verdict as the sequencer hands it to the result unit. core_res is set
+  // when a core result or cancel token of the job has come or will come.
+  typedef struct packed {
+    verdict_t verdict;
+    logic     core_res;
+  } verdict_rel_t;
 
   // Sequencer to result unit, in record order
   typedef enum logic [1:0] {

@@ -330,7 +330,7 @@ module cmr_rate_recovery
   assign unused_job = ^{i_job.job, i_job.desc, i_job.css, i_job.al, i_job.size_idx, i_job.a,
                         i_job.rnti_mask, i_job.list_code, i_job.et_en, i_job.uci, i_job.first_sb,
                         i_job.crc_kind, i_job.n_pc, i_job.n_pc_wm, i_job.out_of_range,
-                        i_job.uci_a};
+                        i_job.uci_a, i_job.screen};
 
   // Assertions
   a_start_when_ready :

@@ -125,7 +125,9 @@ module cmr_regs
       mu: 2'd0,
       et_en: 1'b0,
       deadline_guard: GUARD_W'(16'h0800),
-      cycles_per_ms: CPMS_W'(20'h61A80)
+      cycles_per_ms: CPMS_W'(20'h61A80),
+      screen_en: 1'b0,
+      screen_thr: SCREEN_THR_DEFAULT
   };
 
   function automatic bank_t bank_reset();

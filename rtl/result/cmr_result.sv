@@ -474,7 +474,7 @@ module cmr_result
   // Token fields that the job record takes from elsewhere
   logic unused_close;
   assign unused_close = ^{job.css, job.k, job.e, job.n_log, job.cinit, job.rnti_mask,
-                          job.list_code, job.et_en, job.buf_sel, i_overrun[0].pending,
+                          job.list_code, job.et_en, job.buf_sel, job.screen, i_overrun[0].pending,
                           i_overrun[1].pending, i_ctx_cfg[0].glob, i_ctx_cfg[1].glob,
                           i_ctx_cfg[0].pbch.n_id, i_ctx_cfg[1].pbch.n_id,
                           i_ctx_cfg[0].pbch.known_mask, i_ctx_cfg[1].pbch.known_mask,

@@ -126,6 +126,7 @@ module cmr_sched_seq
     token.out_of_range = out_of_range;
     token.uci_a = uci_entry.uci_a;
     token.buf_sel = buf_r;
+    token.screen = i_ctx_cfg[cur_r].glob.screen_en && !entry.pbch && !uci_entry.uci;
   end
 
   // Close token

@@ -455,6 +455,7 @@ module cmr_scl_core
       o_res <= '0;
       o_res.job <= job;
       o_res.aborted <= abort_seen;
+      o_res.cancelled <= 1'b0;
       o_res.early_term <= early_term && !abort_seen;
       o_res.cycles <= (cycles_r == '1) ? cycles_r : cycles_r + 1'b1;
       if (!abort_seen && !early_term) begin

@@ -298,6 +298,8 @@ def bank_image(rng, build):
     packer.add((cfg >> 8) & 1, 1)
     packer.add(writes[0x044], 16)
     packer.add(writes[0x048], 20)
+    packer.add(0, 1)
+    packer.add((1 << 40) - 1, 40)
     return writes, packer, uci_image(writes) if build.uci else None
 
 

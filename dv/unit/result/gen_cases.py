@@ -60,11 +60,11 @@ JOB_T = [("ctx", 1), ("job", 6), ("desc", 6), ("css", 1), ("cce", 7), ("al", 3),
          ("size_idx", 2), ("a", 8), ("k", 8), ("e", 14), ("n_log", 4), ("cinit", 31),
          ("rnti_mask", 8), ("list_code", 3), ("et_en", 1), ("pbch", 1), ("v", 3), ("uci", 1),
          ("first_sb", 14), ("crc_kind", 2), ("n_pc", 2), ("n_pc_wm", 1), ("out_of_range", 1),
-         ("uci_a", 11), ("buf_sel", 1)]
+         ("uci_a", 11), ("buf_sel", 1), ("screen", 1)]
 JOB_W = sum(w for _, w in JOB_T)
 CLOSE_W = 2 + 2 + JOB_W + 1 + 16 + 16 + 6 + 10 + 16 + 1
-CORE_W = JOB_W + 1 + 1 + 16 + 24 + LMAX + LMAX + LMAX * 8 + LMAX * 12 + LMAX * K_MAX + 16
-GLOB_W = 3 + 2 + 1 + 16 + 20
+CORE_W = JOB_W + 1 + 1 + 16 + 24 + LMAX + LMAX + LMAX * 8 + LMAX * 12 + LMAX * K_MAX + 16 + 1
+GLOB_W = 3 + 2 + 1 + 16 + 20 + 1 + 5 * 8
 PBCH_CFG_W = 10 + 2 + 32 + 32
 CFG_W = 16 + 16 + GLOB_W + 8 * 16 + PBCH_CFG_W
 OVR_W = 1 + 16 + 16 + 16
@@ -149,6 +149,7 @@ class Scenario:
         rntis = [rng.randrange(1 << 16) for _ in range(8)]
         glob = Packer().add(rng.choice((1, 2, 3, 4)), 3).add(rng.randrange(4), 2)
         glob.add(rng.randrange(2), 1).add(rng.randrange(1 << 16), 16).add(rng.randrange(1 << 20), 20)
+        glob.add(0, 1).add(rng.randrange(1 << 40), 40)
         cfg = Packer().add(self.generation, 16).add(self.slot_seq, 16).add(glob.value, GLOB_W)
         for r in reversed(range(8)):
             cfg.add(rntis[r], 16)
@@ -296,7 +297,7 @@ class Scenario:
             core.add(report["metric"][s], 12)
         for s in reversed(range(LMAX)):
             core.add(bits_int(report["info"][s]), K_MAX)
-        core.add(report.get("metric_base", 0), 16)
+        core.add(report.get("metric_base", 0), 16).add(0, 1)
         assert core.width == CORE_W
         table = Packer()
         for entry in reversed(range(K_MAX)):
