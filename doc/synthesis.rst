@@ -482,5 +482,5 @@ This step stops at the netlist, so there are no extracted wires and no
 propagated clock, and the slacks above are estimates. Hold is not analysed,
 because synthesis does not time it, and only the slow corner is run. Layout,
 both corners, the equivalence proof and the netlist simulation belong to
-``make pnr`` and are described on the layout page. No power estimate was made. The base-station build has not been laid out, proved or simulated as a
-netlist, because ``make pnr`` signs off the default build only.
+``make pnr`` and are described on the layout page, for both builds. No power
+estimate was made.

@@ -946,6 +946,204 @@ expected records of small runs (100 realizations per point for L = 16 and UCI,
 writer of each script wrote the same files as before for the first two
 batches of such small runs.
 
+Measured figures
+----------------
+
+The README gives one figure per target. The tables below hold the rest of
+what the measurement tests printed, each with the make target and the test
+that measured it. The budgets of rate recovery and the code constructor are
+measured on their own pages, the PBCH and UCI decode cycles of the SCL core
+on the microarchitecture page, and the early-termination ratios on noise on
+the known-issues page, so they are not repeated here.
+
+``make test`` measured the figures of ``dv/perf``. The figures of
+``slot_l16``, ``et_noise`` and ``et_noise_l16`` were measured while ``make
+test`` still ran those cases, and ``make test-full`` runs them since they
+moved to the release run. Latency runs from the beat that holds the job's last
+soft bit to the last beat of its record, with the instance idle and the sink
+ready, and a slot figure runs from the packet's last soft bit (its TLAST) to
+the end of the summary. Every DCI job below has N = 512, and the slots run
+with early termination off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 26 12 16
+
+   * - Figure
+     - Measured
+     - Target
+     - Test of ``dv/perf``
+   * - Latency at L = 8, A = 40, AL 4 / 8 / 16, job first in a full slot
+     - 614 / 565 / 565 cycles
+     - 1,000
+     - ``latency``
+   * - The same, job last in the slot
+     - 514 / 514 / 514 cycles
+     - 1,000
+     - ``latency``
+   * - Latency at L = 8, A = 140, AL 8 and 16, job first / last
+     - 866 / 815 cycles
+     - 1,000
+     - ``latency``
+   * - Latency at L = 16, A = 40, AL 4 / 8 / 16, job first and job last
+     - 884 / 835 / 835 and 784 / 784 / 784 cycles
+     - 1,500
+     - ``latency_l16``
+   * - Latency at L = 16, A = 140, AL 8 and 16, job first / last
+     - 1,270 / 1,219 cycles
+     - 1,500
+     - ``latency_l16``
+   * - Slot of 40 jobs at L = 8
+     - 29,919 cycles
+     - 45,000
+     - ``slot``
+   * - Slot of 40 jobs at L = 16, A = 40 / A = 140
+     - 29,743 / 45,551 cycles
+     - 45,000 at A = 40, A = 140 reported
+     - ``slot_l16``
+   * - Early termination on and off, random slots with real DCIs at list
+       sizes 8 and 2, every record field but CYCLES
+     - identical, cycle ratio 0.936
+     - identical
+     - ``et_dci``
+   * - The same with four PBCH jobs in each slot (no known bits, SFN and
+       half-frame bits known, a partial mask, L_max 64 with a_29 to a_31)
+     - identical, cycle ratio 0.947 over the 54 records and 0.962 over the
+       16 PBCH records
+     - identical
+     - ``et_pbch``
+   * - PBCH latency at L = 8, block first (CCE 0) / last (CCE 88) in a full
+       packet, no known bits
+     - 585 / 487 cycles
+     - 1,000
+     - ``pbch_latency``
+   * - The same with the SFN and half-frame bits known
+     - 579 / 481 cycles
+     - 1,000
+     - ``pbch_latency``
+   * - Latency of a CSS DCI of AL 8 at CCE 0 in a slot that also holds four
+       PBCH jobs
+     - 517 cycles
+     - 1,000
+     - ``pbch_latency``
+   * - Slot of 4 PBCH and 36 PDCCH jobs at L = 8: 36 pairs / 40 pairs with
+       4 skipped
+     - 26,498 / 28,749 cycles
+     - 45,000
+     - ``pbch_slot``
+
+The unit figures come from ``make test`` too:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 26 12 16
+
+   * - Figure
+     - Measured
+     - Budget
+     - Suite and test
+   * - SCL core cycles at L = 8, early termination off, (512, 64) /
+       (512, 164)
+     - 498 / 790
+     - 650 / 800
+     - ``dv/unit/scl``, ``budget``
+   * - SCL core cycles at L = 16, early termination off, (512, 64) /
+       (512, 164)
+     - 768 / 1,138 to 1,194
+     - 1,000 / 1,400
+     - ``dv/unit/scl``, ``l16_budget``
+   * - SCL core cycles at L of 8 or less against release 1.1 on the same jobs
+     - identical on all 172 jobs of release 1.1's SCL tests
+     - identical
+     - ``dv/unit/scl``, every test, against ``release_1_1_cycles.txt``
+   * - SCL core cycles at L = 16 against the cycle rule (the L = 8 count
+       plus B + 2 dR from the node list)
+     - exact on all 117 jobs
+     - exact
+     - ``dv/unit/scl``, ``cycle_rule``
+   * - SCL core cycles of a PBCH job at L = 16, early termination off: no
+       known bits / SFN and half-frame bits known / all 32 known
+     - 735 / 732 / 481
+     - 1,000
+     - ``dv/unit/scl``, ``l16_pbch_budget``
+   * - UCI rate recovery at E = 8,192, last soft bit written to ``o_done``
+     - 1,154 to 1,155 cycles
+     - 1,184
+     - ``dv/unit/rate``, ``uci_cycles``
+   * - Core result to the record's last beat: DCI of A = 140 / PBCH / UCI of
+       A = 153
+     - 19 / 12 / 19 cycles
+     - 40
+     - ``dv/unit/result``, ``latency``, ``pbch_latency`` and ``uci_latency``
+
+``make perf-bs`` measured the UCI figures of the base-station build with the
+tests of ``dv/perf_bs`` described under Base-station measurements, at L = 8
+unless a row says otherwise. In ``uci_latency`` the UCI is descriptor 0 or
+descriptor 31 of 32 VALID descriptors, and the target is 1,000 + ceil(E/8)
+cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 26 12 16
+
+   * - Figure
+     - Measured
+     - Target
+     - Test of ``dv/perf_bs``
+   * - UCI latency at E = 8,192 as descriptor 0 / 31: A = 12, 19, 20 and 53
+     - 1,458 / 1,445, 1,466 / 1,453, 1,467 / 1,454 and 1,664 / 1,651 cycles
+     - 2,024
+     - ``uci_latency``
+   * - UCI latency at small E as descriptor 0 and 31: A = 12, E = 24 /
+       A = 19, E = 32 / A = 20, E = 32 / A = 53, E = 72 / A = 153, E = 176 /
+       A = 153, E = 576
+     - 224 and 161 / 237 and 176 / 127 and 68 / 300 and 250 / 411 and 382 /
+       935 and 922 cycles
+     - 1,003 / 1,004 / 1,004 / 1,009 / 1,022 / 1,072
+     - ``uci_latency``
+   * - UCI rate recovery at the instance, last soft bit to the job's
+       ``o_done`` (bound probe), over the 22 UCIs whose rate recovery the
+       core does not hold
+     - 1,143 to 1,156 cycles at E = 8,192, least slack 7 cycles (E = 24 and
+       72)
+     - ceil(E/8) + T + 32, 1,184 at E = 8,192
+     - ``uci_latency`` and ``uci_slot``
+   * - SCL core cycles of UCI records at the instance, early termination
+       off: PC codes (N = 32 to 256) / CRC11 at K = 31 to 64 / CRC11 at
+       K = 164
+     - 131 to 302 / 37 to 498 / 314 to 790
+     - 450 / 650 / 800
+     - ``uci_latency`` and ``uci_slot``
+   * - Slot of 32 UCIs of A = 53 and E = 320 (N = 512), TLAST to summary
+     - 14,825 cycles
+     - 45,000
+     - ``uci_slot``
+   * - Slot of one UCI of A = 53 and E = 8,192, TLAST to summary / latency
+     - 1,666 / 1,664 cycles
+     - reported / 2,024
+     - ``uci_slot``
+   * - UCI of A = 53 and E = 8,192 that reads its first soft bit one cycle
+       before its deadline at numerology 3, sink held to the expiry / to
+       4,096 cycles after it, from the read start to the summary's last beat
+     - 2,685 / 4,161 cycles at L = 8 and 2,955 / 4,161 at L = 16, the next
+       slot opened and every record as the model gives it
+     - below DEADLINE_GUARD, 5,376 at L = 8 and 6,912 at L = 16
+     - ``uci_deadline`` and ``uci_deadline_l16``
+
+DCI error rate
+~~~~~~~~~~~~~~
+
+``make bler`` runs the DCI points at L = 8 as its first part
+(``dv/bler/run_bler.py --only dci``). Both points are at A = 40 with 5,000
+realizations on fixed seeds, against the model's floating-point CA-SCL
+decoder at L = 8. AL 8 is at -7.3 dB and AL 16 at -10.4 dB, where the
+baseline lost 55 and 58 blocks (1.10e-2 and 1.16e-2). The instance lost 59
+and 61 (1.18e-2 and 1.22e-2), 1.07 and 1.05 times the baseline, in the whole
+``make bler JOBS=3`` on the final RTL of release 1.3 given above. These are
+the counts of release 1.1, the L = 16 counts are those of release 1.2, the
+PBCH counts those of release 1.1 and the UCI counts those of the first UCI
+run.
+
 Coverage
 --------
 
@@ -1054,7 +1252,8 @@ Lowest file, lines      ``cmr_ram_1p``,
 Lowest file, branches   ``cmr_ram_1r1w``,
                         35.0%
 Cover points hit        205 of 205, the 36   all
-                        UCI points among
+                        UCI points and 39 of
+                        list size 16 among
                         them
 ======================= ==================== ==================
 
@@ -1362,6 +1561,14 @@ at an early start is checked only by ``uci_bmc``, beside the bounded set, to
 slot opened in cycle 1 has its list final in cycle 9, and its first UCI job
 can be prepared from cycle 4, so the window of an early start lies inside that
 bound.
+
+The last whole ``make formal`` before the base-station build passed 25 of 25
+tasks at release 1.2. The base-station tasks were first run by file, the
+scheduler's seven tasks (three of them for UCI jobs) and ``expand_uci`` as
+above, and the tracker spacing tasks as given below. The ``.ci/run`` of commit
+b1b167a then passed the 30 tasks that ``make formal`` ran at the time, and one
+``make release`` (commit ede1f71) passed all 34 tasks of ``make formal-full``
+(see the known issues).
 
 The expansion proof of the base-station build is bounded too. On a first
 version of its harness, with fewer properties, the property-directed engine
@@ -2210,7 +2417,8 @@ simulator), the model's 90 tests, 18 of 18 proofs, 130 of 130 cover points
 and 42 mutants (38 killed, 2 proved equivalent, 2 waived). It was not run
 pinned to two CPUs: a run pinned there was stopped after about 35 minutes to
 free the cores for a layout. Release 1.0's run, with 336 tests and 30
-mutants, took 45.9 minutes pinned to two CPUs.
+mutants, took 45.9 minutes pinned to two CPUs. The ``.ci/run`` of release
+1.2 took 29.2 minutes on all eight cores.
 
 Known issues
 ------------
