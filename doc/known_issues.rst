@@ -90,10 +90,6 @@ Not built or not proved
   instance, and ``make release`` runs it in both. These parts are missing or
   weaker than release 1.2's:
 
-  * the eight cover points of ABORT and reset in the phases of a UCI job in
-    ``dv/coverage/cover_points.txt``. They are required by the tests that aim
-    at them (``uci_abort_phases`` and ``uci_reset_phases``), not by ``make
-    coverage``;
   * the whole layout sign-off (``make pnr``) of the phone build, whose whole
     instance has not been laid out on this RTL and whose netlist tests have
     not been run. Its thirteen changed units and the glue met every check
@@ -147,7 +143,10 @@ Not built or not proved
   94.9% and branches 97.6%) come from merging the data files of the
   ``.ci/run`` of commit b1b167a without the left-out tests, not from a run of
   ``make coverage`` on this tree. The thresholds and the cover points are the
-  same in CI and in ``make release``.
+  same in CI and in ``make release``. The list now holds 213 cover points.
+  The eight added since, ABORT and reset in the phases of a UCI job, were
+  checked on the Verilator data of ``dv/top_bs`` alone, where the tests that
+  CI runs hit all eight, not in a whole ``make coverage``.
 
 Weaknesses
 ----------

@@ -203,6 +203,8 @@ The ABORT and reset cases hit an internal phase of the job, so they place the
 event by cycle and require a cover point of ``dv/tb/cmr_tb_uci_cover.sv``,
 which fails the test when the phase was not hit. A change of the design's
 timing then makes the case fail rather than abort or reset somewhere else.
+The eight points are cover points of the test plan as well, so ``make
+coverage`` fails when one of them is not hit.
 The cover points read the instance through bound probes: rate recovery's
 start, job token and ``o_done``, the soft-bit buffer's read stream, and the
 SCL core's node start and kind, its sorter's second stage and its first sight
@@ -1213,6 +1215,24 @@ so no test shows the K rule alone. ``cp_uci_realign_full`` is a row-pass group
 written while 15 soft bits wait in the realigning buffer, the most that its
 assertion allows before a write. The INCOMPLETE count that every instance test
 prints at its end counts UCI records too.
+
+The eight points of ABORT and reset in the phases of a UCI job
+(``cp_uci_abort_*`` and ``cp_uci_reset_*``) are labelled in
+``dv/tb/cmr_tb_uci_cover.sv``, which ``tb_top`` instantiates in both builds.
+Only a UCI job has these phases, so only ``dv/top_bs`` hits them:
+``uci_abort_phases`` the four ABORT points, ``uci_reset_phases`` the four
+reset points, and ``uci_abort`` the ABORT in the column pass once more. All
+three are UCI cases, which ``make test`` runs in Verilator, so none of the
+eight rests on a release-only test. We checked this on ``dv/top_bs`` alone.
+The 20 tests that ``make test`` runs there in Verilator
+(``scripts/run_tests.py --sim verilator --skip-release-only --suite
+dv/top_bs --jobs 2``) passed, and ``make coverage SUITES=dv/top_bs
+COVERAGE_RUN=never JOBS=2`` on their data hit each of the eight points, the
+ABORT in the column pass twice and every other point once. That run fails as
+a whole, as a run of one suite must, because 72 points of the list are hit
+only in other suites (it hit 141 of 213). The list holds 213 points, the 205
+of the table below and these eight, and no whole ``make coverage`` has run
+with all of them.
 
 The reports are left in ``build/coverage``: the merged data (``merged.dat``)
 and lcov files of the lines and branches, which ``genhtml`` can show.
@@ -2242,7 +2262,9 @@ not a run of ``make coverage``). That merge hit 205 of 205 cover points,
 count is smaller than that of the whole merge because the build of
 ``tb_perf`` adds branch points of its own. A cover point that only a
 release-only test reaches would fail ``make coverage`` in CI, and the test
-must then come back into CI.
+must then come back into CI. The eight points of ABORT and reset in the
+phases of a UCI job joined the list after that run, and the UCI cases of
+``dv/top_bs`` that CI runs in Verilator hit them (see Coverage).
 
 The CPU time of each step is in the table below. The test and proof runners
 print the CPU seconds (user and system, with the children they waited for) of

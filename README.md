@@ -122,7 +122,7 @@ test`. The other figures, the unit budgets and the earlier runs are in
 | Elaboration, both builds | passed (`.ci/run` of commit 90bf477) | no unintended latch, combinational loop, undriven or multiply driven net | `make elab` |
 | Tests | 852 of 852 suite tests and 136 model tests passed (`make release`, commit ede1f71) | all pass | `make test-full` |
 | Line / branch coverage over `rtl/` | 94.9% / 97.1% (`.ci/run` of commit b1b167a) | at least 90% / 90% | `make coverage` |
-| Cover points of the test plan | 205 of 205 hit (`.ci/run` of commit b1b167a) | all | `make coverage` |
+| Cover points of the test plan | 205 of 205 hit (`.ci/run` of commit b1b167a); the 8 UCI phase points added since (213 in all) hit by the tests of `dv/top_bs` that CI runs | all | `make coverage` (`SUITES=dv/top_bs` for the 8) |
 | Formal proofs | 34 of 34 tasks passed (`make release`, commit ede1f71) | all pass | `make formal-full` |
 | Mutants | 68 killed, 3 proved equivalent, 2 waived of 73, none surviving; `make mutants-full` not run so far | at most 2 waived, none surviving | `make mutants` (in a `.ci/run`) |
 | CI time | 93.7 minutes pinned to two CPUs (commit 90bf477), **above** the aim | about half an hour | `.ci/run` (`make ci`) |
