@@ -90,10 +90,11 @@ Not built or not proved
   instance, and ``make release`` runs it in both. These parts are missing or
   weaker than release 1.2's:
 
-  * the whole layout sign-off (``make pnr``) of the phone build, whose whole
-    instance has not been laid out on this RTL and whose netlist tests have
-    not been run. Its thirteen changed units and the glue met every check
-    and were proved (the soft-bit buffer keeps its release 1.2 run). The
+  * the layout sign-off of the phone build comes from two kinds of run. Its
+    whole instance and both netlist tests met every check in one ``make pnr
+    PNR_TOPS=cmr_top`` run, and its thirteen changed units and the glue met
+    every check and were proved in block runs (the soft-bit buffer keeps its
+    release 1.2 run), so no single ``make pnr`` run covers both. The
     base-station build met every check of ``make pnr-check
     PNR_PARAMS=UCI_EN=1`` over its whole instance, its eight units, the glue
     and both netlist tests, but from block runs rather than one ``make pnr``
@@ -111,7 +112,8 @@ Not built or not proved
   (71 of 71 cases identical), then failed in ``make perf-bs``: Verilator
   refused the rate probe listed twice in ``dv/perf_bs/tb.f``. The list is
   fixed, and ``make perf-bs`` then passed 8 of 8 in both simulators.
-  ``make mutants-full`` did not run. The runs left out: the event-simulator pass of ``dv/top`` and of the UCI cases of
+  ``make mutants-full`` did not run in it and ran alone later (see the
+  verification page). The runs left out: the event-simulator pass of ``dv/top`` and of the UCI cases of
   ``dv/top_bs``, 66 of the 71 phone cases of ``dv/top_bs`` (five stay in CI in
   Verilator), the Verilator pass of ``dv/perf`` and its five long cases
   (``reconfig``, ``et_noise``, ``et_noise_l16``, ``slot_l16`` and
@@ -441,12 +443,9 @@ Weaknesses
   UCI aborted in rate recovery and followed in the next cycle by another job
   was not tested in the rate suite before. Whether an instance test makes that
   timing was not checked.
-* The mutant counts (68 killed, 3 proved equivalent and 2 waived of 73
-  rows, none surviving) come from one whole-table ``make mutants`` in the
-  ``.ci/run`` of this state. That run takes the CI form: the waived rows 44
-  and 48 are applied and built but their tests are not run, and rows 3, 27
-  and 41 are decided by their equivalence proofs, run before their tests.
-  ``make mutants-full``, which runs every test of those rows, has not run.
+* The waived mutant rows 44 and 48 survive every one of their tests in
+  ``make mutants-full`` and have no finished proof (see the mutant table's
+  waivers).
 * The base-station rows 57 to 74 cover six units. The top's changed lines
   only pass ``UCI_EN`` and connect ports, which no operator of the mutant list
   changes, so no row tests the top's wiring of the base-station build, and

@@ -625,8 +625,24 @@ the module in the list and ``PNR_GATE_TIMEOUT=3600`` both tests passed:
 ``netlist_top/regs`` in 329.6 s (99.0 s of CPU time, and 230 s for the
 vector writer) and ``netlist_reset/reset_from_x`` in 31.3 s (10.5 s). The
 instance testbench found no core result in the netlist to bind its decode
-tap to and checked the DCI records as on the phone build's netlist. The
-phone build's whole instance and its netlist tests were not run.
+tap to and checked the DCI records as on the phone build's netlist.
+
+The phone build's whole instance and its netlist tests then ran as one
+``make pnr PNR_TOPS=cmr_top PNR_CORES=5 PNR_SYNTH_THREADS=8
+PNR_GATE_TIMEOUT=3600`` on commit fc25df7, in 54 minutes of wall time on the
+eight-core machine, which also ran the mutant table and simulations (load 7 to
+40). No step was stopped or taken on by hand. Synthesis took 166 s and the
+layout 2,847 s. The routed instance has 881,263 cells and 90 macros (128,901
+um\ :sup:`2`, 42.7 % utilization), every net routed and no router DRC
+violation. Its worst slacks are +428.2 ps setup and +48.2 ps hold at WC and
++695.2 ps setup and +8.5 ps hold at BC. Hold repair inserted 34 buffers after
+the clock tree. Both netlist tests passed on its synthesis netlist:
+``netlist_top/regs`` in 63.0 s and ``netlist_reset/reset_from_x`` in 5.9 s.
+``make pnr-check`` of that run read every timing, routing and design rule
+figure of the instance and both netlist tests as met, and failed on one rule
+only, that no block of the run was proved, because the run held the timing
+layout alone. The equivalence of the phone build rests on the unit runs
+above.
 
 Whole instance
 ~~~~~~~~~~~~~~
@@ -1084,9 +1100,8 @@ macros' typical timing views stand in at both corners, so the macro pins are
 not timed at the slow and fast conditions. No power or IR-drop figure is read.
 The flow's KLayout DRC deck and LVS were not run, and the only design rule
 checks are the router's own and the check of the final layout with fill cells.
-The phone build's whole instance was not laid out on the RTL of release 1.3,
-and its soft-bit buffer keeps its release 1.2 run (see Release 1.3 in
-development). The minimum input delays from a register's clock pin were laid
+The phone build's soft-bit buffer keeps its release 1.2 run (see Release 1.3
+in development). The minimum input delays from a register's clock pin were laid
 out on the register block and the result unit in release 1.2, and on every
 unit of the release 1.3 tables and the base-station build's whole instance.
 The release 1.2 figures of the other units are from the virtual clock.

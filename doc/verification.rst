@@ -2127,9 +2127,13 @@ assertion                                           and 2 waived (44, 48) of
                                                     73, none surviving
 =================================================== ===========================
 
-The counts of the table are those of the last run, the whole table in one
+The counts of the table are those of the last CI run, the whole table in one
 run. It took the CI form, so the waived rows were built and not tested and the
-proved rows were decided by their proofs. ``make mutants-full`` has not run.
+proved rows were decided by their proofs. ``make mutants-full JOBS=3`` then
+ran the whole table once on commit fc25df7, in 27 minutes of wall time (78
+CPU minutes): 68 rows killed, rows 3, 27 and 41 proved equivalent, and rows
+44 and 48 waived after every one of their tests ran and passed, none
+surviving.
 
 Continuous integration
 ----------------------
