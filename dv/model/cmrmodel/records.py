@@ -12,6 +12,13 @@ ABORTED = 3
 STATUS_NAMES = {DCI: "DCI", NO_DCI: "NO_DCI", DEADLINE: "DEADLINE", ABORTED: "ABORTED"}
 STATUS_CODES = {name: code for code, name in STATUS_NAMES.items()}
 
+# A SCREENED job record has STATUS 4 in bits 59:57, the other job records keep
+# their two-bit code in bits 59:58 with bit 57 clear. Read as the two-bit field,
+# 4 is the code of DEADLINE, so the beat 0 of the two records is the same and
+# only beat 1 (P and M) tells them apart.
+SCREENED = 4
+SCREENED_LOW = 57
+
 FOUND = 0
 NOT_FOUND = 1
 PBCH_STATUS_NAMES = {FOUND: "FOUND", NOT_FOUND: "NOT_FOUND", DEADLINE: "DEADLINE",
@@ -45,7 +52,7 @@ SUMMARY_BEAT0 = [
 ]
 SUMMARY_BEAT1 = [
     ("BEATS", 63, 48), ("SKIPPED", 47, 38), ("PBCHS", 34, 32), ("DROPPED", 31, 16),
-    ("UCIS", 5, 0),
+    ("SCREENED", 11, 6), ("UCIS", 5, 0),
 ]
 PBCH_BEAT0 = [
     ("TYPE", 63, 60), ("STATUS", 59, 58), ("INCOMPLETE", 56, 56), ("SLOT", 55, 40),
@@ -97,6 +104,8 @@ def payload_bits(beats, a):
 def job_record(slot, gen, job, status, rnti_index=NO_RNTI, rnti=0, metric=0, cycles=0,
                payload=None, incomplete=False):
     """Beats of a job record. job is a slots.Job, status a status code."""
+    if status == SCREENED:
+        raise ValueError("a SCREENED record is built by screened_record()")
     if status in (DEADLINE, ABORTED):
         incomplete = False
     beat0 = pack_fields(JOB_BEAT0, {
@@ -117,6 +126,22 @@ def job_record(slot, gen, job, status, rnti_index=NO_RNTI, rnti=0, metric=0, cyc
     if status == DCI:
         beats += payload_beats(payload)
     return beats
+
+
+def screened_record(slot, gen, job, p, m, incomplete=False):
+    """Beats of the SCREENED record of a job rejected by the pre-screen: M in
+    the RNTI field, P in the METRIC field, RIDX 15, CYCLES 0 and no payload.
+    INCOMPLETE is set as for NO_DCI."""
+    beat0 = pack_fields(JOB_BEAT0, {
+        "TYPE": TYPE_JOB, "STATUS": 0, "INCOMPLETE": int(incomplete),
+        "SLOT": slot & 0xFFFF, "GEN": gen & 0xFFFF,
+        "JOB": job.index, "DESC": job.desc, "CCE": job.cce, "AL": job.al_code,
+        "SIZE": job.size_index,
+    }) | SCREENED << SCREENED_LOW
+    beat1 = pack_fields(JOB_BEAT1, {
+        "A": job.a, "RIDX": NO_RNTI, "RNTI": m, "METRIC": p, "CYCLES": 0,
+    })
+    return [beat0, beat1]
 
 
 def reverse32(value):
@@ -175,7 +200,8 @@ def uci_record(slot, gen, job, udesc, a, status, payload=None, metric=0, cycles=
 
 
 def summary_record(slot, gen, jobs=0, dcis=0, deadline=0, aborts=0, beats=0, skipped=0,
-                   short=False, aborted=False, overrun=False, dropped=0, pbchs=0, ucis=0):
+                   short=False, aborted=False, overrun=False, dropped=0, pbchs=0, ucis=0,
+                   screened=0):
     beat0 = pack_fields(SUMMARY_BEAT0, {
         "TYPE": TYPE_SUMMARY, "ABORTED": int(aborted), "OVERRUN": int(overrun),
         "SHORT": int(short), "SLOT": slot & 0xFFFF, "GEN": gen & 0xFFFF, "JOBS": jobs,
@@ -183,7 +209,7 @@ def summary_record(slot, gen, jobs=0, dcis=0, deadline=0, aborts=0, beats=0, ski
     })
     beat1 = pack_fields(SUMMARY_BEAT1, {
         "BEATS": min(beats, BEATS_MAX), "SKIPPED": skipped, "PBCHS": pbchs,
-        "DROPPED": dropped, "UCIS": ucis,
+        "DROPPED": dropped, "SCREENED": screened, "UCIS": ucis,
     })
     return [beat0, beat1]
 
@@ -218,13 +244,17 @@ def unpack(beats):
     return fields
 
 
-def describe(beats):
+def describe(beats, screened=False):
+    """One line of text. A SCREENED job record reads as DEADLINE in beat 0, so the
+    caller that built it says so with screened."""
     fields = unpack(beats)
     if fields.get("TYPE") == TYPE_JOB:
+        name = "SCREENED" if screened else STATUS_NAMES[fields["STATUS"]]
         text = (f"job slot {fields['SLOT']} gen {fields['GEN']} job {fields['JOB']} "
-                f"{STATUS_NAMES[fields['STATUS']]} desc {fields['DESC']} cce {fields['CCE']} "
+                f"{name} desc {fields['DESC']} cce {fields['CCE']} "
                 f"al {fields['AL']} size {fields['SIZE']} A {fields['A']} ridx {fields['RIDX']} "
-                f"rnti {fields['RNTI']:#06x} metric {fields['METRIC']}"
+                + (f"M {fields['RNTI']} P {fields['METRIC']}" if screened
+                   else f"rnti {fields['RNTI']:#06x} metric {fields['METRIC']}")
                 + (" incomplete" if fields["INCOMPLETE"] else ""))
     elif fields.get("TYPE") == TYPE_SUMMARY:
         flags = [n.lower() for n in ("ABORTED", "OVERRUN", "SHORT") if fields[n]]
@@ -233,6 +263,7 @@ def describe(beats):
                 f"beats {fields['BEATS']} skipped {fields['SKIPPED']} dropped {fields['DROPPED']}"
                 + (f" pbchs {fields['PBCHS']}" if fields["PBCHS"] else "")
                 + (f" ucis {fields['UCIS']}" if fields["UCIS"] else "")
+                + (f" screened {fields['SCREENED']}" if fields["SCREENED"] else "")
                 + (" " + ",".join(flags) if flags else ""))
     elif fields.get("TYPE") == TYPE_PBCH:
         text = (f"pbch slot {fields['SLOT']} gen {fields['GEN']} job {fields['JOB']} "

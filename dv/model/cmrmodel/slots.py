@@ -1,6 +1,8 @@
 """Slots, configuration banks, expansion and the record stream of the instance."""
 
+import re
 from dataclasses import dataclass, field
+from pathlib import Path
 
 import numpy as np
 
@@ -57,6 +59,8 @@ DEADLINE_GUARD = 0x044
 CYCLES_PER_MS = 0x048
 CINIT0 = 0x050
 CINIT1 = 0x054
+SCREEN_THR0 = 0x058
+SCREEN_THR1 = 0x05C
 DCI_SIZE0 = 0x060
 RNTI0 = 0x080
 DESC0 = 0x100
@@ -85,18 +89,70 @@ IRQ_MASK_BS = 0x7F
 # ERR_STATUS bits: BEATS_DROPPED, PAIRS_SKIPPED, SLOT_DROPPED, DEADLINE
 ERR_MASK = 0xF
 
+# CFG.SCREEN_EN and the thresholds T_1 to T_16, index = AL code
+CFG_SCREEN_EN = 1 << 12
+NUM_AL = 5
+THR_BITS = 8
+
 # CFG.LIST codes, log2 of the list size. 0 and 5 to 7 are refused.
 LIST_CODES = {1: 2, 2: 4, 3: 8, 4: 16}
 
 ID_VALUE = 0x434D5253
-VERSION_VALUE = 0x00010003
-# CAPS of the phone build, which the model is, and of the base-station build
-CAPS_VALUE = 0
-CAPS_VALUE_BS = 0x00002001
+VERSION_VALUE = 0x00010004
+# CAPS of the phone build, which the model is, and of the base-station build.
+# Bit 1 is the pre-screen, built in both.
+CAPS_VALUE = 0x00000002
+CAPS_VALUE_BS = 0x00002003
+PACKAGE = Path(__file__).resolve().parents[3] / "rtl" / "common" / "cmr_pkg.sv"
+
+
+def package_thresholds(text=None):
+    """SCREEN_THR_DEFAULT of the common package, as a list indexed by AL code.
+
+    The constant is a packed array [NUM_AL-1:0], so a concatenation or an
+    assignment pattern lists the element of AL code 4 first. A replication
+    {5{8'dV}} gives V at every level. Anything else raises ValueError.
+    """
+    text = PACKAGE.read_text() if text is None else text
+    match = re.search(r"\bSCREEN_THR_DEFAULT\s*=\s*(.*?);", text, re.S)
+    if not match:
+        raise ValueError("SCREEN_THR_DEFAULT missing from the common package")
+    body = re.sub(r"\s+", "", match.group(1))
+    literal = r"(?:\d+)?'([dhb])([0-9a-fA-F_]+)"
+    bases = {"d": 10, "h": 16, "b": 2}
+    repeat = re.fullmatch(r"\{(\d+)\{" + literal + r"\}\}", body)
+    if repeat:
+        values = [int(repeat.group(3).replace("_", ""), bases[repeat.group(2)])] \
+            * int(repeat.group(1))
+    else:
+        listed = re.fullmatch(r"'?\{(.*)\}", body)
+        items = listed.group(1).split(",") if listed else []
+        values = []
+        for item in items:
+            number = re.fullmatch(literal, item)
+            if not number:
+                raise ValueError(f"cannot read SCREEN_THR_DEFAULT element '{item}'")
+            values.append(int(number.group(2).replace("_", ""), bases[number.group(1)]))
+        values.reverse()
+    if len(values) != NUM_AL or any(not 0 <= v < 1 << THR_BITS for v in values):
+        raise ValueError(f"SCREEN_THR_DEFAULT reads as {values}")
+    return values
+
+
+def threshold_words(thresholds):
+    """SCREEN_THR0 and SCREEN_THR1 values of five thresholds (index = AL code)."""
+    if len(thresholds) != NUM_AL:
+        raise ValueError("five thresholds, one per aggregation level")
+    low = sum((int(t) & 0xFF) << (THR_BITS * i) for i, t in enumerate(thresholds[:4]))
+    return low, int(thresholds[4]) & 0xFF
+
+
+SCREEN_THR_RESET = package_thresholds()
 
 # Writable bits of every shadow register
-BANK_FIELDS = {CFG: 0x137, DEADLINE_GUARD: 0xFFFF, CYCLES_PER_MS: 0xFFFFF,
-               CINIT0: 0x7FFFFFFF, CINIT1: 0x7FFFFFFF}
+BANK_FIELDS = {CFG: 0x1137, DEADLINE_GUARD: 0xFFFF, CYCLES_PER_MS: 0xFFFFF,
+               CINIT0: 0x7FFFFFFF, CINIT1: 0x7FFFFFFF, SCREEN_THR0: 0xFFFFFFFF,
+               SCREEN_THR1: 0xFF}
 BANK_FIELDS.update({DCI_SIZE0 + 4 * i: 0xFF for i in range(NUM_SIZE)})
 BANK_FIELDS.update({RNTI0 + 4 * i: 0xFFFF for i in range(NUM_RNTI)})
 BANK_FIELDS.update({DESC0 + 4 * i: 0xFF0F77F7 for i in range(NUM_DESC)})
@@ -105,6 +161,7 @@ BANK_FIELDS.update({PBCH_DESC0 + 4 * i: 0x77F1 for i in range(NUM_PBCH)})
 
 BANK_RESET = {address: 0 for address in BANK_FIELDS}
 BANK_RESET.update({CFG: 0x3, DEADLINE_GUARD: 0x800, CYCLES_PER_MS: 0x61A80})
+BANK_RESET.update(zip((SCREEN_THR0, SCREEN_THR1), threshold_words(SCREEN_THR_RESET)))
 
 # UCI descriptors: LO holds VALID and START, HI holds E and A
 UCI_FIELDS = {}
@@ -253,6 +310,16 @@ class Bank:
     @property
     def guard(self):
         return self.image[DEADLINE_GUARD]
+
+    @property
+    def screen_en(self):
+        return (self.image[CFG] >> 12) & 1
+
+    @property
+    def screen_thr(self):
+        """Thresholds T_1 to T_16, index = AL code."""
+        low, high = self.image[SCREEN_THR0], self.image[SCREEN_THR1]
+        return [(low >> (THR_BITS * i)) & 0xFF for i in range(4)] + [high & 0xFF]
 
     @property
     def cycles_per_ms(self):
@@ -522,6 +589,7 @@ class Instance:
         self.uci_en = uci_en
         self.uci_decode = uci_decode
         self.uci_results = {}
+        self.screen_results = {}
         self.queues = []
         self.epoch = 0
         self.next_group = 0
@@ -849,6 +917,20 @@ class Instance:
             "list_size": bank.list_size, "et_en": bank.et_en}, bank.rntis)
         return result
 
+    def screen_outcome(self, slot, job):
+        """(P, M, reject) of a DCI job under its slot's thresholds, from the soft
+        bits written (missing ones as 0), cached per soft bits and job."""
+        from . import construct, rate_recovery, screen
+        soft = self.job_soft_bits(slot, job)
+        key = (soft.tobytes(), job.a, job.e, job.c_init)
+        if key not in self.screen_results:
+            code = construct.construct(job.a, job.e)
+            llr = rate_recovery.recover(soft, job.c_init, code["k"], job.e, code["n"])
+            self.screen_results[key] = (screen.screen_metric(llr, code["nodes"]),
+                                        screen.conf_sum(llr, screen.code_shortened(code)))
+        p, m = self.screen_results[key]
+        return p, m, screen.verdict(p, m, slot.bank.screen_thr[job.al_code])
+
     def pbch_outcome(self, slot, job):
         """Model decode of a PBCH job under its slot's snapshot, cached per soft bits."""
         soft = self.job_soft_bits(slot, job)
@@ -981,7 +1063,7 @@ class Instance:
         """Expected records of an opened slot, each as a dict (see ExpectedRecord)."""
         out = []
         counts = {records.DCI: 0, records.NO_DCI: 0, records.DEADLINE: 0, records.ABORTED: 0,
-                  records.RANGE: 0, "pbch": 0, "dci": 0, "uci": 0}
+                  records.RANGE: 0, "pbch": 0, "dci": 0, "uci": 0, "screened": 0}
         for job in slot.jobs:
             if job.uci:
                 out.append(self.uci_records(slot, job, counts))
@@ -990,6 +1072,7 @@ class Instance:
                 out.append(self.pbch_records(slot, job, counts))
                 continue
             alt2 = None
+            screened = False
             if slot.abort_all:
                 status = records.ABORTED
                 primary = records.job_record(slot.seq, slot.gen, job, status)
@@ -1003,12 +1086,20 @@ class Instance:
                 primary = records.job_record(slot.seq, slot.gen, job, status)
                 alt = None
             else:
-                result = self.job_outcome(slot, job)
-                status = records.STATUS_CODES[result["status"]]
-                primary = records.job_record(
-                    slot.seq, slot.gen, job, status, result["rnti_index"], result["rnti"],
-                    result["metric"], 1, result["payload"],
-                    incomplete=not self.job_complete(slot, job))
+                if slot.bank.screen_en:
+                    p, m, screened = self.screen_outcome(slot, job)
+                if screened:
+                    status = records.SCREENED
+                    primary = records.screened_record(
+                        slot.seq, slot.gen, job, p, m,
+                        incomplete=not self.job_complete(slot, job))
+                else:
+                    result = self.job_outcome(slot, job)
+                    status = records.STATUS_CODES[result["status"]]
+                    primary = records.job_record(
+                        slot.seq, slot.gen, job, status, result["rnti_index"], result["rnti"],
+                        result["metric"], 1, result["payload"],
+                        incomplete=not self.job_complete(slot, job))
                 alt = None
                 if slot.flexible == "abort":
                     alt = records.job_record(slot.seq, slot.gen, job, records.ABORTED)
@@ -1016,20 +1107,25 @@ class Instance:
                     alt = records.job_record(slot.seq, slot.gen, job, records.DEADLINE)
                 if slot.flexible == "deadline_abort":
                     alt2 = records.job_record(slot.seq, slot.gen, job, records.ABORTED)
-            counts[status] += 1
+            if screened:
+                counts["screened"] += 1
+            else:
+                counts[status] += 1
             if status == records.DCI:
                 counts["dci"] += 1
             out.append(ExpectedRecord(primary, job_masks(primary, status), alt=alt, alt2=alt2,
-                                      job=True, text=records.describe(primary)))
+                                      job=True, text=records.describe(primary, screened)))
         summary = records.summary_record(
             slot.seq, slot.gen, jobs=len(slot.jobs), dcis=counts["dci"],
             deadline=counts[records.DEADLINE], aborts=counts[records.ABORTED],
             beats=slot.beats, skipped=slot.skipped, short=slot.short, aborted=slot.aborted,
-            pbchs=counts["pbch"], ucis=counts["uci"])
+            pbchs=counts["pbch"], ucis=counts["uci"], screened=counts["screened"])
         masks = [records.WORD_MASK, records.WORD_MASK]
         if slot.flexible:
             masks[0] &= ~records.field_mask(17, 0)
             masks[1] &= ~records.field_mask(34, 32)
+            if slot.bank.screen_en:
+                masks[1] &= ~records.field_mask(11, 6)
             if any(job.uci for job in slot.jobs):
                 masks[1] &= ~records.field_mask(5, 0)
         if slot.range_flexible:

@@ -42,19 +42,45 @@ DECODE = DecodeCache()
 LIST_CODE = {2: 1, 4: 2, 8: 3, 16: 4}
 
 
+AL_CODE = {1: 0, 2: 1, 4: 2, 8: 3, 16: 4}
+
+
+def screen_thresholds(value):
+    """Five thresholds, index = AL code, from a list [T_1, T_2, T_4, T_8, T_16],
+    one number for every level, or an object keyed by aggregation level ("8": 40)
+    whose missing levels keep the reset value."""
+    if isinstance(value, (int, str)):
+        return [number(value)] * slots.NUM_AL
+    if isinstance(value, dict):
+        thresholds = list(slots.SCREEN_THR_RESET)
+        for al, threshold in value.items():
+            thresholds[AL_CODE[int(al)]] = number(threshold)
+        return thresholds
+    if len(value) != slots.NUM_AL:
+        raise ValueError(f"screen_thr needs five thresholds, not {value}")
+    return [number(t) for t in value]
+
+
 def config_writes(config):
-    """Shadow register writes of a scenario configuration, in address order."""
+    """Shadow register writes of a scenario configuration, in address order.
+
+    "cfg" sets CFG ("list", "mu", "et" and "screen" for SCREEN_EN) and
+    "screen_thr" the thresholds (see screen_thresholds())."""
     writes = []
     if "cfg" in config:
         cfg = config["cfg"]
         code = LIST_CODE[cfg.get("list", 8)]
-        writes.append((slots.CFG, code | cfg.get("mu", 0) << 4 | cfg.get("et", 0) << 8))
+        writes.append((slots.CFG, code | cfg.get("mu", 0) << 4 | cfg.get("et", 0) << 8
+                       | int(cfg.get("screen", 0)) << 12))
     if "guard" in config:
         writes.append((slots.DEADLINE_GUARD, config["guard"]))
     if "cycles_per_ms" in config:
         writes.append((slots.CYCLES_PER_MS, config["cycles_per_ms"]))
     for i, value in enumerate(config.get("cinit", [])):
         writes.append((slots.CINIT0 + 4 * i, value))
+    if "screen_thr" in config:
+        low, high = slots.threshold_words(screen_thresholds(config["screen_thr"]))
+        writes += [(slots.SCREEN_THR0, low), (slots.SCREEN_THR1, high)]
     for i, value in enumerate(config.get("sizes", [])):
         writes.append((slots.DCI_SIZE0 + 4 * i, value))
     for i, value in enumerate(config.get("rntis", [])):
@@ -63,7 +89,7 @@ def config_writes(config):
         if "word" in desc:
             word = desc["word"]
         else:
-            al_code = {1: 0, 2: 1, 4: 2, 8: 3, 16: 4}[desc.get("al", 1)]
+            al_code = AL_CODE[desc.get("al", 1)]
             size_mask = sum(1 << s for s in desc.get("sizes", [0]))
             rnti_mask = sum(1 << r for r in desc.get("rntis", [0]))
             word = slots.desc_word(desc.get("valid", 1), desc.get("css", 0), desc.get("seed", 0),
@@ -705,6 +731,10 @@ def random_slot_events(name, spec):
                   "rntis": rntis, "desc": desc,
                   "pbch": {"n_id": int(generator.integers(0, slots.NID_MAX + 1)), "lmax": lmax,
                            "mask": 0, "kval": 0, "desc": pbch_desc}}
+        if "screen" in spec:
+            config["cfg"]["screen"] = spec["screen"]
+        if "screen_thr" in spec:
+            config["screen_thr"] = spec["screen_thr"]
         if known is not None:
             config["pbch"]["known"] = known
             del config["pbch"]["mask"], config["pbch"]["kval"]
@@ -1111,7 +1141,7 @@ class Writer:
         for address in (0x001, 0x002, 0x043, 0x081, 0x102):
             self.apb_read(asap, address, 0, error=1)
             self.apb_write(asap, address, 0x1, expect=1)
-        unmapped = [0x04C, 0x058, 0x05C, 0x070, 0x07C, 0x0A0, 0x0FC, 0x1CC, 0x1E0, 0x3FC,
+        unmapped = [0x04C, 0x070, 0x07C, 0x0A0, 0x0FC, 0x1CC, 0x1E0, 0x3FC,
                     0x400, 0x43C, 0x44C, 0x5CC, 0x5E0, 0x800, 0xFFC]
         if self.uci_regs:
             unmapped += [0x300, 0x3EC, 0x3F8, 0x700, 0x7F0, 0x7F4]

@@ -28,6 +28,7 @@ MODULES = [
     "test_uci_slots",
     "test_bler_judge",
     "test_screen",
+    "test_screen_slots",
 ]
 
 
