@@ -657,3 +657,13 @@ Weaknesses
   show input hold failing by about the ideal latency. No step repairs hold
   there. The whole instance has not been laid out under this form, and its
   figures on the layout page are from the virtual clock.
+* A SCREENED job record carries STATUS 4 in bits 59:57, as the interface
+  specification (section SC pre-screen) gives it, while every other job record
+  keeps its two-bit code in bits 59:58 with bit 57 clear. STATUS 4 has the bit
+  pattern of DEADLINE (2 in bits 59:58), so beat 0 of a SCREENED record is that
+  of a DEADLINE record of the same job. Only beat 1 tells them apart, because a
+  rejected job always has P of 1 or more in METRIC, where a DEADLINE record has
+  0. Software that reads STATUS from bits 59:58 alone takes a SCREENED record for
+  DEADLINE. The reference model follows the specification, and its test
+  ``test_screened_status_reads_as_deadline_in_beat_zero`` states the overlap. A
+  code with bit 57 set (5, for example) would keep the two apart.
