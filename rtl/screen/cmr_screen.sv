@@ -19,7 +19,7 @@ module cmr_screen
     input  logic      [1:0] i_ctx_aborted,
 
     // Channel LLR buffers, the screen's own read port
-    output logic                                    o_llr_buf,
+    output logic                                         o_llr_buf,
     output logic      [SCR_RD_WORDS-1:0][LLR_ADDR_W-1:0] o_llr_addr,
     input  llr_t      [SCR_RD_WORDS-1:0][  LLR_WORD-1:0] i_llr_data,
     input  scr_conf_t [             1:0]                 i_conf,
@@ -77,15 +77,15 @@ module cmr_screen
   logic verdict_valid_r;
   verdict_t verdict_r;
 
-  assign start = i_start && !busy_r;
-  assign finish = busy_r && (abort_r || p_done);
-  assign flush = finish;
+  assign start   = i_start && !busy_r;
+  assign finish  = busy_r && (abort_r || p_done);
+  assign flush   = finish;
   assign o_ready = !busy_r;
 
   // Job, threshold and confidence sum
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r <= 1'b0;
+      busy_r  <= 1'b0;
       abort_r <= 1'b0;
     end else begin
       if (start) busy_r <= 1'b1;
@@ -96,8 +96,8 @@ module cmr_screen
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      job_r <= i_job;
-      thr_r <= i_ctx_cfg[i_job.ctx].glob.screen_thr[i_job.al];
+      job_r  <= i_job;
+      thr_r  <= i_ctx_cfg[i_job.ctx].glob.screen_thr[i_job.al];
       conf_r <= i_conf[i_job.buf_sel];
     end
     limit_r <= SCR_PROD_W'(thr_r) * SCR_PROD_W'(conf_r);
@@ -132,7 +132,7 @@ module cmr_screen
     end
   end
 
-  assign o_llr_buf = job_r.buf_sel;
+  assign o_llr_buf  = job_r.buf_sel;
   assign o_llr_addr = llr_addr_r;
 
   // A channel LLR of -128 is taken as -127
@@ -179,8 +179,8 @@ module cmr_screen
 
   always_ff @(posedge i_clk) begin
     if (read_r.valid) begin
-      operand_lo_r <= read_r.root ? chan_lo : mem_lo;
-      operand_hi_r <= read_r.root ? chan_hi : mem_hi;
+      operand_lo_r   <= read_r.root ? chan_lo : mem_lo;
+      operand_hi_r   <= read_r.root ? chan_hi : mem_hi;
       operand_beta_r <= psum_beta;
     end
   end

@@ -58,19 +58,19 @@ module cmr_screen_leaf
     return (high.key < low.key) ? high : low;
   endfunction
 
-  logic      leaf_in;
-  logic      fast_last;
-  logic      slow_last;
-  tag_t      tag1_r;
-  tag_t      tag2_r;
-  tag_t      tag3_r;
-  scr_word_t alpha1_r;
+  logic                         leaf_in;
+  logic                         fast_last;
+  logic                         slow_last;
+  tag_t                         tag1_r;
+  tag_t                         tag2_r;
+  tag_t                         tag3_r;
+  scr_word_t                    alpha1_r;
 
   // Leaf beta and its node
-  logic [SCR_LEAF_MAX-1:0] leaf_beta_r;
-  logic [SCR_STAGE_W-1:0] leaf_stage_r;
-  logic [NLOG_MAX-1:0] leaf_start_r;
-  logic combine_r;
+  logic      [SCR_LEAF_MAX-1:0] leaf_beta_r;
+  logic      [ SCR_STAGE_W-1:0] leaf_stage_r;
+  logic      [    NLOG_MAX-1:0] leaf_start_r;
+  logic                         combine_r;
 
   assign leaf_in = i_beat.valid && i_beat.leaf;
   assign fast_last = leaf_in && i_beat.step_last &&
@@ -85,8 +85,7 @@ module cmr_screen_leaf
 
   always_comb begin
     for (int lane = 0; lane < SCR_PE; lane++) begin
-      lane_on[lane] = (i_beat.stage >= SCR_STAGE_W'(SCR_ROW_STAGE)) ||
-          (lane < (1 << i_beat.stage));
+      lane_on[lane] = (i_beat.stage >= SCR_STAGE_W'(SCR_ROW_STAGE)) || (lane < (1 << i_beat.stage));
       alpha_in[lane] = lane_on[lane] ? i_alpha[lane] : '0;
       sign_in[lane] = alpha_in[lane][LLR_W-1];
     end
@@ -131,8 +130,10 @@ module cmr_screen_leaf
     for (int pair = 0; pair < SCR_PE / 2; pair++) begin
       sum1[pair] = (LLR_W + 1)'(alpha1_r[2*pair]) + (LLR_W + 1)'(alpha1_r[2*pair+1]);
       negsum1[pair] = LLR_W'(neg1[2*pair]) + LLR_W'(neg1[2*pair+1]);
-      pick1[pair] = pick_min('{key: key1[2*pair], lane: SCR_LANE_W'(2 * pair)},
-                             '{key: key1[2*pair+1], lane: SCR_LANE_W'(2 * pair + 1)});
+      pick1[pair] = pick_min(
+        '{key: key1[2*pair], lane: SCR_LANE_W'(2 * pair)},
+        '{key: key1[2*pair+1], lane: SCR_LANE_W'(2 * pair + 1)}
+      );
     end
   end
 
@@ -223,23 +224,23 @@ module cmr_screen_leaf
 
     // A later beat wins the minimum only when strictly smaller
     if (first_beat) begin
-      sum_node = SCR_NODE_SUM_W'(sum_beat);
-      neg_node = SCR_NODE_NEG_W'(neg_beat);
-      pick_node = pick_beat_pos;
+      sum_node   = SCR_NODE_SUM_W'(sum_beat);
+      neg_node   = SCR_NODE_NEG_W'(neg_beat);
+      pick_node  = pick_beat_pos;
       gamma_node = gamma3_r;
     end else begin
-      sum_node = sum_acc_r + SCR_NODE_SUM_W'(sum_beat);
-      neg_node = neg_acc_r + SCR_NODE_NEG_W'(neg_beat);
-      pick_node = (pick_beat_pos.key < pick_acc_r.key) ? pick_beat_pos : pick_acc_r;
+      sum_node   = sum_acc_r + SCR_NODE_SUM_W'(sum_beat);
+      neg_node   = neg_acc_r + SCR_NODE_NEG_W'(neg_beat);
+      pick_node  = (pick_beat_pos.key < pick_acc_r.key) ? pick_beat_pos : pick_acc_r;
       gamma_node = gamma_acc_r ^ gamma3_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (tag3_r.valid) begin
-      sum_acc_r <= sum_node;
-      neg_acc_r <= neg_node;
-      pick_acc_r <= pick_node;
+      sum_acc_r   <= sum_node;
+      neg_acc_r   <= neg_node;
+      pick_acc_r  <= pick_node;
       gamma_acc_r <= gamma_node;
     end
   end
@@ -286,9 +287,9 @@ module cmr_screen_leaf
 
   always_ff @(posedge i_clk) begin
     if (tag3_r.valid) begin
-      sum4_r <= sum_node;
-      neg4_r <= (tag3_r.kind == NODE_R0) ? SCR_NODE_NEG_W'(neg_beat) : neg_node;
-      min4_r <= pick_node.key[LLR_W-2:0];
+      sum4_r   <= sum_node;
+      neg4_r   <= (tag3_r.kind == NODE_R0) ? SCR_NODE_NEG_W'(neg_beat) : neg_node;
+      min4_r   <= pick_node.key[LLR_W-2:0];
       gamma4_r <= gamma_node;
     end
   end
@@ -366,8 +367,9 @@ module cmr_screen_leaf
 
   // The metric only grows within a job
   a_p_grows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      add5_r |=> (p_r >= $past(p_r)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) add5_r && !i_clear |=> (p_r >= $past(
+      p_r
+  )))
   else $error("screen metric decreased");
 `endif
 

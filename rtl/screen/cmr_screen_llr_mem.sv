@@ -9,10 +9,10 @@ module cmr_screen_llr_mem
     input logic i_clk,
 
     // Results of a beat at its child stage
-    input logic                   i_wr_en,
-    input logic [SCR_STAGE_W-1:0] i_wr_stage,
-    input logic [ SCR_BEAT_W-1:0] i_wr_beat,
-    input scr_word_t              i_wr_data,
+    input logic                        i_wr_en,
+    input logic      [SCR_STAGE_W-1:0] i_wr_stage,
+    input logic      [ SCR_BEAT_W-1:0] i_wr_beat,
+    input scr_word_t                   i_wr_data,
 
     // Operands of a beat whose child is at i_rd_stage
     input  logic      [SCR_STAGE_W-1:0] i_rd_stage,

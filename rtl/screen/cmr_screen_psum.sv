@@ -9,12 +9,12 @@ module cmr_screen_psum
     input logic i_clk,
 
     // Leaf beta, folded in this cycle
-    input logic                      i_combine,
-    input logic [  SCR_LEAF_MAX-1:0] i_leaf_beta,
-    input logic [   SCR_STAGE_W-1:0] i_leaf_stage,
+    input logic                    i_combine,
+    input logic [SCR_LEAF_MAX-1:0] i_leaf_beta,
+    input logic [ SCR_STAGE_W-1:0] i_leaf_stage,
     // The top start bit is never a right turn below the root
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [      NLOG_MAX-1:0] i_leaf_start,
+    input logic [    NLOG_MAX-1:0] i_leaf_start,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Beta of a g beat whose child is at i_rd_stage

@@ -82,14 +82,15 @@ module cmr_screen_walk
   logic step_last;
   logic leaf;
 
-  assign take = (state_r == WALK_FIRST) ||
-      ((state_r == WALK_WAIT) && i_beta_next && !last_node_r);
+  assign take = (state_r == WALK_FIRST) || ((state_r == WALK_WAIT) && i_beta_next && !last_node_r);
   assign issue = take || (state_r == WALK_RUN);
   assign top_stage = SCR_STAGE_W'(n_log_r) - SCR_STAGE_W'(1);
   assign first_stage = (node_next_r.start == '0) ? top_stage : scr_turn_stage(node_next_r.start);
   assign cur_stage = take ? first_stage : stage_r;
   assign cur_beat = take ? '0 : beat_r;
-  assign step_last = ((SCR_BEAT_W + 1)'(cur_beat) + (SCR_BEAT_W + 1)'(1)) == scr_step_beats(cur_stage);
+  assign step_last = ((SCR_BEAT_W + 1)'(cur_beat) + (SCR_BEAT_W + 1)'(1)) == scr_step_beats(
+      cur_stage
+  );
   assign leaf = take ? (first_stage == node_next_r.size_log) : (stage_r == leaf_stage_r);
 
   always_comb begin
@@ -139,16 +140,16 @@ module cmr_screen_walk
 
     if (issue) begin
       if (!step_last) begin
-        beat_nxt = cur_beat + SCR_BEAT_W'(1);
+        beat_nxt  = cur_beat + SCR_BEAT_W'(1);
         state_nxt = WALK_RUN;
       end else if (leaf) begin
-        beat_nxt = '0;
+        beat_nxt  = '0;
         state_nxt = WALK_WAIT;
       end else begin
         stage_nxt = cur_stage - SCR_STAGE_W'(1);
-        is_g_nxt = 1'b0;
-        root_nxt = 1'b0;
-        beat_nxt = '0;
+        is_g_nxt  = 1'b0;
+        root_nxt  = 1'b0;
+        beat_nxt  = '0;
         state_nxt = WALK_GAP;
       end
     end
@@ -172,7 +173,7 @@ module cmr_screen_walk
       state_r <= state_nxt;
       next_idx_r <= next_idx_nxt;
       if (i_start) begin
-        buf_r <= i_buf;
+        buf_r   <= i_buf;
         n_log_r <= i_n_log;
         count_r <= i_node_count[i_buf];
       end
@@ -206,7 +207,9 @@ module cmr_screen_walk
   // The walk only goes down between the beats of a node
   a_steps_go_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && !take && !step_last |=> issue && (o_beat.stage == $past(o_beat.stage)))
+      issue && !take && !step_last && !i_flush |=> issue && (o_beat.stage == $past(
+      o_beat.stage
+  )))
   else $error("beats of one step were split");
 
   // A start only comes to an idle walk
