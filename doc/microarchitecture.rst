@@ -654,3 +654,111 @@ records from a reference of the record rules in ``dv/unit/result/uci_cases.py``,
 because the model has no UCI chain yet, and the ``_base`` tests run phone-build
 scenarios on the base-station build to show that its records are unchanged
 with no UCI job.
+
+SC pre-screen
+-------------
+
+``cmr_screen`` (``rtl/screen/``, file list ``rtl/screen/screen.f``) decodes a
+DCI job with one path over the job's node list and issues one verdict per job,
+as the decoding specification defines it (section SC pre-screen). It has its
+own 16 f/g PEs with the arithmetic of the core's PEs, its own LLR memory and
+partial sums in flops, and its own read port on each channel LLR buffer and
+each table set, so it never stalls the core.
+
+Ports
+~~~~~
+
+=================== ==== ==================== ==========================================
+Port                Dir  Width                Meaning
+=================== ==== ==================== ==========================================
+``i_start``         in   1                    start of a job, taken when ``o_ready``
+``i_job``           in   job_t                the job token, read in the start cycle
+``o_ready``         out  1                    no job in the screen
+``i_ctx_cfg``       in   2 x slot_cfg_t       T of the job is
+                                              ``glob.screen_thr[job.al]`` of ``job.ctx``
+``i_ctx_aborted``   in   2                    abort flag of each context
+``o_llr_buf``       out  1                    buffer read, ``job.buf_sel``
+``o_llr_addr``      out  4 x 6               word addresses, registered
+``i_llr_data``      in   4 x 8 x llr_t        words read, combinational from the address
+``i_conf``          in   2 x scr_conf_t       M of each buffer
+``i_nodes``         in   2 x 64 x node_t      node lists of both table sets
+``i_node_count``    in   2 x 7                node counts of both table sets
+``o_verdict_valid`` out  1                    one-cycle pulse, no backpressure
+``o_verdict``       out  verdict_t            ctx, job, reject, P and M of the job
+=================== ==== ==================== ==========================================
+
+T and M are taken in the start cycle and their product is formed in the next
+one, so the verdict is a single 24-bit compare of 256 P against T M. When the
+job's context is aborted, the screen ends the job and pulses its verdict two
+cycles after it first sees the flag, with reject, P and M all 0. An aborted
+job's record is ABORTED whatever the verdict, so P and M carry nothing there.
+
+Pipeline
+~~~~~~~~
+
+A beat is one cycle of the 16 PEs and goes through three stages:
+
+1. Plan. The walk (``cmr_screen_walk``) issues the beat. For each node it
+   issues one g step at the stage where the path turns right (the lowest set
+   bit of the node's start, none for node 0) and then f steps down to the
+   node. A step whose child has 2^t entries takes max(1, 2^t / 16) beats.
+2. Read. Root beats take two channel words for each operand half through
+   ``o_llr_addr``. Other beats take a row of the parent stage from the LLR
+   memory (``cmr_screen_llr_mem``), and g beats their beta bits from the
+   partial sums (``cmr_screen_psum``).
+3. Execute. The PEs write the child's row back, and a beat of the node's own
+   LLRs goes on to the leaf unit (``cmr_screen_leaf``).
+
+The LLR memory keeps stages 1 to 8 (256 + 128 + ... + 2 LLRs, 4,080 flops).
+Stage 0 is never a parent, so it is not kept. A step that reads its parent's
+results is planned two cycles after the parent's last beat, which leaves one
+empty cycle.
+
+Rate-0 and rate-1 nodes know their beta from the PE output, so the leaf unit
+announces it in the execute cycle of the node's last beat. Repetition and
+parity nodes reduce their beats in three stages (the sum of all LLRs, whose
+sign picks the repetition word, and the smallest magnitude with its lowest
+position), so their beta is ready three cycles later. In the cycle the beta is
+ready, the walk plans the next node's g beat, and its read stage gets the
+partial sums through the fold. The fold carries the leaf beta up through the
+stages where the leaf is a right child, up to the stage of the next g step,
+and writes every stage it passes. Penalties reach P two cycles after the
+reductions, off the walk's loop.
+
+Cycle budget
+~~~~~~~~~~~~
+
+The cycle count depends on the node list only. Let B be the number of cycles
+from the first planned beat to the last, beats and empty cycles together. There
+is one empty cycle after each step that is not a leaf step, one after a rate-0
+or rate-1 leaf and four after a repetition or parity leaf. A job then takes
+B + 10 cycles from ``i_start`` to ``o_verdict_valid``: two before the first
+beat (the start and the node-list read) and eight after the last one (read,
+execute, five leaf stages and the compare), counting the start cycle as 0.
+At N = 512 the f and g steps of stages 5 to 8 alone take 128 beats
+whatever the code.
+
+The unit tests of ``dv/unit/screen`` (``make test-event
+SUITES=dv/unit/screen``, tests ``budget`` and ``budget_sweep``) measure:
+
+========= ======== ======== ========
+A         AL 4     AL 8     AL 16
+========= ======== ======== ========
+40        259      259      259
+140       351      373      373
+========= ======== ======== ========
+
+against the budget of 450 cycles. ``budget_sweep`` runs one job of every A
+from 12 to 140 that gives N = 512 at AL 4, 8 and 16, and none exceeds the
+budget.
+
+Synthesis
+~~~~~~~~~
+
+Synthesis of the screen alone (``make synth TOP=cmr_screen
+SYNTH_F=rtl/screen/screen.f SYNTH_THREADS=2``) meets 2.5 ns with a netlist
+worst slack of +79.2 ps and no failing endpoint, and an estimate slack of
++160 ps: 24,808 cells, 5,676 registers and 3,523 um\ :sup:`2`. That is
+10.9% of the 226,690 cells of the SCL core in the release table of the
+synthesis page. The worst path runs from the leaf stage register through the
+fold and the beta read into the g operand register.

@@ -234,11 +234,20 @@ module cmr_screen
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_ready)
   else $error("screen started while busy");
 
-  // Every job ends with exactly one verdict, within the longest job
-  a_job_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      start |=> !o_verdict_valid ##0 (busy_r [* 1:SCR_JOB_CYCLES_MAX]) ##1 o_verdict_valid)
+  // Every job ends with one verdict, within the longest job
+  int unsigned busy_cycles;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !busy_r) busy_cycles <= 0;
+    else busy_cycles <= busy_cycles + 1;
+  end
+
+  a_job_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_cycles < SCR_JOB_CYCLES_MAX)
   else $error("screen job without its verdict");
+
+  a_verdict_ends_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_verdict_valid == $fell(busy_r))
+  else $error("verdict without the end of a job");
 
   a_verdict_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_verdict_valid |=> !o_verdict_valid)

@@ -123,6 +123,19 @@ def budget_cases(gen):
     return cases
 
 
+def budget_sweep_cases(gen):
+    """One job of every payload size that gives N = 512 at AL 4, 8 and 16."""
+    cases = []
+    for al in (4, 8, 16):
+        for a in range(12, 141):
+            if not fits(a, al):
+                continue
+            job = draw_job(gen, a, al, KINDS[a % 3])
+            if job["code"]["n"] == NMAX:
+                cases.append(finish(job, threshold_near(gen, job), budget=BUDGET_N512))
+    return cases
+
+
 def fixed_threshold_cases(gen, thr):
     cases = []
     for a, al in ((40, 1), (40, 4), (140, 8), (40, 16), (140, 2)):
@@ -192,6 +205,7 @@ def main(argv):
     write_cases(folder, "random", random_cases(channel.rng("screen random"), 60))
     write_cases(folder, "every_al", every_al_cases(channel.rng("screen every al")))
     write_cases(folder, "budget", budget_cases(channel.rng("screen budget")))
+    write_cases(folder, "budget_sweep", budget_sweep_cases(channel.rng("screen budget sweep")))
     write_cases(folder, "thr0", fixed_threshold_cases(channel.rng("screen thr0"), 0))
     write_cases(folder, "thr255", fixed_threshold_cases(channel.rng("screen thr255"), 255))
     write_cases(folder, "boundary", boundary_cases(channel.rng("screen boundary")))
