@@ -26,6 +26,8 @@ SNR_DB = {1: 0.0, 2: -3.0, 4: -4.5, 8: -7.5, 16: -10.5}
 # The screen's budget from its start to its verdict at N = 512
 BUDGET_N512 = 450
 KINDS = ("clean", "noisy", "noise")
+# LLRs a beat of the screen's PEs takes, so a node of 32 positions takes two
+PES = 16
 
 
 def fits(a, al):
@@ -188,6 +190,79 @@ def boundary_cases(gen):
     return cases
 
 
+def tie_variant(rule):
+    """A node decision that breaks one tie of the specification the other way.
+    The tie test keeps only jobs whose P changes under such a rule."""
+    def decide(kind, alpha):
+        alpha = np.asarray(alpha, dtype=np.int64)
+        magnitude = np.abs(alpha)
+        beta = (alpha < 0).astype(np.int64)
+        zeros_cost = int(magnitude[alpha < 0].sum())
+        if kind == construct.NODE_REP and rule == "rep_equal_ones":
+            ones_cost = int(alpha[alpha > 0].sum())
+            if ones_cost <= zeros_cost:
+                return np.ones(len(alpha), dtype=np.int64), ones_cost
+            return np.zeros(len(alpha), dtype=np.int64), zeros_cost
+        two_beats = len(alpha) == 2 * PES
+        if (kind == construct.NODE_SPC and beta.sum() % 2
+                and (rule == "spc_last" or (rule == "spc_upper_half" and two_beats))):
+            if rule == "spc_last":
+                parity = len(alpha) - 1 - int(np.argmin(magnitude[::-1]))
+            else:
+                half = len(alpha) // 2
+                low = int(np.argmin(magnitude[:half]))
+                high = half + int(np.argmin(magnitude[half:]))
+                parity = high if magnitude[high] <= magnitude[low] else low
+            beta[parity] ^= 1
+            return beta, int(magnitude[parity])
+        return model_decision(kind, alpha)
+    return decide
+
+
+model_decision = screen.node_decision
+
+
+def tie_cases(gen):
+    """Jobs with coarse LLRs, many ties, on which each tie rule of the
+    specification decides P: a REP node whose two penalties are equal takes the
+    zeros, and an SPC node flips the lowest of its smallest positions, also when
+    they lie in different beats."""
+    cases = []
+    for rule, count in (("rep_equal_ones", 4), ("spc_last", 4), ("spc_upper_half", 4)):
+        found = 0
+        while found < count:
+            a, al = [(64, 4), (100, 8), (140, 2), (64, 16), (100, 4)][int(gen.integers(0, 5))]
+            job = draw_job(gen, a, al, "noisy", float(gen.uniform(-1.0, 3.0)))
+            job["llr"] = np.trunc(job["llr"] / int(gen.integers(2, 9))).astype(np.int64)
+            want = screen.screen_metric(job["llr"], job["code"]["nodes"])
+            screen.node_decision = tie_variant(rule)
+            try:
+                other = screen.screen_metric(job["llr"], job["code"]["nodes"])
+            finally:
+                screen.node_decision = model_decision
+            if other != want:
+                cases.append(finish(job, threshold_near(gen, job), ctx=int(gen.integers(0, 2))))
+                found += 1
+    return cases
+
+
+def clip_cases(gen):
+    """Buffers with a share of the entries at the extremes -128, -127 and 127.
+    Rate recovery never gives -128, and the screen takes it as -127 as the
+    model does for P and M."""
+    cases = []
+    for a, al, kind in ((40, 16, "clean"), (140, 16, "noisy"), (40, 8, "noisy"), (100, 8, "noisy"),
+                        (64, 16, "noise"), (40, 1, "noisy")):
+        job = draw_job(gen, a, al, kind)
+        n = job["code"]["n"]
+        llr = job["llr"].copy()
+        chosen = gen.choice(n, size=n // 8, replace=False)
+        llr[chosen] = gen.choice([-128, -128, -127, 127], size=len(chosen))
+        job["llr"] = llr
+        cases.append(finish(job, threshold_near(gen, job), ctx=int(gen.integers(0, 2))))
+    return cases
+
+
 def abort_cases(gen):
     cases = []
     for case in random_cases(gen, 12):
@@ -209,6 +284,8 @@ def main(argv):
     write_cases(folder, "thr0", fixed_threshold_cases(channel.rng("screen thr0"), 0))
     write_cases(folder, "thr255", fixed_threshold_cases(channel.rng("screen thr255"), 255))
     write_cases(folder, "boundary", boundary_cases(channel.rng("screen boundary")))
+    write_cases(folder, "ties", tie_cases(channel.rng("screen ties")))
+    write_cases(folder, "clip", clip_cases(channel.rng("screen clip")))
     write_cases(folder, "abort", abort_cases(channel.rng("screen abort")))
     write_cases(folder, "back_to_back", random_cases(channel.rng("screen back to back"), 16))
     write_cases(folder, "reset", random_cases(channel.rng("screen reset"), 4))
