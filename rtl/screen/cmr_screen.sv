@@ -94,10 +94,16 @@ module cmr_screen
     end
   end
 
+  // AL codes past 16 never reach the screen. They read the largest
+  // threshold so that the table read stays inside its five entries.
+  scr_thr_t thr_in;
+  assign thr_in = (i_job.al < al_code_t'(NUM_AL)) ?
+      i_ctx_cfg[i_job.ctx].glob.screen_thr[i_job.al[2:0]] : '1;
+
   always_ff @(posedge i_clk) begin
     if (start) begin
       job_r  <= i_job;
-      thr_r  <= i_ctx_cfg[i_job.ctx].glob.screen_thr[i_job.al];
+      thr_r  <= thr_in;
       conf_r <= i_conf[i_job.buf_sel];
     end
     limit_r <= SCR_PROD_W'(thr_r) * SCR_PROD_W'(conf_r);
