@@ -757,8 +757,14 @@ Synthesis
 
 Synthesis of the screen alone (``make synth TOP=cmr_screen
 SYNTH_F=rtl/screen/screen.f SYNTH_THREADS=2``) meets 2.5 ns with a netlist
-worst slack of +79.2 ps and no failing endpoint, and an estimate slack of
-+160 ps: 24,808 cells, 5,676 registers and 3,523 um\ :sup:`2`. That is
+worst slack of +317.5 ps and no failing endpoint, and an estimate slack of
++235 ps: 24,782 cells, 5,676 registers and 3,522.5 um\ :sup:`2`. That is
 10.9% of the 226,690 cells of the SCL core in the release table of the
-synthesis page. The worst path runs from the leaf stage register through the
-fold and the beta read into the g operand register.
+synthesis page, against the limit of 15%. The worst path runs from the leaf
+stage register through the fold and the beta read into the g operand
+register.
+
+Note that P cannot reach its saturation in a real job. Every position of a
+node adds at most 127 to P, so P stays at or below 127 N = 65,024. The
+saturating add is kept because the decoding specification defines P that way,
+and no test reaches it.

@@ -130,11 +130,12 @@ def budget_sweep_cases(gen):
     cases = []
     for al in (4, 8, 16):
         for a in range(12, 141):
-            if not fits(a, al):
+            try:
+                job = draw_job(gen, a, al, KINDS[a % 3])
+            except ValueError:
                 continue
-            job = draw_job(gen, a, al, KINDS[a % 3])
             if job["code"]["n"] == NMAX:
-                cases.append(finish(job, threshold_near(gen, job), budget=BUDGET_N512))
+                cases.append(finish(job, int(gen.integers(0, 256)), budget=BUDGET_N512))
     return cases
 
 
