@@ -678,7 +678,7 @@ Port                Dir  Width                Meaning
                                               ``glob.screen_thr[job.al]`` of ``job.ctx``
 ``i_ctx_aborted``   in   2                    abort flag of each context
 ``o_llr_buf``       out  1                    buffer read, ``job.buf_sel``
-``o_llr_addr``      out  4 x 6               word addresses, registered
+``o_llr_addr``      out  4 x 6                word addresses, registered
 ``i_llr_data``      in   4 x 8 x llr_t        words read, combinational from the address
 ``i_conf``          in   2 x scr_conf_t       M of each buffer
 ``i_nodes``         in   2 x 64 x node_t      node lists of both table sets
