@@ -767,4 +767,7 @@ register.
 Note that P cannot reach its saturation in a real job. Every position of a
 node adds at most 127 to P, so P stays at or below 127 N = 65,024. The
 saturating add is kept because the decoding specification defines P that way,
-and no test reaches it.
+and no test reaches it. It is the one branch of the screen that its own suite
+leaves uncovered: in Verilator (``make test-verilator SUITES=dv/unit/screen``,
+then ``make coverage SUITES=dv/unit/screen``) the suite covers 203 of 203 lines
+and 149 of 150 branches of ``rtl/screen/``.
