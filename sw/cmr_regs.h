@@ -6,7 +6,7 @@
 #define CMR_ID                      0x000u
 #define CMR_ID_RESET                0x434D5253u
 #define CMR_VERSION                 0x004u
-#define CMR_VERSION_RESET           0x00010003u
+#define CMR_VERSION_RESET           0x00010004u
 
 /* Control, write only */
 #define CMR_CTRL                    0x008u
@@ -67,10 +67,11 @@
 /* Build capabilities, read only, in both builds */
 #define CMR_CAPS                    0x3F0u
 #define CMR_CAPS_UCI                (1u << 0)
+#define CMR_CAPS_SCREEN             (1u << 1)
 #define CMR_CAPS_NUM_UCI_SHIFT      8
 #define CMR_CAPS_NUM_UCI_MASK       (0xFFu << CMR_CAPS_NUM_UCI_SHIFT)
-#define CMR_CAPS_RESET_PHONE        0x00000000u
-#define CMR_CAPS_RESET_BASE_STATION 0x00002001u
+#define CMR_CAPS_RESET_PHONE        0x00000002u
+#define CMR_CAPS_RESET_BASE_STATION 0x00002003u
 
 /* The active bank reads at the shadow offset plus this, read only */
 #define CMR_ACTIVE_OFFSET           0x400u
@@ -87,6 +88,7 @@
 #define CMR_CFG_MU_SHIFT            4
 #define CMR_CFG_MU_MASK             (0x3u << CMR_CFG_MU_SHIFT)
 #define CMR_CFG_ET_EN               (1u << 8)
+#define CMR_CFG_SCREEN_EN           (1u << 12)
 
 #define CMR_DEADLINE_GUARD          0x044u
 #define CMR_DEADLINE_GUARD_RESET    0x00000800u
@@ -101,6 +103,23 @@
 #define CMR_CINIT(i)                (0x050u + 4u * (i))
 #define CMR_CINIT_RESET             0x00000000u
 #define CMR_CINIT_MASK              0x7FFFFFFFu
+
+/* SC pre-screen thresholds T, one byte per aggregation level, no value refused */
+#define CMR_SCREEN_THR_DEFAULT      255u
+#define CMR_SCREEN_THR0             0x058u
+#define CMR_SCREEN_THR0_RESET       0xFFFFFFFFu
+#define CMR_SCREEN_THR0_AL1_SHIFT   0
+#define CMR_SCREEN_THR0_AL1_MASK    (0xFFu << CMR_SCREEN_THR0_AL1_SHIFT)
+#define CMR_SCREEN_THR0_AL2_SHIFT   8
+#define CMR_SCREEN_THR0_AL2_MASK    (0xFFu << CMR_SCREEN_THR0_AL2_SHIFT)
+#define CMR_SCREEN_THR0_AL4_SHIFT   16
+#define CMR_SCREEN_THR0_AL4_MASK    (0xFFu << CMR_SCREEN_THR0_AL4_SHIFT)
+#define CMR_SCREEN_THR0_AL8_SHIFT   24
+#define CMR_SCREEN_THR0_AL8_MASK    (0xFFu << CMR_SCREEN_THR0_AL8_SHIFT)
+#define CMR_SCREEN_THR1             0x05Cu
+#define CMR_SCREEN_THR1_RESET       0x000000FFu
+#define CMR_SCREEN_THR1_AL16_SHIFT  0
+#define CMR_SCREEN_THR1_AL16_MASK   (0xFFu << CMR_SCREEN_THR1_AL16_SHIFT)
 
 /* DCI payload sizes, 0 or 12 to 140 */
 #define CMR_NUM_SIZE                4

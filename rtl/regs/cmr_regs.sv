@@ -7,7 +7,8 @@
 // registered address, so no path runs from the address port into the read data.
 // The base-station build (UCI_EN) adds the UCI tables, whose word, like CAPS
 // and UCIS, is selected into a register in the setup phase, so the read
-// multiplexer of the wait state takes it as one more input.
+// multiplexer of the wait state takes it as one more input. CAPS is selected
+// the same way in the phone build.
 module cmr_regs
   import cmr_pkg::*;
 #(
@@ -53,8 +54,14 @@ module cmr_regs
   localparam int unsigned LIST_CODE_W = $bits(list_code_e);
 
   localparam logic [31:0] ID_VALUE = 32'h434D_5253;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
-  localparam logic [31:0] CAPS_VALUE = UCI_EN ? 32'(NUM_UCI << 8) | 32'h1 : 32'h0;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0004;
+
+  // CAPS: bit 0 UCI, bit 1 SCREEN, bits 15:8 UCI descriptors per bank
+  localparam int unsigned CAPS_UCI = 0;
+  localparam int unsigned CAPS_SCREEN = 1;
+  localparam int unsigned CAPS_NUM_UCI_LSB = 8;
+  localparam logic [31:0] CAPS_VALUE = (32'(UCI_EN) << CAPS_UCI) | (32'h1 << CAPS_SCREEN) |
+      (UCI_EN ? 32'(NUM_UCI) << CAPS_NUM_UCI_LSB : 32'h0);
 
   // Word addresses of the global registers
   localparam logic [WORD_W-1:0] W_ID = 10'h000;
@@ -74,6 +81,8 @@ module cmr_regs
   localparam logic [INDEX_W-1:0] I_GUARD = 8'h11;
   localparam logic [INDEX_W-1:0] I_CPMS = 8'h12;
   localparam logic [INDEX_W-1:0] I_CINIT = 8'h14;
+  localparam logic [INDEX_W-1:0] I_SCREEN_THR0 = 8'h16;
+  localparam logic [INDEX_W-1:0] I_SCREEN_THR1 = 8'h17;
   localparam logic [INDEX_W-1:0] I_SIZE = 8'h18;
   localparam logic [INDEX_W-1:0] I_RNTI = 8'h20;
   localparam logic [INDEX_W-1:0] I_DESC = 8'h40;
@@ -114,6 +123,14 @@ module cmr_regs
   localparam int unsigned UCI_START_LSB = 16;
   localparam int unsigned UCI_A_LSB = 16;
   localparam int unsigned UCI_INDEX_W = $clog2(NUM_UCI);
+
+  // CFG bits above LIST
+  localparam int unsigned CFG_MU_LSB = 4;
+  localparam int unsigned CFG_ET_EN = 8;
+  localparam int unsigned CFG_SCREEN_EN = 12;
+
+  // Thresholds of AL 1 to 8 in SCREEN_THR0, of AL 16 in SCREEN_THR1
+  localparam int unsigned THR0_LEVELS = 4;
 
   // Field limits
   localparam int unsigned DESC_CCE_MAX = MAX_CCE - 1;
@@ -221,14 +238,23 @@ module cmr_regs
     if (idx == I_CFG) begin
       result.hit = 1'b1;
       result.data[LIST_CODE_W-1:0] = bank.glob.list_code;
-      result.data[5:4] = bank.glob.mu;
-      result.data[8] = bank.glob.et_en;
+      result.data[CFG_MU_LSB+:2] = bank.glob.mu;
+      result.data[CFG_ET_EN] = bank.glob.et_en;
+      result.data[CFG_SCREEN_EN] = bank.glob.screen_en;
     end else if (idx == I_GUARD) begin
       result.hit = 1'b1;
       result.data[GUARD_W-1:0] = bank.glob.deadline_guard;
     end else if (idx == I_CPMS) begin
       result.hit = 1'b1;
       result.data[CPMS_W-1:0] = bank.glob.cycles_per_ms;
+    end else if (idx == I_SCREEN_THR0) begin
+      result.hit = 1'b1;
+      for (int level = 0; level < THR0_LEVELS; level++) begin
+        result.data[level*SCR_THR_W+:SCR_THR_W] = bank.glob.screen_thr[level];
+      end
+    end else if (idx == I_SCREEN_THR1) begin
+      result.hit = 1'b1;
+      result.data[SCR_THR_W-1:0] = bank.glob.screen_thr[NUM_AL-1];
     end
     for (int s = 0; s < NUM_SEED; s++) begin
       if (idx == I_CINIT + INDEX_W'(s)) begin
@@ -288,11 +314,18 @@ module cmr_regs
     result = bank;
     if (index == I_CFG) begin
       result.glob.list_code = list_code_e'(data[LIST_CODE_W-1:0]);
-      result.glob.mu = data[5:4];
-      result.glob.et_en = data[8];
+      result.glob.mu = data[CFG_MU_LSB+:2];
+      result.glob.et_en = data[CFG_ET_EN];
+      result.glob.screen_en = data[CFG_SCREEN_EN];
     end
     if (index == I_GUARD) result.glob.deadline_guard = data[GUARD_W-1:0];
     if (index == I_CPMS) result.glob.cycles_per_ms = data[CPMS_W-1:0];
+    if (index == I_SCREEN_THR0) begin
+      for (int level = 0; level < THR0_LEVELS; level++) begin
+        result.glob.screen_thr[level] = data[level*SCR_THR_W+:SCR_THR_W];
+      end
+    end
+    if (index == I_SCREEN_THR1) result.glob.screen_thr[NUM_AL-1] = data[SCR_THR_W-1:0];
     for (int s = 0; s < NUM_SEED; s++) begin
       if (index == I_CINIT + INDEX_W'(s)) result.cinit[s] = data[CINIT_W-1:0];
     end
@@ -674,9 +707,18 @@ module cmr_regs
       assign preselected  = preselected_r;
       assign o_active_uci = active_uci_r;
     end else begin : g_phone
-      assign uci_hit = 1'b0;
+      logic caps_read_r;
+
+      assign uci_hit  = 1'b0;
       assign ucis_hit = 1'b0;
-      assign preselected = '0;
+
+      // CAPS read selected in the setup phase, as in the base-station build
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) caps_read_r <= 1'b0;
+        else caps_read_r <= capture && !i_pwrite && (i_paddr[1:0] == 2'b00) && caps_hit;
+      end
+
+      assign preselected  = caps_read_r ? CAPS_VALUE : '0;
       assign o_active_uci = '0;
     end
   endgenerate
@@ -805,6 +847,10 @@ module cmr_regs
     a_preselected_in_wait :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      (g_uci.preselected_r != '0) |-> read_wait_r && !refused_r);
+  end else begin : g_phone_checks
+    a_caps_in_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     g_phone.caps_read_r |-> read_wait_r && !refused_r);
   end
 `endif
 

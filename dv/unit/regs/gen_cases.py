@@ -13,7 +13,7 @@ from cmrmodel import slots  # noqa: E402
 # The register table is the reference model's: addresses, reset values,
 # writable bits and the legal field values all come from it
 NUM_DESC, NUM_RNTI, NUM_SIZE, NUM_PBCH = slots.NUM_DESC, slots.NUM_RNTI, slots.NUM_SIZE, slots.NUM_PBCH
-NUM_SEED = sum(1 for addr in slots.BANK_FIELDS if slots.CINIT0 <= addr < slots.DCI_SIZE0)
+NUM_SEED = sum(1 for name in vars(slots) if re.fullmatch(r"CINIT\d+", name))
 NID_MAX, PBCH_CCE_MAX = slots.NID_MAX, slots.PBCH_CCE_MAX
 ACTIVE = slots.ACTIVE_OFFSET
 
@@ -23,9 +23,45 @@ NUM_UCI = 32
 UCI_DESC_LO0 = 0x200
 UCI_LO_MASK = 0x0FFF0001
 UCI_HI_MASK = 0x07FF3FFF
-CAPS_BASE_STATION = 0x00002001
 UCIS = 0x3F4
 IRQ_MASK_BASE_STATION = 0x7F
+
+# The SC pre-screen's registers, VERSION and CAPS of this release, from the
+# interface specification (sections Registers and SC pre-screen). The model's
+# register table does not hold them, so they are added to it here, and
+# model_agrees() checks them against the model once it does.
+SCREEN_THR0 = 0x058
+SCREEN_THR1 = 0x05C
+CFG_SCREEN_EN = 1 << 12
+SCREEN_LEVELS_THR0 = 4
+SCREEN_THR_RESET = 255
+VERSION_VALUE = 0x00010004
+CAPS_SCREEN = 1 << 1
+CAPS_PHONE = 0x00000002
+CAPS_BASE_STATION = 0x00002003
+
+BANK_FIELDS = dict(slots.BANK_FIELDS)
+BANK_FIELDS[slots.CFG] |= CFG_SCREEN_EN
+BANK_FIELDS.update({SCREEN_THR0: 0xFFFFFFFF, SCREEN_THR1: 0xFF})
+BANK_RESET = dict(slots.BANK_RESET)
+BANK_RESET.update({SCREEN_THR0: SCREEN_THR_RESET * 0x01010101, SCREEN_THR1: SCREEN_THR_RESET})
+ADDRESSES = {"SCREEN_THR0": SCREEN_THR0, "SCREEN_THR1": SCREEN_THR1}
+
+
+def address_of(name):
+    return ADDRESSES[name] if name in ADDRESSES else getattr(slots, name)
+
+
+def model_agrees():
+    """Once the model holds the screen's registers, its table must be the one used here."""
+    if SCREEN_THR0 not in slots.BANK_FIELDS:
+        return
+    for addr in (slots.CFG, SCREEN_THR0, SCREEN_THR1):
+        assert slots.BANK_FIELDS[addr] == BANK_FIELDS[addr], f"model's writable bits at {addr:#x}"
+        assert slots.BANK_RESET[addr] == BANK_RESET[addr], f"model's reset value at {addr:#x}"
+    assert slots.VERSION_VALUE == VERSION_VALUE, "model's VERSION"
+    assert slots.CAPS_VALUE == CAPS_PHONE, "model's CAPS of the phone build"
+    assert slots.CAPS_VALUE_BS == CAPS_BASE_STATION, "model's CAPS of the base-station build"
 
 COUNTERS = ("SLOTS_OPENED", "SLOTS_DROPPED", "RECORDS", "DCIS", "BEATS_DROPPED", "PAIRS_SKIPPED",
             "DEADLINE_JOBS", "PBCHS")
@@ -49,8 +85,10 @@ def global_registers(uci):
             assert addr in slots.READ_ONLY, name
             access, mask = "ro", 0
         reset = slots.STATUS_REGS.get(addr, 0)
-        if uci and name == "CAPS":
-            reset = CAPS_BASE_STATION
+        if name == "VERSION":
+            reset = VERSION_VALUE
+        if name == "CAPS":
+            reset = CAPS_BASE_STATION if uci else CAPS_PHONE
         rows.append((addr, name, access, reset, mask))
     if uci:
         rows.append((UCIS, "UCIS", "ro", 0, 0))
@@ -61,20 +99,21 @@ GLOBAL = global_registers(False)
 
 # Bank registers by name, the indexed ones at 4-byte steps from their base
 BANK_BASES = (("CFG", 1), ("DEADLINE_GUARD", 1), ("CYCLES_PER_MS", 1), ("CINIT", NUM_SEED),
-              ("DCI_SIZE", NUM_SIZE), ("RNTI", NUM_RNTI), ("DESC", NUM_DESC), ("PBCH_CFG", 1),
-              ("PBCH_KMASK", 1), ("PBCH_KVAL", 1), ("PBCH_DESC", NUM_PBCH))
+              ("SCREEN_THR0", 1), ("SCREEN_THR1", 1), ("DCI_SIZE", NUM_SIZE), ("RNTI", NUM_RNTI),
+              ("DESC", NUM_DESC), ("PBCH_CFG", 1), ("PBCH_KMASK", 1), ("PBCH_KVAL", 1),
+              ("PBCH_DESC", NUM_PBCH))
 
 
 def bank_registers():
     """Address, name, reset and writable bits of every shadow register."""
     regs = []
     for base, count in BANK_BASES:
-        first = getattr(slots, base if count == 1 else f"{base}0")
+        first = address_of(base if count == 1 else f"{base}0")
         for i in range(count):
             addr = first + 4 * i
             name = base if count == 1 else f"{base}{i}"
-            regs.append((addr, name, slots.BANK_RESET[addr], slots.BANK_FIELDS[addr]))
-    assert sorted(addr for addr, _, _, _ in regs) == sorted(slots.BANK_FIELDS)
+            regs.append((addr, name, BANK_RESET[addr], BANK_FIELDS[addr]))
+    assert sorted(addr for addr, _, _, _ in regs) == sorted(BANK_FIELDS)
     return regs
 
 
@@ -150,6 +189,8 @@ def random_value(rng, addr, want_legal, bank=BANK_BY_ADDR):
             data = (data & ~0x303FF) | n_id | (rng.randrange(4) << 16)
         if name.startswith("PBCH_DESC") and rng.random() < 0.7:
             data = (data & ~0x7F0) | (rng.choice((0, 87, 88, 89, 95, 127)) << 4)
+        if name.startswith("SCREEN_THR") and rng.random() < 0.5:
+            data = sum(rng.choice((0, 1, 127, 128, 254, 255)) << (8 * b) for b in range(4))
         if legal(addr, data) == want_legal:
             return data
     raise RuntimeError(f"no {'legal' if want_legal else 'illegal'} value for {addr:#x} mask {mask:#x}")
@@ -298,8 +339,10 @@ def bank_image(rng, build):
     packer.add((cfg >> 8) & 1, 1)
     packer.add(writes[0x044], 16)
     packer.add(writes[0x048], 20)
-    packer.add(0, 1)
-    packer.add((1 << 40) - 1, 40)
+    packer.add((cfg >> 12) & 1, 1)
+    packer.add(writes[SCREEN_THR1] & 0xFF, 8)
+    for level in reversed(range(SCREEN_LEVELS_THR0)):
+        packer.add((writes[SCREEN_THR0] >> (8 * level)) & 0xFF, 8)
     return writes, packer, uci_image(writes) if build.uci else None
 
 
@@ -339,7 +382,7 @@ def check_header(path):
         if f"CMR_{name}_RESET" in HEADER_RESETS_OPTIONAL:
             continue
         assert value(f"CMR_{name}_RESET") == reset, name
-    assert value("CMR_ID_RESET") == slots.ID_VALUE and value("CMR_VERSION_RESET") == slots.VERSION_VALUE
+    assert value("CMR_ID_RESET") == slots.ID_VALUE and value("CMR_VERSION_RESET") == VERSION_VALUE
     assert value("CMR_ACTIVE_OFFSET") == ACTIVE
     for addr, name, reset, mask in BANK:
         indexed = re.match(r"(CINIT|DCI_SIZE|RNTI|DESC|PBCH_DESC)(\d+)$", name)
@@ -353,8 +396,15 @@ def check_header(path):
     assert value("CMR_DESC_CCE_MASK") | value("CMR_DESC_AL_MASK") | value("CMR_DESC_VALID") | \
         value("CMR_DESC_CSS") | value("CMR_DESC_SEED") | value("CMR_DESC_SIZE_MASK_MASK") | \
         value("CMR_DESC_RNTI_MASK_MASK") == DESC_MASK
-    assert value("CMR_CFG_LIST_MASK") | value("CMR_CFG_MU_MASK") | value("CMR_CFG_ET_EN") == \
-        BANK_BY_ADDR[0x040][2]
+    assert value("CMR_CFG_LIST_MASK") | value("CMR_CFG_MU_MASK") | value("CMR_CFG_ET_EN") | \
+        value("CMR_CFG_SCREEN_EN") == BANK_BY_ADDR[0x040][2]
+    assert value("CMR_CFG_SCREEN_EN") == CFG_SCREEN_EN
+    for level, al in enumerate((1, 2, 4, 8)):
+        assert value(f"CMR_SCREEN_THR0_AL{al}_MASK") == 0xFF << (8 * level)
+        assert value(f"CMR_SCREEN_THR0_AL{al}_SHIFT") == 8 * level
+    assert value("CMR_SCREEN_THR1_AL16_MASK") == BANK_BY_ADDR[SCREEN_THR1][2]
+    assert value("CMR_SCREEN_THR1_AL16_SHIFT") == 0
+    assert value("CMR_SCREEN_THR_DEFAULT") == SCREEN_THR_RESET
     assert value("CMR_PBCH_CFG_NID_MASK") | value("CMR_PBCH_CFG_LMAX_MASK") == PBCH_CFG_MASK
     assert value("CMR_PBCH_CFG_NID_MAX") == NID_MAX
     assert value("CMR_PBCH_DESC_VALID") | value("CMR_PBCH_DESC_CCE_MASK") | \
@@ -366,7 +416,8 @@ def check_header(path):
     assert value("CMR_IRQ_PBCH") == 1 << 5 and value("CMR_IRQ_ALL") == 0x3F
     assert value("CMR_IRQ_UCI") == 1 << 6 and value("CMR_IRQ_ALL_BASE_STATION") == IRQ_MASK_BASE_STATION
     assert value("CMR_CAPS") == slots.CAPS and value("CMR_UCIS") == UCIS
-    assert value("CMR_CAPS_RESET_PHONE") == slots.CAPS_VALUE
+    assert value("CMR_CAPS_RESET_PHONE") == CAPS_PHONE
+    assert value("CMR_CAPS_SCREEN") == CAPS_SCREEN
     assert value("CMR_CAPS_RESET_BASE_STATION") == CAPS_BASE_STATION
     assert value("CMR_CAPS_UCI") | value("CMR_CAPS_NUM_UCI_MASK") >= CAPS_BASE_STATION
     assert (CAPS_BASE_STATION & value("CMR_CAPS_NUM_UCI_MASK")) >> \
@@ -388,6 +439,7 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     rng = random.Random(args.seed)
+    model_agrees()
     check_header(args.header)
 
     # One set of files per build, the base-station build's named with _uci

@@ -21,12 +21,20 @@ module tb_regs;
   localparam logic [11:0] A_PBCH_KVAL = 12'h1C8;
   localparam logic [11:0] A_PBCH_DESC0 = 12'h1D0;
   localparam logic [11:0] A_UCI_LO0 = 12'h200;
+  localparam logic [11:0] A_SCREEN_THR0 = 12'h058;
+  localparam logic [11:0] A_SCREEN_THR1 = 12'h05C;
   localparam logic [11:0] A_CAPS = 12'h3F0;
   localparam logic [11:0] A_UCIS = 12'h3F4;
   localparam logic [11:0] ACTIVE = 12'h400;
 
-  localparam logic [31:0] VERSION = 32'h0001_0003;
-  localparam logic [31:0] CAPS_BASE_STATION = 32'h0000_2001;
+  localparam logic [31:0] VERSION = 32'h0001_0004;
+  localparam logic [31:0] CAPS_PHONE = 32'h0000_0002;
+  localparam logic [31:0] CAPS_BASE_STATION = 32'h0000_2003;
+
+  // SC pre-screen: CFG.SCREEN_EN and the thresholds after reset
+  localparam logic [31:0] CFG_SCREEN_EN = 32'h0000_1000;
+  localparam logic [31:0] THR0_RESET = 32'hFFFF_FFFF;
+  localparam logic [31:0] THR1_RESET = 32'h0000_00FF;
   localparam logic [31:0] UCI_LO_MASK = 32'h0FFF_0001;
   localparam logic [31:0] UCI_HI_MASK = 32'h07FF_3FFF;
 
@@ -1487,7 +1495,7 @@ module tb_regs;
     // Legal codes with MU, ET_EN and every reserved bit set
     for (int code = 1; code <= 4; code++) begin
       write_reg(A_CFG, 32'hFFFF_FFF8 | 32'(code), 1'b0);
-      check_reg(A_CFG, 32'h0000_0130 | 32'(code));
+      check_reg(A_CFG, 32'h0000_1130 | 32'(code));
     end
 
     // Refused codes, alone and with the other fields set
@@ -1715,7 +1723,8 @@ module tb_regs;
     check_reg(A_UCIS, 32'd29);
   endtask
 
-  // The phone build answers the UCI addresses and UCIS as unmapped and has CAPS 0
+  // The phone build answers the UCI addresses and UCIS as unmapped, and its
+  // CAPS has the SCREEN bit alone
   task automatic run_uci_phone();
     logic [31:0] data;
     bit err;
@@ -1730,7 +1739,7 @@ module tb_regs;
         12'h3F8
     };
     if (uci_build) fail("test uci_phone runs on the phone build");
-    check_reg(A_CAPS, 32'h0);
+    check_reg(A_CAPS, CAPS_PHONE);
     write_reg(A_CAPS, 32'hFFFF_FFFF, 1'b1);
     foreach (unmapped[i]) begin
       apb(1'b0, unmapped[i], '0, 4'h0, data, err);
@@ -1747,7 +1756,142 @@ module tb_regs;
     write_reg(A_CTRL, COMMIT, 1'b0);
     strobe(1'b1);
     check_reg(A_STATUS, 32'h0001_0000);
-    check_reg(A_CAPS, 32'h0);
+    check_reg(A_CAPS, CAPS_PHONE);
+  endtask
+
+  // Thresholds on the active port, index = AL code
+  task automatic check_active_screen(input string what, input bit enable, input logic [31:0] thr0,
+                                     input logic [31:0] thr1);
+    expect_eq({what, ": active SCREEN_EN"}, 64'(active.glob.screen_en), 64'(enable));
+    for (int level = 0; level < 4; level++) begin
+      expect_eq($sformatf("%s: active threshold of AL code %0d", what, level),
+                64'(active.glob.screen_thr[level]), 64'(thr0[8*level+:8]));
+    end
+    expect_eq({what, ": active threshold of AL 16"}, 64'(active.glob.screen_thr[4]),
+              64'(thr1[7:0]));
+  endtask
+
+  // SC pre-screen fields: reset values, read-back, no value refused, refusal
+  // while COMMIT_PENDING, commit, the read-only active copies, CAPS and VERSION
+  task automatic run_screen();
+    logic [31:0] data;
+    bit err;
+    logic [31:0] patterns[6];
+    patterns = '{
+        32'h0000_0000,
+        32'hFFFF_FFFF,
+        32'h0102_8040,
+        32'h7F80_FE01,
+        32'hA5C3_3C5A,
+        32'h0000_00FF
+    };
+
+    // Identification of this release and the SCREEN capability in both builds
+    check_reg(A_ID + 12'h004, VERSION);
+    check_reg(A_CAPS, uci_build ? CAPS_BASE_STATION : CAPS_PHONE);
+    write_reg(A_CAPS, 32'h0, 1'b1);
+    check_reg(A_CAPS, uci_build ? CAPS_BASE_STATION : CAPS_PHONE);
+
+    // Reset values in both banks and on the port
+    check_reg(A_CFG, 32'h3);
+    check_reg(A_SCREEN_THR0, THR0_RESET);
+    check_reg(A_SCREEN_THR1, THR1_RESET);
+    check_reg(A_CFG + ACTIVE, 32'h3);
+    check_reg(A_SCREEN_THR0 + ACTIVE, THR0_RESET);
+    check_reg(A_SCREEN_THR1 + ACTIVE, THR1_RESET);
+    check_active_screen("reset", 1'b0, THR0_RESET, THR1_RESET);
+
+    // Every value is taken, reserved bits of SCREEN_THR1 read 0
+    foreach (patterns[i]) begin
+      write_reg(A_SCREEN_THR0, patterns[i], 1'b0);
+      write_reg(A_SCREEN_THR1, ~patterns[i], 1'b0);
+      check_reg(A_SCREEN_THR0, patterns[i]);
+      check_reg(A_SCREEN_THR1, 32'(~patterns[i] & 32'hFF));
+    end
+    for (int value = 0; value < 256; value += 17) begin
+      write_reg(A_SCREEN_THR1, 32'(value), 1'b0);
+      check_reg(A_SCREEN_THR1, 32'(value));
+    end
+
+    // SCREEN_EN beside the other CFG fields, and with a refused LIST code
+    write_reg(A_CFG, 32'h0000_1003, 1'b0);
+    check_reg(A_CFG, 32'h0000_1003);
+    write_reg(A_CFG, 32'hFFFF_EFFA, 1'b0);
+    check_reg(A_CFG, 32'h0000_0132);
+    write_reg(A_CFG, 32'h0000_1000, 1'b1);
+    write_reg(A_CFG, 32'h0000_1005, 1'b1);
+    check_reg(A_CFG, 32'h0000_0132);
+
+    // Partial strobes and unaligned addresses are refused
+    for (int strb = 0; strb < 15; strb++) begin
+      apb(1'b1, A_SCREEN_THR0, 32'h0, 4'(strb), data, err);
+      expect_eq($sformatf("SCREEN_THR0 write with PSTRB %h", strb), 64'(err), 64'(1));
+    end
+    for (int offset = 1; offset < 4; offset++) begin
+      apb(1'b1, A_SCREEN_THR1 + 12'(offset), 32'h0, 4'hF, data, err);
+      expect_eq("unaligned SCREEN_THR1 write", 64'(err), 64'(1));
+      apb(1'b0, A_SCREEN_THR0 + ACTIVE + 12'(offset), '0, 4'h0, data, err);
+      expect_eq("unaligned active SCREEN_THR0 read", 64'({err, data}), 64'({1'b1, 32'h0}));
+    end
+    check_reg(A_SCREEN_THR0, patterns[5]);
+    check_reg(A_SCREEN_THR1, 32'hFF);
+
+    // The active copies are read only and wait for the commit
+    write_reg(A_SCREEN_THR0 + ACTIVE, 32'h0, 1'b1);
+    write_reg(A_SCREEN_THR1 + ACTIVE, 32'h0, 1'b1);
+    write_reg(A_CFG + ACTIVE, 32'h0000_1003, 1'b1);
+    check_reg(A_SCREEN_THR0 + ACTIVE, THR0_RESET);
+    check_reg(A_SCREEN_THR1 + ACTIVE, THR1_RESET);
+    check_reg(A_CFG + ACTIVE, 32'h3);
+    check_active_screen("before commit", 1'b0, THR0_RESET, THR1_RESET);
+
+    // Commit: refused while pending, also in the applying strobe cycle, and
+    // kept by a strobe that drops its slot
+    write_reg(A_CFG, 32'h0000_1003, 1'b0);
+    write_reg(A_SCREEN_THR0, 32'h0410_2040, 1'b0);
+    write_reg(A_SCREEN_THR1, 32'h0000_0080, 1'b0);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    write_reg(A_SCREEN_THR0, 32'h0, 1'b1);
+    write_reg(A_SCREEN_THR1, 32'h0, 1'b1);
+    write_reg(A_CFG, 32'h0000_0003, 1'b1);
+    strobe(1'b0);
+    check_active_screen("after a dropped strobe", 1'b0, THR0_RESET, THR1_RESET);
+    write_reg(A_SCREEN_THR0, 32'h1111_1111, 1'b1, IN_ACCESS);
+    check_reg(A_STATUS, 32'h0001_0000);
+    check_reg(A_CFG, 32'h0000_1003);
+    check_reg(A_SCREEN_THR0, 32'h0410_2040);
+    check_reg(A_SCREEN_THR1, 32'h0000_0080);
+    check_reg(A_CFG + ACTIVE, 32'h0000_1003);
+    check_reg(A_SCREEN_THR0 + ACTIVE, 32'h0410_2040);
+    check_reg(A_SCREEN_THR1 + ACTIVE, 32'h0000_0080);
+    check_active_screen("after commit", 1'b1, 32'h0410_2040, 32'h0000_0080);
+
+    // The shadow bank keeps its contents, and CANCEL lets firmware edit again
+    write_reg(A_SCREEN_THR1, 32'h0000_0001, 1'b0);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    write_reg(A_SCREEN_THR0, 32'h0, 1'b1);
+    check_reg(A_STATUS, 32'h0001_0001);
+    write_reg(A_CTRL, CANCEL, 1'b0);
+    write_reg(A_CFG, 32'h0000_0003, 1'b0);
+    write_reg(A_SCREEN_THR0, 32'h0000_0000, 1'b0);
+    write_reg(A_CTRL, COMMIT, 1'b0);
+    strobe(1'b1);
+    check_reg(A_STATUS, 32'h0002_0000);
+    check_reg(A_CFG + ACTIVE, 32'h3);
+    check_reg(A_SCREEN_THR0 + ACTIVE, 32'h0);
+    check_reg(A_SCREEN_THR1 + ACTIVE, 32'h1);
+    check_active_screen("after the second commit", 1'b0, 32'h0, 32'h1);
+
+    // Reset brings both banks back to their reset values
+    do_reset(2);
+    @(negedge clk);
+    check_reg(A_CFG, 32'h3);
+    check_reg(A_SCREEN_THR0, THR0_RESET);
+    check_reg(A_SCREEN_THR1, THR1_RESET);
+    check_reg(A_SCREEN_THR0 + ACTIVE, THR0_RESET);
+    check_reg(A_SCREEN_THR1 + ACTIVE, THR1_RESET);
+    check_active_screen("after reset", 1'b0, THR0_RESET, THR1_RESET);
+    check_reg(A_CAPS, uci_build ? CAPS_BASE_STATION : CAPS_PHONE);
   endtask
 
   initial begin
@@ -1798,6 +1942,7 @@ module tb_regs;
       "uci": run_uci();
       "uci_irq": run_uci_irq();
       "uci_phone": run_uci_phone();
+      "screen": run_screen();
       default: fail({"unknown test ", test});
     endcase
 
