@@ -237,6 +237,51 @@ the input buffer through a 32-to-1 multiplexer and adds three terms of 11
 bits for each lane's word, and every bank input is a registered 8-to-1
 multiplexer.
 
+Confidence sum and screen port
+------------------------------
+
+The SC pre-screen needs the confidence sum M of each job, the sum of
+``|y[x]|`` over the buffer positions x that are not shortened (interface
+specification, section SC pre-screen). Each of the two buffers keeps its own
+M in a 16-bit register, given on ``o_conf``. The fill clears it, and every
+accumulate adds the change in magnitude of the positions it writes, so M is
+final with ``o_done`` and costs no cycle. Shortened, punctured and unused
+positions (from N on) are never accumulated, so they add nothing. The in-place
+deinterleaving of small codes only moves LLRs and leaves M as it is, and a UCI
+job's combining pass updates M like a DCI job's.
+
+For one lane with old LLR a and soft bit v (after descrambling), the change
+is ``|sat(a + v)| - |a|``. When a and v have the same sign, or a is 0, it is
+``min(|v|, 127 - |a|)``. When the signs differ it is ``-|v|`` if ``|v| <= |a|``
+and ``|v| - 2|a|`` otherwise. For example, a = -20 and v = 31 give the new LLR
+11, so M changes by 31 - 40 = -9. A change lies between -31 and 31, so a beat
+moves M by at most 248, and M never wraps because 512 x 127 = 65,024.
+
+The accumulate stage already reads, adds and saturates in one cycle, so the
+magnitude update cannot follow it in that cycle, and a register stage after
+it would make M final one cycle after ``o_done``. We therefore read each
+lane's old LLR a second time, one cycle early, in the cycle in which the beat
+is taken from the read stream, with the same lane addresses that go into the
+accumulate stage's registers, and register its sign and magnitude. In the
+accumulate cycle the eight changes are formed from registers only (a 5-bit
+magnitude, two 7-bit compares and a subtract) and added to M as one sum of
+nine terms, which synthesis can build as a carry-save tree and one 16-bit
+adder. This path has not been timed yet. The early read never misses a write,
+because a position comes back at the earliest N/8 (at least 4) beats later.
+``a_early_read_current`` in ``cmr_rate_llr_buf`` checks that the early read
+saw what the accumulate reads, and ``a_conf_in_range`` that M stays between 0
+and 65,024.
+
+M of a buffer holds from ``o_done`` of the job that filled it until the end
+of the initializing cycle of the next job into that buffer, the cycle after
+its ``i_start``. An aborted job leaves a partial M, as it leaves a partial
+buffer.
+
+The screen reads the buffers through a port of its own: ``i_scr_llr_buf``
+selects the buffer and four word addresses ``i_scr_llr_addr`` give four words
+of eight LLRs on ``o_scr_llr_data``, combinationally like the core's two
+ports. The ports share no logic, so the core never waits for the screen.
+
 Cycle figures
 -------------
 
@@ -310,3 +355,17 @@ ended by TLAST or by a strobe, and for jobs that start before, while and after
 their soft bits are written. The ``pbch`` test checks PBCH jobs against
 ``pbch.llrs`` of the model at every v with N_ID 0, 1, 511, 512, 1006, 1007 and
 four random values, with throttled, aborted and short packets.
+
+The confidence sum is checked in every test. At ``o_done`` of each job that
+was not aborted, ``o_conf`` of its buffer must equal M of the model's
+expected buffer, summed by the test generator over the positions that the
+model's rate matching does not shorten, and it must then hold until the next
+job into that buffer starts. Every buffer check also reads the buffer through
+the screen port, and while a job runs the screen port reads random words of
+the other buffer, which must still hold the job before. The ``conf`` test
+adds repetition into saturation (soft bits that keep one sign per position
+after descrambling, as a codeword's do, at N of 32 to 512), puncturing and
+shortening at every N, PBCH and UCI jobs, and each buffer refilled back to
+back with aborted jobs in between. The ``screen_port`` test alternates the
+buffers so that the screen port reads one buffer in every cycle of the fill
+of the other, and fails with fewer than 5,000 such reads.

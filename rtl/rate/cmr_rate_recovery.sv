@@ -6,7 +6,8 @@
 // natural-order word, so the deinterleaving costs nothing. Smaller codes are
 // built in interleaved order and deinterleaved in one extra cycle. With
 // UCI_EN a UCI job's soft bits first pass the staging memory, which undoes the
-// channel interleaver and hands them over in e order.
+// channel interleaver and hands them over in e order. The buffers also give
+// the screen a read port and the confidence sum M of each buffer.
 module cmr_rate_recovery
   import cmr_pkg::*;
   import cmr_const_pkg::*;
@@ -40,7 +41,13 @@ module cmr_rate_recovery
     input  logic [LLR_ADDR_W-1:0] i_llr_addr0,
     input  logic [LLR_ADDR_W-1:0] i_llr_addr1,
     output llr_t [  LLR_WORD-1:0] o_llr_data0,
-    output llr_t [  LLR_WORD-1:0] o_llr_data1
+    output llr_t [  LLR_WORD-1:0] o_llr_data1,
+
+    // Screen read port and confidence sums of the two buffers
+    input  logic                                         i_scr_llr_buf,
+    input  logic      [SCR_RD_WORDS-1:0][LLR_ADDR_W-1:0] i_scr_llr_addr,
+    output llr_t      [SCR_RD_WORDS-1:0][  LLR_WORD-1:0] o_scr_llr_data,
+    output scr_conf_t [             1:0]                 o_conf
 );
 
   typedef enum logic [2:0] {
@@ -307,22 +314,28 @@ module cmr_rate_recovery
   end
 
   cmr_rate_llr_buf u_llr_buf (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_sel      (sel_r),
-      .i_n_log    (n_log_r),
-      .i_init     (state_r == ST_INIT),
-      .i_fill     (fill),
-      .i_acc_valid(acc_valid_r),
-      .i_acc_en   (acc_en_r),
-      .i_acc_addr (acc_addr_r),
-      .i_acc_value(acc_value_r),
-      .i_permute  (state_r == ST_PERM),
-      .i_rd_buf   (i_llr_buf),
-      .i_rd_addr0 (i_llr_addr0),
-      .i_rd_addr1 (i_llr_addr1),
-      .o_rd_data0 (o_llr_data0),
-      .o_rd_data1 (o_llr_data1)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_sel       (sel_r),
+      .i_n_log     (n_log_r),
+      .i_init      (state_r == ST_INIT),
+      .i_fill      (fill),
+      .i_acc_valid (acc_valid_r),
+      .i_acc_en    (acc_en_r),
+      .i_acc_addr  (acc_addr_r),
+      .i_acc_value (acc_value_r),
+      .i_next_valid(accept),
+      .i_next_addr (lane_addr),
+      .i_permute   (state_r == ST_PERM),
+      .i_rd_buf    (i_llr_buf),
+      .i_rd_addr0  (i_llr_addr0),
+      .i_rd_addr1  (i_llr_addr1),
+      .o_rd_data0  (o_llr_data0),
+      .o_rd_data1  (o_llr_data1),
+      .i_scr_buf   (i_scr_llr_buf),
+      .i_scr_addr  (i_scr_llr_addr),
+      .o_scr_data  (o_scr_llr_data),
+      .o_conf      (o_conf)
   );
 
   // Only the candidate and code fields of the token matter here

@@ -3,7 +3,8 @@
 
 The model has no UCI rate recovery yet, so the UCI cases take their expected buffers
 from uci_reference below, written from 3GPP TS 38.212, clauses 5.3.1, 5.4.1.1 and
-5.4.1.3, with the combining rules of the model's downlink rate recovery.
+5.4.1.3, with the combining rules of the model's downlink rate recovery. Every case
+also carries the confidence sum M of its expected buffer (see confidence below).
 """
 
 import argparse
@@ -19,6 +20,7 @@ try:
     from cmrmodel import construct
     from cmrmodel import pbch
     from cmrmodel import rate_recovery as model
+    from cmrmodel.scramble import prbs
     from cmrmodel.tables import subblock_indices
 except ImportError as error:
     sys.exit(f"gen_cases: the reference model cannot be imported ({error})")
@@ -100,6 +102,15 @@ def uci_reference(soft, k, e, n):
     return buffer
 
 
+def confidence(buffer, k, e, n):
+    """M of the SC pre-screen: the sum of |LLR| over the buffer positions that are not
+    shortened, with the shortened positions of the model's rate matching."""
+    shortened = set()
+    if construct.mode(k, e, n) == construct.SHORTENING:
+        shortened = {int(x) for x in subblock_indices(n)[e:]}
+    return sum(abs(int(buffer[x])) for x in range(n) if x not in shortened)
+
+
 def al_cases():
     return [(a + CRC_LEN, CCE_BITS * al) for al in AGGREGATION for a in SPREAD
             if a + CRC_LEN <= CCE_BITS * al]
@@ -131,8 +142,12 @@ class Writer:
         self.count = 0
 
     def case(self, k, e, cce=None, length=None, end=END_TLAST, throttle=0, abort=0, late=0,
-             n_id=None, v=0, uci_start=None, n_log=None):
-        """One job, a PBCH job when n_id is given (its c_init is N_ID), a UCI when uci_start is."""
+             n_id=None, v=0, uci_start=None, n_log=None, coherent=False, buf=None):
+        """One job, a PBCH job when n_id is given (its c_init is N_ID), a UCI when uci_start is.
+
+        A coherent PDCCH job gets soft bits whose descrambled values keep one sign per
+        codeword position most of the time, as a codeword's do, so that repetition
+        drives positions into saturation."""
         rng = self.random
         uci = uci_start is not None
         if n_log is None:
@@ -151,17 +166,34 @@ class Writer:
         soft = [rng.randint(-32, 31) for _ in range(8 * length)]
         written = soft + [0] * max(0, first + e - len(soft))
         job_soft = written[first:first + e]
+        if coherent:
+            assert not uci and n_id is None and length == beats
+            c_init = rng.randrange(1 << 31)
+            sign = [rng.choice((-1, 1)) for _ in range(n)]
+            positions = model.codeword_positions(k, e, n)
+            chips = prbs(c_init, e)
+            for i in range(e):
+                value = sign[int(positions[i])] * rng.randint(0, 31)
+                if rng.random() < 0.15:
+                    value = -value
+                if chips[i]:
+                    value = -value
+                soft[first + i] = value if value != -31 or rng.random() < 0.5 else -32
+            job_soft = soft[first:first + e]
         if uci:
             c_init = rng.randrange(1 << 31)
             expected = uci_reference(job_soft, k, e, n)
+            expected = uci_reference(job_soft, k, e, n)
         elif n_id is None:
-            c_init = rng.randrange(1 << 31)
+            if not coherent:
+                c_init = rng.randrange(1 << 31)
             expected = model.recover(job_soft, c_init, k, e, n)
         else:
             c_init = n_id
             expected = pbch.llrs(job_soft, n_id, v)
         ctx = rng.randint(0, 1)
-        buf = rng.randint(0, 1)
+        if buf is None:
+            buf = rng.randint(0, 1)
         fields = [cce, e, k, n_log, c_init, length, end, ctx, buf, throttle, abort, late,
                   int(n_id is not None), v, int(uci), first]
         self.handle.write("case " + " ".join(str(v) for v in fields) + "\n")
@@ -173,6 +205,7 @@ class Writer:
             self.handle.write(f"{word:016x}\n")
         for row in range(8):
             self.handle.write(" ".join(str(int(v)) for v in expected[64 * row:64 * row + 64]) + "\n")
+        self.handle.write(f"conf {confidence(expected, k, e, n)}\n")
         self.count += 1
 
     def close(self):
@@ -320,6 +353,48 @@ def main():
     # and with all soft bits in the bank before the start
     for start in (0, 1, start_max):
         writer.case(18, UCI_E_MAX, uci_start=start, late=1)
+    writer.close()
+
+    # Confidence sums: repetition into saturation, puncturing and shortening at every N,
+    # PBCH and UCI jobs, each buffer filled back to back and refilled
+    writer = Writer(os.path.join(args.build, "rate_conf.txt"), 12)
+    pdcch = [(4, 1728), (10, 864), (20, 1728), (36, 432), (164, 1728), (64, 512), (40, 216),
+             (64, 200), (164, 400), (164, 216), (164, 350), (36, 50), (36, 100), (10, 31),
+             (10, 40), (100, 250), (140, 300)]
+    for index, (k, e) in enumerate(pdcch):
+        for coherent in (True, False):
+            writer.case(k, e, coherent=coherent, buf=index % 2, throttle=writer.random.randint(0, 2),
+                        late=writer.random.randint(0, 1))
+    for v in (0, 5):
+        writer.case(PBCH_K, PBCH_E, n_id=writer.random.randint(0, NID_MAX), v=v, buf=v % 2)
+    for k, e, n_log in ((18, UCI_E_MAX, 5), (18, 2000, 6), (30, 100, 6), (12, 20, 5), (40, 300, 9),
+                        (64, 500, None), (25, 1000, None), (51, 96, None)):
+        writer.case(k, e, uci_start=writer.random.randint(0, 40), n_log=n_log,
+                    throttle=writer.random.randint(0, 2))
+    # The same buffer twice in a row, then the other, with jobs aborted in between
+    for index in range(12):
+        al = writer.random.choice(AGGREGATION)
+        a = writer.random.randint(12, min(140, CCE_BITS * al - CRC_LEN))
+        writer.case(a + CRC_LEN, CCE_BITS * al, buf=(index // 2) % 2,
+                    abort=1 if index % 5 == 4 else 0, coherent=index % 3 == 0,
+                    throttle=writer.random.randint(0, 3))
+    writer.close()
+
+    # Screen read port: every job fills one buffer while the screen port reads
+    # the other, which holds the job before, at one to eight beats a cycle
+    writer = Writer(os.path.join(args.build, "rate_screen.txt"), 13)
+    for index in range(24):
+        al = writer.random.choice(AGGREGATION)
+        a = writer.random.randint(12, min(140, CCE_BITS * al - CRC_LEN))
+        writer.case(a + CRC_LEN, CCE_BITS * al, buf=index % 2, late=int(index % 3 == 0),
+                    throttle=writer.random.randint(0, 2))
+    for k, e in ((36, 50), (10, 40), (4, 1728), (164, 350)):
+        for buf in (0, 1):
+            writer.case(k, e, buf=buf, late=1)
+    for index in range(6):
+        e = writer.random.choice((40, 333, 2000))
+        writer.case(writer.random.randint(18, 40), e, uci_start=writer.random.randint(0, 200),
+                    buf=index % 2)
     writer.close()
 
 

@@ -2,7 +2,9 @@
 // job's channel LLR buffer is compared with the reference model's. The phone
 // build and the base-station build (UCI_EN) run side by side on the same
 // stream. Both take every PDCCH and PBCH job and must agree cycle for cycle,
-// and UCI jobs go to the base-station build alone.
+// and UCI jobs go to the base-station build alone. The confidence sum of the
+// buffer is checked from o_done on, and the screen port reads the buffer of
+// the job before while rate recovery fills the other one.
 module tb_rate_recovery;
   import cmr_tb_pkg::*;
   import cmr_pkg::*;
@@ -50,6 +52,10 @@ module tb_rate_recovery;
   logic [LLR_ADDR_W-1:0] llr_addr1;
   llr_t [LLR_WORD-1:0] llr_data0;
   llr_t [LLR_WORD-1:0] llr_data1;
+  logic scr_buf;
+  logic [SCR_RD_WORDS-1:0][LLR_ADDR_W-1:0] scr_addr;
+  llr_t [SCR_RD_WORDS-1:0][LLR_WORD-1:0] scr_data;
+  scr_conf_t [1:0] conf;
 
   // Base-station build
   logic uci_tready;
@@ -73,6 +79,8 @@ module tb_rate_recovery;
   logic uci_done;
   llr_t [LLR_WORD-1:0] uci_llr_data0;
   llr_t [LLR_WORD-1:0] uci_llr_data1;
+  llr_t [SCR_RD_WORDS-1:0][LLR_WORD-1:0] uci_scr_data;
+  scr_conf_t [1:0] uci_conf;
 
   cmr_softbit_buf u_softbit_buf (
       .i_clk        (clk),
@@ -124,7 +132,11 @@ module tb_rate_recovery;
       .i_llr_addr0   (llr_addr0),
       .i_llr_addr1   (llr_addr1),
       .o_llr_data0   (llr_data0),
-      .o_llr_data1   (llr_data1)
+      .o_llr_data1   (llr_data1),
+      .i_scr_llr_buf (scr_buf),
+      .i_scr_llr_addr(scr_addr),
+      .o_scr_llr_data(scr_data),
+      .o_conf        (conf)
   );
 
   cmr_softbit_buf u_softbit_uci (
@@ -179,7 +191,11 @@ module tb_rate_recovery;
       .i_llr_addr0   (llr_addr0),
       .i_llr_addr1   (llr_addr1),
       .o_llr_data0   (uci_llr_data0),
-      .o_llr_data1   (uci_llr_data1)
+      .o_llr_data1   (uci_llr_data1),
+      .i_scr_llr_buf (scr_buf),
+      .i_scr_llr_addr(scr_addr),
+      .o_scr_llr_data(uci_scr_data),
+      .o_conf        (uci_conf)
   );
 
   // The stream input does not depend on the build
@@ -213,6 +229,20 @@ module tb_rate_recovery;
   int unsigned case_first;
   logic [63:0] beats[MAX_BEATS];
   int expected[NMAX];
+  int unsigned case_conf;
+
+  // Confidence sums at o_done of the job, and per build (0 phone, 1
+  // base-station) and buffer the sum and contents that must hold until the
+  // buffer is filled again
+  scr_conf_t [1:0] done_conf[2];
+  bit conf_known[2][2];
+  scr_conf_t conf_expect[2][2];
+  bit held_known[2][2];
+  int held_words[2][2];
+  int held[2][2][NMAX];
+  bit job_running = 1'b0;
+  int conf_checks = 0;
+  int screen_reads = 0;
 
   logic [TAG_W-1:0] slot_tag = '0;
   logic next_ctx = 1'b0;
@@ -264,7 +294,7 @@ module tb_rate_recovery;
     int unsigned delay;
     job_t first_job;
     was_aborted = 1'b0;
-    restarted = 1'b0;
+    restarted   = 1'b0;
     if (case_late != 0) wait (packet_done);
     @(negedge clk);
     while (!(ready && uci_ready)) @(negedge clk);
@@ -294,6 +324,8 @@ module tb_rate_recovery;
       job.rnti_mask = rnti_mask_t'(1);
     end
     first_job = job;
+    forget_buffer(case_buf[0]);
+    job_running = 1'b1;
     @(posedge clk);
     start_cycle = cycle;
     @(negedge clk);
@@ -302,6 +334,8 @@ module tb_rate_recovery;
     delay = $urandom_range(0, case_e / 8);
     while (1) begin
       @(posedge clk);
+      done_conf[0] = conf;
+      done_conf[1] = uci_conf;
       if (case_uci == 0) begin
         if (done !== uci_done) fail("the two builds finish a job in different cycles");
         if (done) break;
@@ -328,22 +362,131 @@ module tb_rate_recovery;
       ctx_aborted = '0;
       start = 1'b1;
       job = first_job;
+      forget_buffer(case_buf[0]);
       @(posedge clk);
       start_cycle = cycle;
       @(negedge clk);
       start = 1'b0;
-      job = job_t'($urandom);
+      job   = job_t'($urandom);
       do begin
         @(posedge clk);
+        done_conf[1] = uci_conf;
         if (done) fail("the phone build finished a job it never took");
       end while (!uci_done);
       was_aborted = 1'b0;
-      restarted = 1'b1;
+      restarted   = 1'b1;
     end
-    done_cycle = cycle;
+    done_cycle  = cycle;
+    job_running = 1'b0;
     @(negedge clk);
     ctx_aborted = '0;
   endtask
+
+  // The builds that take the current job
+  function automatic bit takes_job(int build);
+    return (build == 1) || (case_uci == 0);
+  endfunction
+
+  // A job into buffer b initializes it in the cycle after its start
+  task automatic forget_buffer(input bit b);
+    for (int build = 0; build < 2; build++) begin
+      if (takes_job(build)) begin
+        conf_known[build][b] = 1'b0;
+        held_known[build][b] = 1'b0;
+      end
+    end
+  endtask
+
+  function automatic scr_conf_t conf_of(int build, bit b);
+    return (build == 0) ? conf[b] : uci_conf[b];
+  endfunction
+
+  function automatic llr_t screen_lane(int build, int port, int lane);
+    return (build == 0) ? scr_data[port][lane] : uci_scr_data[port][lane];
+  endfunction
+
+  // M of the job at o_done, then held until the buffer is initialized again
+  task automatic check_conf(input int index);
+    for (int build = 0; build < 2; build++) begin
+      if (takes_job(build)) begin
+        conf_checks++;
+        if (int'(done_conf[build][case_buf[0]]) != int'(case_conf))
+          fail($sformatf(
+               "case %0d: %s build's confidence sum at o_done is %0d, expected %0d",
+               index,
+               (build == 0) ? "phone" : "base-station",
+               done_conf[build][case_buf[0]],
+               case_conf
+               ));
+        conf_expect[build][case_buf[0]] = scr_conf_t'(case_conf);
+        conf_known[build][case_buf[0]]  = 1'b1;
+        held_words[build][case_buf[0]]  = (1 << case_n_log) / LLR_WORD;
+        for (int i = 0; i < NMAX; i++) held[build][case_buf[0]][i] = expected[i];
+        held_known[build][case_buf[0]] = 1'b1;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    for (int build = 0; build < 2; build++) begin
+      for (int b = 0; b < 2; b++) begin
+        if (rst_n && conf_known[build][b] && (conf_of(build, b) !== conf_expect[build][b]))
+          fail($sformatf(
+               "%s build's confidence sum of buffer %0d changed to %0d before the buffer was filled again",
+               (build == 0) ? "phone" : "base-station",
+               b,
+               conf_of(
+                   build, b
+               )
+               ));
+      end
+    end
+  end
+
+  // Screen port reads of the other buffer while a job runs, at random words
+  // of the job that filled it, with the core's ports on the buffer in fill
+  always @(negedge clk) begin
+    bit other;
+    int limit;
+    if (job_running) begin
+      other = ~case_buf[0];
+      llr_buf = case_buf[0];
+      llr_addr0 = LLR_ADDR_W'($urandom);
+      llr_addr1 = LLR_ADDR_W'($urandom);
+      limit = LLR_WORDS;
+      for (int build = 0; build < 2; build++) begin
+        if (held_known[build][other] && (held_words[build][other] < limit))
+          limit = held_words[build][other];
+      end
+      scr_buf = other;
+      for (int port = 0; port < SCR_RD_WORDS; port++) begin
+        scr_addr[port] = LLR_ADDR_W'($urandom_range(0, limit - 1));
+      end
+      #1;
+      for (int build = 0; build < 2; build++) begin
+        if (held_known[build][other]) begin
+          for (int port = 0; port < SCR_RD_WORDS; port++) begin
+            screen_reads++;
+            for (int lane = 0; lane < LLR_WORD; lane++) begin
+              if (int'(screen_lane(
+                      build, port, lane
+                  )) != held[build][other][int'(scr_addr[port])*LLR_WORD+lane])
+                fail($sformatf(
+                     "screen port of the %s build reads %0d at LLR %0d of buffer %0d, expected %0d",
+                     (build == 0) ? "phone" : "base-station",
+                     screen_lane(
+                         build, port, lane
+                     ),
+                     int'(scr_addr[port]) * LLR_WORD + lane,
+                     other,
+                     held[build][other][int'(scr_addr[port])*LLR_WORD+lane]
+                     ));
+            end
+          end
+        end
+      end
+    end
+  end
 
   assign start_phone = start && (case_uci == 0);
   assign start_uci   = start;
@@ -355,7 +498,33 @@ module tb_rate_recovery;
       llr_buf   = case_buf[0];
       llr_addr0 = LLR_ADDR_W'(w);
       llr_addr1 = LLR_ADDR_W'(words - 1 - w);
+      scr_buf   = case_buf[0];
+      for (int port = 0; port < SCR_RD_WORDS; port++) begin
+        scr_addr[port] = LLR_ADDR_W'((w + int'($urandom_range(0, words - 1)) * port) % words);
+      end
       #1;
+      for (int port = 0; port < SCR_RD_WORDS; port++) begin
+        for (int build = 0; build < 2; build++) begin
+          if (takes_job(build)) begin
+            for (int lane = 0; lane < LLR_WORD; lane++) begin
+              if (int'(screen_lane(
+                      build, port, lane
+                  )) != expected[int'(scr_addr[port])*LLR_WORD+lane])
+                fail($sformatf(
+                     "case %0d: screen port %0d of the %s build reads %0d at LLR %0d, expected %0d",
+                     index,
+                     port,
+                     (build == 0) ? "phone" : "base-station",
+                     screen_lane(
+                         build, port, lane
+                     ),
+                     int'(scr_addr[port]) * LLR_WORD + lane,
+                     expected[int'(scr_addr[port])*LLR_WORD+lane]
+                     ));
+            end
+          end
+        end
+      end
       for (int lane = 0; lane < LLR_WORD; lane++) begin
         if ((case_uci == 0) && ((uci_llr_data0[lane] !== llr_data0[lane]) ||
                                 (uci_llr_data1[lane] !== llr_data1[lane])))
@@ -409,6 +578,8 @@ module tb_rate_recovery;
     longint unsigned job_cycles;
     int pairs;
     int min_pairs;
+    int min_conf;
+    int min_screen_reads;
     int uci_measured;
     int uci_full_measured;
     longint unsigned uci_slack;
@@ -433,13 +604,19 @@ module tb_rate_recovery;
     llr_buf = 1'b0;
     llr_addr0 = '0;
     llr_addr1 = '0;
+    scr_buf = 1'b0;
+    scr_addr = '0;
+    conf_known = '{default: 1'b0};
+    held_known = '{default: 1'b0};
 
     if (!$value$plusargs("build=%s", build)) build = "build/rate";
     if (!$value$plusargs("cases=%s", cases)) cases = "al";
     if (!$value$plusargs("min_pairs=%d", min_pairs)) min_pairs = 0;
+    if (!$value$plusargs("min_conf=%d", min_conf)) min_conf = 0;
+    if (!$value$plusargs("min_screen_reads=%d", min_screen_reads)) min_screen_reads = 0;
     restart_after_abort = $test$plusargs("restart_after_abort");
     path = {build, "/rate_", cases, ".txt"};
-    fd   = $fopen(path, "r");
+    fd = $fopen(path, "r");
     if (fd == 0) fail({"cannot open ", path});
 
     repeat (4) @(negedge clk);
@@ -493,6 +670,8 @@ module tb_rate_recovery;
       for (int i = 0; i < NMAX; i++) begin
         if ($fscanf(fd, "%d", expected[i]) != 1) fail("bad expected line");
       end
+      if (($fscanf(fd, "%s %d", word, case_conf) != 2) || (word != "conf"))
+        fail("bad confidence sum line");
 
       mark = (case_uci != 0) ? (case_first + case_e - 1) / SB_PER_BEAT :
           (case_cce * SB_PER_CCE + case_e - 1) / SB_PER_BEAT;
@@ -513,6 +692,7 @@ module tb_rate_recovery;
         aborted++;
       end else begin
         check_buffer(count);
+        check_conf(count);
         checked++;
         // A UCI ends within ceil(E/8) + T + 32 cycles of its last soft bit
         if ((case_uci != 0) && last_sb_seen && (case_late == 0) && !restarted) begin
@@ -620,6 +800,9 @@ module tb_rate_recovery;
           uci_full_worst,
           (UCI_E_MAX + 7) / 8 + 128 + UCI_BUDGET_SLACK
       );
+    $display("MEASURE rate_conf_checks sums=%0d screen_port_reads=%0d", conf_checks, screen_reads);
+    if (conf_checks < min_conf) fail("too few confidence sums checked");
+    if (screen_reads < min_screen_reads) fail("too few screen port reads during a job");
     if (min_pairs != 0) begin
       $display("MEASURE rate_pbch_cycles_equal_al8 pairs=%0d", pairs);
       if (pairs < min_pairs) fail("too few PBCH jobs compared with an AL 8 job");
