@@ -91,6 +91,10 @@ module cmr_top
   logic [LLR_ADDR_W-1:0] llr_addr1;
   llr_t [LLR_WORD-1:0] llr_data0;
   llr_t [LLR_WORD-1:0] llr_data1;
+  logic scr_llr_buf;
+  logic [SCR_RD_WORDS-1:0][LLR_ADDR_W-1:0] scr_llr_addr;
+  llr_t [SCR_RD_WORDS-1:0][LLR_WORD-1:0] scr_llr_data;
+  scr_conf_t [1:0] rr_conf;
 
   // Code tables
   logic [1:0][NMAX-1:0] cc_frozen;
@@ -243,7 +247,11 @@ module cmr_top
       .i_llr_addr0   (llr_addr0),
       .i_llr_addr1   (llr_addr1),
       .o_llr_data0   (llr_data0),
-      .o_llr_data1   (llr_data1)
+      .o_llr_data1   (llr_data1),
+      .i_scr_llr_buf (scr_llr_buf),
+      .i_scr_llr_addr(scr_llr_addr),
+      .o_scr_llr_data(scr_llr_data),
+      .o_conf        (rr_conf)
   );
 
   cmr_code_constructor #(
@@ -327,6 +335,13 @@ module cmr_top
   logic unused_frozen;
   assign unused_frozen = ^cc_frozen;
 
+  // Screen port and confidence sums, idle until the screen is placed
+  assign scr_llr_buf   = 1'b0;
+  assign scr_llr_addr  = '0;
+
+  logic unused_screen;
+  assign unused_screen = ^{scr_llr_data, rr_conf};
+
 `ifndef SYNTHESIS
   // The result unit forms INCOMPLETE from the written length when it takes the
   // core result. By then the job's last beat has been written or its bank frozen.
@@ -334,7 +349,9 @@ module cmr_top
   assign core_last_beat = core_res.job.uci ?
       BEAT_PTR_W'(((SB_IDX_W + 1)'(core_res.job.first_sb) + (SB_IDX_W + 1)'(core_res.job.e) -
                    (SB_IDX_W + 1)'(1)) >> 3) :
-      last_beat_of(core_res.job.cce, core_res.job.al);
+      last_beat_of(
+      core_res.job.cce, core_res.job.al
+  );
 
   a_incomplete_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
