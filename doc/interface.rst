@@ -57,8 +57,9 @@ UCI_EN    bit  1'b0    0 builds the phone build, 1 the base-station build,
 ========= ==== ======= ========================================================
 
 The phone build contains no UCI logic or memory. Its records, registers and
-cycle counts are those of release 1.2, except that VERSION reads release 1.3
-and the new CAPS register exists. It answers every UCI address as unmapped.
+cycle counts are those of release 1.2, except that VERSION reads release 1.4
+and the CAPS register and the SC pre-screen's fields exist (with the screen
+off, as after reset). It answers every UCI address as unmapped.
 The base-station build with no VALID UCI descriptor gives exactly the phone
 build's records, CYCLES included, and reads the same values at every address
 that both builds map, except CAPS. Software tells the builds apart by CAPS.
@@ -369,9 +370,8 @@ control). PPROT is ignored. Reserved bits read 0 and ignore writes.
 The shadow bank is at 0x040 to 0x1DC in the phone build and at 0x040 to 0x2FC
 in the base-station build, and reads back what was written. The active bank
 reads at the same offsets plus 0x400 (0x440 to 0x5DC, or 0x440 to 0x6FC) and
-is read only. Unused words inside these ranges (0x04C, 0x058, 0x05C, 0x070 to
-0x07C, 0x0A0 to 0x0FC, 0x1CC, 0x1E0 to 0x1FC and their active copies) are
-unmapped. In the phone build the UCI descriptors (0x200 to 0x2FC and 0x600 to
+is read only. Unused words inside these ranges (0x04C, 0x070 to 0x07C, 0x0A0
+to 0x0FC, 0x1CC, 0x1E0 to 0x1FC and their active copies) are unmapped. In the phone build the UCI descriptors (0x200 to 0x2FC and 0x600 to
 0x6FC) and UCIS (0x3F4) are unmapped too, so an access to them ends with
 PSLVERR and read data 0. CAPS exists in both builds.
 
@@ -379,7 +379,7 @@ PSLVERR and read data 0. CAPS exists in both builds.
 Address Register         Access Reset       Fields
 ======= ================ ====== =========== =====================================================
 0x000   ID               RO     0x434D5253  block identifier
-0x004   VERSION          RO     0x00010003  bits 31:16 major, bits 15:0 minor (release 1.3)
+0x004   VERSION          RO     0x00010004  bits 31:16 major, bits 15:0 minor (release 1.4)
 0x008   CTRL             WO     0           bit 0 COMMIT, bit 1 CANCEL, bit 2 ABORT (write 1)
 0x00C   STATUS           RO     0           bit 0 COMMIT_PENDING, bit 1 ABORT_BUSY,
                                             bit 2 CTX_A_BUSY, bit 3 CTX_B_BUSY,
@@ -402,11 +402,14 @@ Address Register         Access Reset       Fields
 0x03C   PBCHS            RO     0           count of PBCH records with status FOUND posted
 0x040   CFG              RW     0x00000003  bits 2:0 LIST (1 = 2, 2 = 4, 3 = 8, 4 = 16 paths),
                                             bits 5:4 MU (0 to 3 for 15 to 120 kHz),
-                                            bit 8 ET_EN (early termination)
+                                            bit 8 ET_EN (early termination),
+                                            bit 12 SCREEN_EN (see SC pre-screen)
 0x044   DEADLINE_GUARD   RW     0x00000800  bits 15:0, cycles
 0x048   CYCLES_PER_MS    RW     0x00061A80  bits 19:0, clock cycles per millisecond
 0x050   CINIT0           RW     0           bits 30:0, scrambling c_init of seed 0
 0x054   CINIT1           RW     0           bits 30:0, scrambling c_init of seed 1
+0x058   SCREEN_THR0      RW     0xFFFFFFFF  screen thresholds of AL 1 to 8 (see SC pre-screen)
+0x05C   SCREEN_THR1      RW     0x000000FF  screen threshold of AL 16 (see SC pre-screen)
 0x060   DCI_SIZE0..3     RW     0           bits 7:0 payload size A (0 = unused),
                                             at 0x060 + 4i
 0x080   RNTI0..7         RW     0           bits 15:0, at 0x080 + 4i
@@ -426,13 +429,15 @@ Address Register         Access Reset       Fields
                                             base-station build only
 0x204   UCI_DESC_HI0..31 RW     0           at 0x204 + 8i: bits 13:0 E, bits 26:16 A,
                                             base-station build only
-0x3F0   CAPS             RO     see below   bit 0 UCI, bits 15:8 UCI descriptors per bank
+0x3F0   CAPS             RO     see below   bit 0 UCI, bit 1 SCREEN, bits 15:8 UCI
+                                            descriptors per bank
 0x3F4   UCIS             RO     0           count of UCI records with status FOUND posted,
                                             base-station build only
 ======= ================ ====== =========== =====================================================
 
-CAPS reads 0x00002001 in the base-station build (UCI set, 32 descriptors per
-bank) and 0 in the phone build. Its other bits are 0.
+CAPS reads 0x00002003 in the base-station build (UCI and SCREEN set, 32
+descriptors per bank) and 0x00000002 in the phone build (SCREEN set). Its other
+bits are 0.
 
 CTRL reads as 0 without PSLVERR. A CTRL write with both COMMIT and CANCEL set
 is refused whole, so its ABORT bit has no effect either. A COMMIT write while
