@@ -1,23 +1,27 @@
 // Cover points of the register file
-module cmr_regs_cover (
-    input logic        i_clk,
-    input logic        i_rst_n,
-    input logic        i_psel,
-    input logic        i_penable,
-    input logic        i_pwrite,
-    input logic [11:0] i_paddr,
-    input logic [31:0] i_pwdata,
-    input logic        i_pready,
-    input logic        i_pslverr,
-    input logic        i_slot_strobe,
-    input logic        i_slot_accept,
-    input logic        i_pending,
-    input logic        i_abort_req,
-    input logic [ 1:0] i_ctx_busy,
-    input logic [ 5:0] i_irq_set,
-    input logic [ 3:0] i_err_set,
-    input logic [ 2:0] i_active_list,
-    input logic [ 2:0] i_shadow_list
+module cmr_regs_cover
+  import cmr_pkg::*;
+(
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_psel,
+    input logic             i_penable,
+    input logic             i_pwrite,
+    input logic      [11:0] i_paddr,
+    input logic      [31:0] i_pwdata,
+    input logic             i_pready,
+    input logic             i_pslverr,
+    input logic             i_slot_strobe,
+    input logic             i_slot_accept,
+    input logic             i_pending,
+    input logic             i_abort_req,
+    input logic      [ 1:0] i_ctx_busy,
+    input logic      [ 5:0] i_irq_set,
+    input logic      [ 3:0] i_err_set,
+    input logic      [ 2:0] i_active_list,
+    input logic      [ 2:0] i_shadow_list,
+    input glob_cfg_t        i_active_glob,
+    input glob_cfg_t        i_shadow_glob
 );
 
   localparam logic [11:0] CTRL = 12'h008;
@@ -26,6 +30,9 @@ module cmr_regs_cover (
   localparam logic [11:0] SHADOW_FIRST = 12'h040;
   localparam logic [11:0] SHADOW_LAST = 12'h1DC;
   localparam logic [11:0] PBCH_CFG = 12'h1C0;
+  localparam logic [11:0] CFG = 12'h040;
+  localparam logic [11:0] SCREEN_THR0 = 12'h058;
+  localparam logic [11:0] SCREEN_THR1 = 12'h05C;
   localparam logic [11:0] PBCH_DESC_FIRST = 12'h1D0;
   localparam logic [11:0] PBCH_DESC_LAST = 12'h1DC;
   localparam int unsigned NID_MAX = 1007;
@@ -121,6 +128,31 @@ module cmr_regs_cover (
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     write_ok && (i_paddr == IRQ_STATUS) && i_pwdata[5] && i_irq_set[5]);
 
+  // Screen fields: refused while pending, and changed by an applied commit
+  logic screen_write;
+
+  assign screen_write = access && i_pwrite && ((i_paddr == SCREEN_THR0) ||
+      (i_paddr == SCREEN_THR1) || ((i_paddr == CFG) && i_pwdata[12]));
+
+  cp_screen_refused_pending :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) screen_write && i_pslverr && i_pending);
+
+  cp_screen_threshold_zero_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    screen_write && !i_pslverr && (i_paddr == SCREEN_THR1) && (i_pwdata[7:0] == 8'd0));
+
+  cp_screen_on_by_commit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    apply && !i_active_glob.screen_en && i_shadow_glob.screen_en);
+
+  cp_screen_off_by_commit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    apply && i_active_glob.screen_en && !i_shadow_glob.screen_en);
+
+  cp_screen_thresholds_by_commit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    apply && (i_active_glob.screen_thr != i_shadow_glob.screen_thr));
+
   // List size switched by an applied commit, every pair of sizes
   logic list_switch;
 
@@ -194,5 +226,7 @@ bind cmr_regs cmr_regs_cover u_cover (
     .i_irq_set    (irq_set),
     .i_err_set    (err_set),
     .i_active_list(active_r.glob.list_code),
-    .i_shadow_list(shadow_r.glob.list_code)
+    .i_shadow_list(shadow_r.glob.list_code),
+    .i_active_glob(active_r.glob),
+    .i_shadow_glob(shadow_r.glob)
 );

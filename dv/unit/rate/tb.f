@@ -13,3 +13,4 @@ dv/cover/cmr_softbit_cover.sv
 dv/cover/cmr_rate_cover.sv
 dv/cover/cmr_rate_uci_cover.sv
 dv/cover/cmr_rate_staging_cover.sv
+dv/cover/cmr_rate_conf_cover.sv
