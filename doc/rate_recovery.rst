@@ -266,7 +266,7 @@ accumulate stage's registers, and register its sign and magnitude. In the
 accumulate cycle the eight changes are formed from registers only (a 5-bit
 magnitude, two 7-bit compares and a subtract) and added to M as one sum of
 nine terms, which synthesis can build as a carry-save tree and one 16-bit
-adder. This path has not been timed yet. The early read never misses a write,
+adder. The early read never misses a write,
 because a position comes back at the earliest N/8 (at least 4) beats later.
 ``a_early_read_current`` in ``cmr_rate_llr_buf`` checks that the early read
 saw what the accumulate reads, and ``a_conf_in_range`` that M stays between 0
@@ -281,6 +281,16 @@ The screen reads the buffers through a port of its own: ``i_scr_llr_buf``
 selects the buffer and four word addresses ``i_scr_llr_addr`` give four words
 of eight LLRs on ``o_scr_llr_data``, combinationally like the core's two
 ports. The ports share no logic, so the core never waits for the screen.
+
+Rate recovery synthesized alone at 2.5 ns (``make synth TOP=cmr_rate_recovery
+SYNTH_F=rtl/rate/rate.f SYNTH_THREADS=2``, with the constraints of the whole
+instance) meets timing with a netlist slack of +138.5 ps, 67,965 cells and
+8,997.6 um\ :sup:`2`. The worst paths run from ``i_scr_llr_addr`` through the
+screen port's 64-to-1 multiplexers to ``o_scr_llr_data``, so in the instance
+that path is part of the screen's own read cycle. The estimate of the
+layout leaves it 6 ps to spare. The early read ends at
++191.1 ps and the confidence sums at +370.6 ps. Before these changes rate
+recovery met at +149.3 ps (see the synthesis page).
 
 Cycle figures
 -------------
