@@ -325,6 +325,13 @@ When ``i_ctx_aborted[job.ctx]`` is seen during a job, the core ends it within a
 few cycles and reports ``aborted = 1``, ``early_term = 0`` and zero in occupied,
 alive, mask, metric, info, offset and metric_base.
 
+A pulse on ``i_cancel`` during a job, up to the cycle before ``o_res_valid``,
+ends the job through the same flush, so ``o_res_valid`` rises at most 12 cycles
+after the pulse. The report has ``cancelled = 1``, ``aborted`` as the abort rule
+gives it, ``early_term = 0`` and zero in occupied, alive, mask, metric, info,
+offset and metric_base. A pulse while the core is idle, in the cycle of
+``i_start`` or while the result is valid changes nothing.
+
 Report
 ------
 
@@ -335,6 +342,7 @@ field             value
 ================  ==========================================================
 ``job``           the job token taken at ``i_start``
 ``aborted``       1 when the job was aborted
+``cancelled``     1 when the job was cancelled
 ``early_term``    1 when ``et_en = 1`` and no occupied slot was alive at the end
 ``cycles``        clock cycles from the ``i_start`` cycle to the first cycle of
                   ``o_res_valid``, saturating at 65,535

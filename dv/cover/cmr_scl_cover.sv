@@ -47,6 +47,12 @@ module cmr_scl_cover
     input logic i_abort_seen,
     input logic i_sort_stage2,
 
+    // Cancel
+    input logic i_cancel,
+    input logic i_cancel_seen,
+    input logic i_draining,
+    input logic i_res_cancelled,
+
     // Result
     input logic                  i_res_valid,
     input logic                  i_res_aborted,
@@ -95,6 +101,27 @@ module cmr_scl_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_aborted && !i_abort_seen && i_sort_stage2 && i_node_busy && i_last_round &&
       (i_nodes_left == '0));
+
+  // Cancel in the last sorting stage, in a sort, in the drain of a job that
+  // had already stopped, together with an abort, and its report
+  cp_cancel_last_sort_stage :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cancel && !i_cancel_seen && i_sort_stage2 && i_node_busy && i_last_round &&
+      (i_nodes_left == '0));
+  cp_cancel_in_sort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cancel && !i_cancel_seen && i_sort_stage2 && i_node_busy && (i_nodes_left != '0));
+  cp_cancel_in_drain :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cancel && !i_cancel_seen && i_draining);
+  cp_cancel_with_abort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cancel && !i_cancel_seen && i_aborted && !i_abort_seen);
+  cp_cancelled_result :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_valid && i_res_cancelled && !i_res_aborted);
+  cp_cancelled_aborted_result :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_valid && i_res_cancelled && i_res_aborted);
 
   // PBCH flips and results
   cp_pbch_flipped_word :
@@ -220,6 +247,10 @@ bind cmr_scl_core cmr_scl_cover u_scl_cover (
     .i_aborted       (i_ctx_aborted[job.ctx]),
     .i_abort_seen    (u_ctrl.abort_r),
     .i_sort_stage2   (u_sorter.s1_valid_r),
+    .i_cancel        (i_cancel && !o_ready && !o_res_valid),
+    .i_cancel_seen   (u_ctrl.cancel_r),
+    .i_draining      (u_ctrl.state_r == u_ctrl.S_DRAIN),
+    .i_res_cancelled (o_res.cancelled),
     .i_res_valid     (o_res_valid),
     .i_res_aborted   (o_res.aborted),
     .i_res_early_term(o_res.early_term),

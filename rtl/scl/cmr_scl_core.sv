@@ -22,6 +22,8 @@ module cmr_scl_core
     output logic            o_ready,
     input  slot_cfg_t [1:0] i_ctx_cfg,
     input  logic      [1:0] i_ctx_aborted,
+    // Cancel of the job in the core. A core without a screen leaves it open.
+    input  logic            i_cancel = 1'b0,
 
     // Channel LLR buffers
     output logic                  o_llr_buf,
@@ -68,6 +70,7 @@ module cmr_scl_core
   logic finish;
   logic early_term;
   logic abort_seen;
+  logic cancel_seen;
   logic res_valid_r;
 
   // Channel sign flips
@@ -162,6 +165,7 @@ module cmr_scl_core
       .o_llr_release  (o_llr_release),
       .i_aborted      (i_ctx_aborted[job.ctx]),
       .i_start_aborted(i_ctx_aborted[i_job.ctx]),
+      .i_cancel       (i_cancel),
       .i_any_alive    (any_alive),
       .i_events_seen  (events_seen_r),
       .i_tracker_idle (tracker_idle),
@@ -169,6 +173,7 @@ module cmr_scl_core
       .o_finish       (finish),
       .o_early_term   (early_term),
       .o_abort_seen   (abort_seen),
+      .o_cancel_seen  (cancel_seen),
       .i_res_taken    (o_res_valid && i_res_ready)
   );
 
@@ -455,10 +460,10 @@ module cmr_scl_core
       o_res <= '0;
       o_res.job <= job;
       o_res.aborted <= abort_seen;
-      o_res.cancelled <= 1'b0;
-      o_res.early_term <= early_term && !abort_seen;
+      o_res.cancelled <= cancel_seen;
+      o_res.early_term <= early_term && !abort_seen && !cancel_seen;
       o_res.cycles <= (cycles_r == '1) ? cycles_r : cycles_r + 1'b1;
-      if (!abort_seen && !early_term) begin
+      if (!abort_seen && !cancel_seen && !early_term) begin
         o_res.offset   <= offset_r;
         o_res.occupied <= occupied_r;
         if (uci_job) o_res.metric_base <= metric_base;
@@ -567,6 +572,50 @@ module cmr_scl_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |=> (o_res.aborted == $past(
       chk_abort_seen
   )));
+
+  // Cancelled flag of the result: set exactly when a cancel came in some cycle
+  // from the job's first busy cycle up to the finish cycle
+  logic chk_cancel_r;
+  logic chk_cancel_seen;
+
+  assign chk_cancel_seen = chk_cancel_r || (!o_ready && !o_res_valid && i_cancel);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || job_begin) chk_cancel_r <= 1'b0;
+    else chk_cancel_r <= chk_cancel_seen;
+  end
+
+  a_cancel_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |=> (o_res.cancelled == $past(
+      chk_cancel_seen
+  )));
+  a_cancel_report_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_res_valid && o_res.cancelled) |-> !o_res.early_term && (o_res.occupied == '0) &&
+      (o_res.alive == '0) && (o_res.rnti_mask == '0) && (o_res.metric == '0) &&
+      (o_res.info == '0) && (o_res.offset == '0) && (o_res.metric_base == '0));
+
+  // A cancel ends the job within the abort's bound: the result is valid at most
+  // CANCEL_CYCLES cycles after the cycle of the cancel
+  localparam int unsigned CANCEL_CYCLES = 12;
+  logic chk_cancel_wait_r;
+  logic [4:0] chk_cancel_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_res_valid) begin
+      chk_cancel_wait_r <= 1'b0;
+      chk_cancel_age_r  <= '0;
+    end else if (chk_cancel_wait_r) begin
+      chk_cancel_age_r <= chk_cancel_age_r + 1'b1;
+    end else if (!o_ready && i_cancel) begin
+      chk_cancel_wait_r <= 1'b1;
+      chk_cancel_age_r  <= 5'd1;
+    end
+  end
+
+  a_cancel_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (chk_cancel_wait_r && (chk_cancel_age_r >= 5'(CANCEL_CYCLES))) |-> o_res_valid);
 
   // PC leaves: the table holds the leaf, its bit was formed from settled
   // information bits, and its mask stays inside the 25 bits read

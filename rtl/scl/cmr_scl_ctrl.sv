@@ -2,7 +2,8 @@
 // the f and g beats that bring every slot from the previous node to the next
 // one: a g step at the common ancestor, then f steps down to the node. The node
 // unit then runs the node's rounds, and its done pulse starts the next node's
-// first beat in the same cycle. Abort and early termination cut the walk short.
+// first beat in the same cycle. Abort, cancel and early termination cut the
+// walk short through the same flush.
 // At L = 16 every beat is issued twice, half 0 and then half 1 in the next
 // cycle, and the walk moves on after half 1.
 module cmr_scl_ctrl
@@ -39,6 +40,7 @@ module cmr_scl_ctrl
     // Stop conditions
     input logic i_aborted,
     input logic i_start_aborted,
+    input logic i_cancel,
     input logic i_any_alive,
     input logic i_events_seen,
     input logic i_tracker_idle,
@@ -48,6 +50,7 @@ module cmr_scl_ctrl
     output logic o_finish,
     output logic o_early_term,
     output logic o_abort_seen,
+    output logic o_cancel_seen,
     input  logic i_res_taken
 );
 
@@ -102,6 +105,8 @@ module cmr_scl_ctrl
   logic released_r;
   logic abort_now;
   logic abort_r;
+  logic cancel_now;
+  logic cancel_r;
 
   assign n_log = STAGE_W'(job_r.n_log);
   assign list16 = job_r.list_code == LIST_16;
@@ -241,9 +246,9 @@ module cmr_scl_ctrl
     end
   end
 
-  // Stop on abort, or on early termination once the tracker has seen a node
+  // Stop on abort or cancel, or on early termination once the tracker has seen a node
   assign stop = (state_r inside {S_FIRST, S_STEP, S_NODE}) &&
-      (i_aborted || (job_r.et_en && i_events_seen && !i_any_alive));
+      (i_aborted || i_cancel || (job_r.et_en && i_events_seen && !i_any_alive));
   assign o_flush = stop;
 
   always_comb begin
@@ -291,10 +296,23 @@ module cmr_scl_ctrl
     end
   end
 
+  // A cancel is a pulse, so it is kept like the abort. One that comes while the
+  // core is idle or its result waits is dropped.
+  assign cancel_now = (state_r inside {S_FIRST, S_STEP, S_NODE, S_DRAIN}) && i_cancel;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (i_start && o_ready)) begin
+      cancel_r <= 1'b0;
+    end else if (cancel_now) begin
+      cancel_r <= 1'b1;
+    end
+  end
+
   assign o_job_begin = (state_r == S_IDLE) && i_start;
   assign o_finish = (state_r == S_DRAIN) && (state_nxt == S_DONE);
   assign o_early_term = job_r.et_en && !i_any_alive;
   assign o_abort_seen = abort_r || abort_now;
+  assign o_cancel_seen = cancel_r || cancel_now;
 
   // Channel buffer release after the last root read (half 1 at L = 16), or at
   // the job end

@@ -451,6 +451,12 @@ def l16_tests():
     tests["l16_abort_tail"] = [dict(a=40, al=8, snr=2.0, list_size=16),
                                dict(a=140, al=16, snr=3.0, list_size=16),
                                dict(pbch=True, mask=sfn, snr=None, list_size=16)]
+    # Jobs that the testbench runs again, cancelled at points through the decode
+    tests["cancel"] = [dict(a=40, al=8, snr=2.0),
+                       dict(a=140, al=16, snr=3.0, list_size=16),
+                       dict(a=40, al=8, noise_only=True, et_en=1),
+                       dict(a=40, al=4, snr=1.0, list_size=2),
+                       dict(pbch=True, mask=sfn, snr=None, list_size=8)]
     return tests
 
 

@@ -21,6 +21,7 @@ module tb_scl;
   logic ready;
   slot_cfg_t [1:0] ctx_cfg;
   logic [1:0] ctx_aborted;
+  logic cancel;
   logic llr_buf;
   logic [LLR_ADDR_W-1:0] llr_addr0;
   logic [LLR_ADDR_W-1:0] llr_addr1;
@@ -71,6 +72,7 @@ module tb_scl;
       .o_ready      (ready_phone),
       .i_ctx_cfg    (ctx_cfg),
       .i_ctx_aborted(ctx_aborted),
+      .i_cancel     (cancel),
       .o_llr_buf    (llr_buf_phone),
       .o_llr_addr0  (llr_addr0_phone),
       .o_llr_addr1  (llr_addr1_phone),
@@ -99,6 +101,7 @@ module tb_scl;
       .o_ready      (ready_base),
       .i_ctx_cfg    (ctx_cfg),
       .i_ctx_aborted(ctx_aborted),
+      .i_cancel     (cancel),
       .o_llr_buf    (llr_buf_base),
       .o_llr_addr0  (llr_addr0_base),
       .o_llr_addr1  (llr_addr1_base),
@@ -186,6 +189,7 @@ module tb_scl;
   end
 
   int releases;
+  bit cancel_runs;
   string build;
   string test_name;
   int seed;
@@ -214,6 +218,7 @@ module tb_scl;
     int n_pc_wm;
     int metric_base;
     int aborted;
+    int cancelled;
     int early_term;
     int offset;
     int occupied;
@@ -332,6 +337,7 @@ module tb_scl;
       end
     end
     c.aborted = read_int();
+    c.cancelled = 0;
     c.early_term = read_int();
     c.offset = read_int();
     c.occupied = read_int();
@@ -379,6 +385,8 @@ module tb_scl;
     where = $sformatf("%s case %0d", test_name, index);
     if (r.aborted !== 1'(c.aborted))
       fail($sformatf("%s: aborted %0b, expected %0d", where, r.aborted, c.aborted));
+    if (r.cancelled !== 1'(c.cancelled))
+      fail($sformatf("%s: cancelled %0b, expected %0d", where, r.cancelled, c.cancelled));
     if (r.early_term !== 1'(c.early_term))
       fail($sformatf("%s: early_term %0b, expected %0d", where, r.early_term, c.early_term));
     if (r.offset !== OFFSET_W'(c.offset))
@@ -418,11 +426,83 @@ module tb_scl;
     return a;
   endfunction
 
+  // Report of a cancelled job, aborted as well when the abort came too
+  function automatic case_t cancelled_report(input case_t c, input int aborted);
+    case_t a;
+    a = aborted_report(c);
+    a.aborted = aborted;
+    a.cancelled = 1;
+    return a;
+  endfunction
+
+  // Cancel driver. The pulse comes in the first cycle that meets the point's
+  // condition: a cycle counted from the start, the sorter's second stage in
+  // the n-th sort, the second stage of the job's last sort, the cycle before
+  // the result (counted from the start like the first, from the job's own
+  // count), the first cycle of the result, or a cycle in which the core is idle.
+  typedef enum int {
+    CANCEL_AT,
+    CANCEL_SORT,
+    CANCEL_LAST_STAGE,
+    CANCEL_FINISH,
+    CANCEL_RESULT,
+    CANCEL_IDLE
+  } cancel_point_e;
+
+  localparam int unsigned CANCEL_CYCLES = 12;
+
+  longint unsigned start_cycle;
+  cancel_point_e cancel_point;
+  int cancel_at;
+  int cancel_sort;
+  int sorts_seen;
+  logic cancel_armed;
+  logic cancel_cond;
+  logic sort_stage2;
+  logic last_stage;
+  logic cancel_fired;
+  logic cancel_late;
+  longint unsigned cancel_cycle;
+  longint unsigned valid_cycle;
+  int cancel_latency_max = 0;
+
+  assign sort_stage2 = use_uci ? u_dut_uci.u_sorter.s1_valid_r : u_dut.u_sorter.s1_valid_r;
+  assign last_stage = sort_stage2 && (use_uci ? (u_dut_uci.u_node.last_round_r &&
+      (u_dut_uci.u_ctrl.nodes_left_r == '0) && u_dut_uci.node_busy) :
+      (u_dut.u_node.last_round_r && (u_dut.u_ctrl.nodes_left_r == '0) && u_dut.node_busy));
+
+  always_comb begin
+    case (cancel_point)
+      CANCEL_AT, CANCEL_FINISH: cancel_cond = (cycle == start_cycle + longint'(cancel_at));
+      CANCEL_SORT: cancel_cond = sort_stage2 && (sorts_seen == cancel_sort);
+      CANCEL_LAST_STAGE: cancel_cond = last_stage;
+      CANCEL_RESULT: cancel_cond = res_valid;
+      default: cancel_cond = ready;
+    endcase
+  end
+
+  assign cancel = cancel_armed && cancel_cond;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sorts_seen <= 0;
+    end else begin
+      if (start) sorts_seen <= 0;
+      else if (sort_stage2) sorts_seen <= sorts_seen + 1;
+      if (cancel) begin
+        cancel_armed <= 1'b0;
+        cancel_fired <= 1'b1;
+        cancel_late  <= res_valid || ready;
+        cancel_cycle <= cycle;
+      end
+      if (res_valid && (valid_cycle == 0)) valid_cycle <= cycle;
+    end
+  end
+
   // Abort driver
-  int abort_at;
+  int   abort_at;
   logic abort_ctx;
   logic abort_armed;
-  longint unsigned start_cycle;
   always @(posedge clk) begin
     if (!rst_n) begin
       ctx_aborted <= '0;
@@ -449,6 +529,7 @@ module tb_scl;
     int waited;
     int released_before;
     released_before = releases;
+    valid_cycle = 0;
     start <= 1'b1;
     abort_ctx = 1'(buffer);
     abort_at = abort_after;
@@ -472,6 +553,95 @@ module tb_scl;
            "%s case %0d: %0d buffer releases", test_name, index, releases - released_before));
   endtask
 
+
+  // One run of the job with a cancel at the given point, and with an abort in
+  // the cancel's cycle when abort_too is set (cycle points only). A cancel that came while the
+  // core was idle or its result valid leaves the report whole.
+  task automatic cancel_run(input int index, input int buffer, input case_t c,
+                            input cancel_point_e point, input int at, input bit abort_too,
+                            input bit must_fire);
+    core_res_t r;
+    case_t want;
+    int waited;
+    string where;
+    waited = 0;
+    while (!ready) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 100) fail("core not ready");
+    end
+    cancel_point = point;
+    cancel_at = at;
+    cancel_sort = at;
+    cancel_fired = 1'b0;
+    cancel_late = 1'b0;
+    cancel_armed = 1'b1;
+    if (point == CANCEL_IDLE) begin
+      // A pulse while idle, then the job whole
+      @(posedge clk);
+      if (!cancel_fired) fail("idle cancel not driven");
+      cancel_point = CANCEL_AT;
+      cancel_at = -1;
+    end
+    // The abort flag rises one cycle after the cycle its driver counts to, so
+    // that it comes in the cancel's own cycle
+    run_job(index, buffer, abort_too ? at - 1 : -1, r);
+    where = $sformatf("%s case %0d cancel point %s at %0d", test_name, index, point.name(), at);
+    if (cancel_armed) begin
+      cancel_armed = 1'b0;
+      if (must_fire) fail($sformatf("%s: the point was never reached", where));
+      want = c;
+    end else if (cancel_late) begin
+      want = c;
+    end else begin
+      want = cancelled_report(c, int'(abort_too));
+      if (valid_cycle - cancel_cycle > longint'(cancel_latency_max))
+        cancel_latency_max = int'(valid_cycle - cancel_cycle);
+      if (valid_cycle - cancel_cycle > longint'(CANCEL_CYCLES))
+        fail($sformatf(
+             "%s: result %0d cycles after the cancel, the bound is %0d",
+             where,
+             valid_cycle - cancel_cycle,
+             CANCEL_CYCLES
+             ));
+    end
+    if ((point == CANCEL_FINISH) && (!cancel_fired || cancel_late ||
+        (valid_cycle != cancel_cycle + 1)))
+      fail($sformatf("%s: the cancel did not come in the cycle before the result", where));
+    check(index, want, r);
+    $display(
+        "CANCEL test=%s case=%0d point=%s at=%0d abort=%0b fired=%0b late=%0b cancelled=%0b latency=%0d",
+        test_name, index, point.name(), at, abort_too, cancel_fired, cancel_late, r.cancelled,
+        (cancel_fired && !cancel_late) ? int'(valid_cycle - cancel_cycle) : -1);
+  endtask
+
+  // The cancel points of one job: early, in the first, middle and last of its
+  // sorts (counted in the sorter's second stage), in the last sorting stage,
+  // in the cycle before the result and in its first cycle, while idle, with an
+  // abort in the same cycle, and at each cycle of a window around the end
+  task automatic run_cancels(input int index, input int buffer, input case_t c, input int cycles,
+                             input int sorts);
+    bit stops_early;
+    stops_early = (c.et_en != 0) || (c.early_term != 0);
+    for (int at = 0; at <= 5; at++) cancel_run(index, buffer, c, CANCEL_AT, at, 1'b0, 1'b1);
+    cancel_run(index, buffer, c, CANCEL_SORT, 0, 1'b0, 1'b1);
+    cancel_run(index, buffer, c, CANCEL_SORT, sorts / 2, 1'b0, 1'b1);
+    cancel_run(index, buffer, c, CANCEL_SORT, sorts - 1, 1'b0, 1'b1);
+    cancel_run(index, buffer, c, CANCEL_LAST_STAGE, 0, 1'b0, !stops_early);
+    cancel_run(index, buffer, c, CANCEL_FINISH, cycles, 1'b0, 1'b1);
+    cancel_run(index, buffer, c, CANCEL_RESULT, 0, 1'b0, 1'b1);
+    cancel_run(index, buffer, c, CANCEL_IDLE, 0, 1'b0, 1'b1);
+    cancel_run(index, buffer, c, CANCEL_AT, 5, 1'b1, 1'b1);
+    for (int back = 24; back >= -2; back--) begin
+      cancel_run(index, buffer, c, CANCEL_AT, cycles - back, 1'b0, 1'b0);
+    end
+    for (int back = 3; back >= 0; back--) begin
+      cancel_run(index, buffer, c, CANCEL_AT, cycles - back, 1'b1, 1'b0);
+    end
+    $display("CANCEL_BOUND test=%s case=%0d latency_max=%0d bound=%0d", test_name, index,
+             cancel_latency_max, CANCEL_CYCLES);
+  endtask
+
   initial begin
     int cases;
     int case_cycles[];
@@ -487,6 +657,13 @@ module tb_scl;
     abort_ctx = 1'b0;
     ready_percent = 70;
     start = 1'b0;
+    cancel_armed = 1'b0;
+    cancel_point = CANCEL_AT;
+    cancel_at = -1;
+    cancel_sort = 0;
+    cancel_fired = 1'b0;
+    cancel_late = 1'b0;
+    valid_cycle = 0;
     job_want = '0;
     ctx_cfg = '0;
     nodes = '0;
@@ -505,6 +682,7 @@ module tb_scl;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("abort_tail_lo=%d", tail_lo)) tail_lo = 0;
     if (!$value$plusargs("abort_tail_hi=%d", tail_hi)) tail_hi = 0;
+    cancel_runs = $test$plusargs("cancel_points");
     job_noise = $test$plusargs("job_noise");
 
     path = $sformatf("%s/scl_%s.txt", build, test_name);
@@ -629,6 +807,9 @@ module tb_scl;
                c.delta
                ));
       end
+
+      // The same job again, cancelled at each point
+      if (cancel_runs) run_cancels(index, buffer, c, int'(r.cycles), sorts_seen);
 
       // The same job again, aborted at each cycle of a window before its end
       if (tail_hi > 0) begin
