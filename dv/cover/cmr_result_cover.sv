@@ -17,7 +17,20 @@ module cmr_result_cover
     input logic      [   RES_W-1:0] i_rec_beat2,
     input logic                     i_core_valid,
     input logic                     i_core_ready,
-    input core_res_t                i_core_res
+    input core_res_t                i_core_res,
+
+    // Screen verdicts and the extract stage
+    input logic               i_vq_valid,
+    input logic         [1:0] i_vq_count,
+    input verdict_rel_t       i_vq_head,
+    input logic               i_bound,
+    input verdict_rel_t       i_bound_verdict,
+    input logic               i_ext_done,
+    input logic               i_ext_wait,
+    input logic               i_ext_found,
+    input logic               i_ext_cancelled,
+    input logic               i_ext_idle,
+    input logic               i_core_open
 );
 
   // Job record entering the FIFO, and its context's abort flag at that edge
@@ -90,10 +103,59 @@ module cmr_result_cover
 
   cp_incomplete_dci :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    job_enter && (status_e'(i_rec_beat0[59:58]) == ST_DCI) && i_rec_beat0[56]);
+    job_enter && (status_e'(i_rec_beat0[59:58]) == ST_DCI) && !i_rec_beat0[57] &&
+    i_rec_beat0[56]);
   cp_pbch_incomplete :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     pbch_enter && (pbch_status == ST_NO_DCI) && i_rec_beat0[56]);
+
+  // Screened jobs: SCREENED with no core result, with the cancel token, with a
+  // whole result that found a DCI, with INCOMPLETE, a passed job's DCI, and a
+  // rejected job of an aborted context
+  logic screened_enter;
+  logic screen_enter;
+
+  assign screened_enter = job_enter && i_rec_beat0[57];
+  assign screen_enter   = job_enter && i_close.job.screen && (i_close.kind == CLOSE_DECODE);
+
+  cp_screened_unstarted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    screened_enter && !i_bound_verdict.core_res);
+  cp_screened_cancelled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    screened_enter && i_bound_verdict.core_res && i_ext_cancelled);
+  cp_screened_over_dci :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    screened_enter && i_bound_verdict.core_res && !i_ext_cancelled && i_ext_found);
+  cp_screened_incomplete :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) screened_enter && i_rec_beat0[56]);
+  cp_screen_pass_dci :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    screen_enter && !i_bound_verdict.verdict.reject &&
+    (status_e'(i_rec_beat0[59:58]) == ST_DCI) && !i_rec_beat0[57]);
+  cp_screen_reject_aborted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    screen_enter && i_bound_verdict.verdict.reject &&
+    (status_e'(i_rec_beat0[59:58]) == ST_ABORTED));
+
+  // Verdict order: waiting when the core result is taken, coming after the
+  // extract stage is done, waiting behind another job's token, both FIFO
+  // entries in use, and a later core result held back behind a job that the
+  // core never started
+  cp_verdict_before_core_result :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_core_valid && i_core_ready && i_core_res.job.screen && i_vq_valid);
+  cp_verdict_after_core_result :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ext_done && i_ext_wait);
+  cp_verdict_before_token :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_vq_valid && i_close_valid && ((i_close.kind != CLOSE_DECODE) ||
+    (i_close.job.job != i_vq_head.verdict.job)));
+  cp_verdict_fifo_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_vq_count == 2'd2);
+  cp_core_held_for_unstarted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_core_valid && i_ext_idle && !i_core_open);
 
   // Best live path of each path half in a taken core result
   localparam int unsigned HALF = LMAX / 2;
@@ -129,18 +191,29 @@ module cmr_result_cover
 endmodule
 
 bind cmr_result cmr_result_cover u_cover (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_close_valid(i_close_valid),
-    .i_close_ready(o_close_ready),
-    .i_close      (i_close),
-    .i_ctx_aborted(i_ctx_aborted),
-    .i_rec_valid  (rec_valid),
-    .i_rec_fire   (fire),
-    .i_rec_count  (rec_count),
-    .i_rec_beat0  (rec_data[0]),
-    .i_rec_beat2  (rec_data[2]),
-    .i_core_valid (i_core_valid),
-    .i_core_ready (o_core_ready),
-    .i_core_res   (i_core_res)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_close_valid  (i_close_valid),
+    .i_close_ready  (o_close_ready),
+    .i_close        (i_close),
+    .i_ctx_aborted  (i_ctx_aborted),
+    .i_rec_valid    (rec_valid),
+    .i_rec_fire     (fire),
+    .i_rec_count    (rec_count),
+    .i_rec_beat0    (rec_data[0]),
+    .i_rec_beat2    (rec_data[2]),
+    .i_core_valid   (i_core_valid),
+    .i_core_ready   (o_core_ready),
+    .i_core_res     (i_core_res),
+    .i_vq_valid     (vq_valid),
+    .i_vq_count     (vq_count_r),
+    .i_vq_head      (vq_head),
+    .i_bound        (scr_bound_r),
+    .i_bound_verdict(scr_verdict_r),
+    .i_ext_done     (ext_done),
+    .i_ext_wait     (scr_wait),
+    .i_ext_found    (ext_found),
+    .i_ext_cancelled(ext_cancelled),
+    .i_ext_idle     (ext_core_ready),
+    .i_core_open    (core_open)
 );

@@ -5,20 +5,29 @@ module cmr_result_sva
     parameter int unsigned FREE_W   = 7,
     parameter int unsigned WCOUNT_W = 3
 ) (
-    input logic                                  i_clk,
-    input logic                                  i_rst_n,
-    input logic                                  i_close_valid,
-    input logic                                  i_close_ready,
-    input close_t                                i_close,
-    input logic                                  i_fire,
-    input logic     [     WCOUNT_W-1:0]          i_count,
-    input logic     [REC_MAX_BEATS-1:0][RES_W:0] i_beats,
-    input logic     [       FREE_W-1:0]          i_free,
-    input logic                                  i_ext_take,
-    input job_t                                  i_ext_job,
-    input logic     [              1:0]          i_ctx_aborted,
-    input overrun_t [              1:0]          i_overrun,
-    input logic     [              1:0]          i_ctx_free
+    input logic                                      i_clk,
+    input logic                                      i_rst_n,
+    input logic                                      i_close_valid,
+    input logic                                      i_close_ready,
+    input close_t                                    i_close,
+    input logic                                      i_fire,
+    input logic         [     WCOUNT_W-1:0]          i_count,
+    input logic         [REC_MAX_BEATS-1:0][RES_W:0] i_beats,
+    input logic         [       FREE_W-1:0]          i_free,
+    input logic                                      i_ext_take,
+    input job_t                                      i_ext_job,
+    input logic         [              1:0]          i_ctx_aborted,
+    input overrun_t     [              1:0]          i_overrun,
+    input logic         [              1:0]          i_ctx_free,
+    input logic                                      i_core_valid,
+    input logic                                      i_core_ready,
+    input core_res_t                                 i_core_res,
+    input logic                                      i_vq_valid,
+    input verdict_rel_t                              i_vq_head,
+    input logic                                      i_bind,
+    input logic                                      i_inject,
+    input logic                                      i_bound,
+    input verdict_rel_t                              i_bound_verdict
 );
 
   logic [RES_W-1:0] beat0;
@@ -68,6 +77,15 @@ module cmr_result_sva
   logic [1:0][5:0] aborted_r;
   logic [1:0][2:0] pbch_r;
   logic [1:0][UCI_CNT_W-1:0] uci_r;
+  logic [1:0][5:0] screened_r;
+  logic rec_screened;
+  logic bind_ctx;
+  job_idx_t bind_job;
+
+  // SCREENED sets bit 57 of a job record, the status bits above it stay 0
+  assign rec_screened = rec_job && beat0[57];
+  assign bind_ctx = i_inject ? i_close.job.ctx : i_ext_job.ctx;
+  assign bind_job = i_inject ? i_close.job.job : i_ext_job.job;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -79,6 +97,7 @@ module cmr_result_sva
       aborted_r <= '0;
       pbch_r <= '0;
       uci_r <= '0;
+      screened_r <= '0;
     end else begin
       if (rec_summary) begin
         owed_r <= i_overrun[head_ctx].pending;
@@ -89,9 +108,11 @@ module cmr_result_sva
         aborted_r[head_ctx] <= '0;
         pbch_r[head_ctx] <= '0;
         uci_r[head_ctx] <= '0;
+        screened_r[head_ctx] <= '0;
       end
+      if (rec_screened) screened_r[head_ctx] <= screened_r[head_ctx] + 6'd1;
       if (rec_overrun) owed_r <= 1'b0;
-      if (rec_job && (status == ST_DCI)) dci_r[head_ctx] <= dci_r[head_ctx] + 6'd1;
+      if (rec_job && (status == ST_DCI) && !beat0[57]) dci_r[head_ctx] <= dci_r[head_ctx] + 6'd1;
       if (rec_pbch && (status == ST_DCI)) pbch_r[head_ctx] <= pbch_r[head_ctx] + 3'd1;
       if (rec_job || rec_pbch) begin
         if (status == ST_DEADLINE) deadline_r[head_ctx] <= deadline_r[head_ctx] + 6'd1;
@@ -190,8 +211,64 @@ module cmr_result_sva
                     (beat0[39:24] == i_close.generation) && (beat0[23:18] == i_close.jobs) &&
                     (beat0[17:12] == dci_r[head_ctx]) && (beat0[11:6] == deadline_r[head_ctx]) &&
                     (beat0[5:0] == aborted_r[head_ctx]) && (beat1[34:32] == pbch_r[head_ctx]) &&
-                    (beat1[5:0] == uci_r[head_ctx]))
+                    (beat1[5:0] == uci_r[head_ctx]) && (beat1[11:6] == screened_r[head_ctx]))
   else $error("summary does not match its slot's records");
+
+  // Screen verdicts. The verdict taken from the head of the FIFO is that of the
+  // job it is bound to, and a screened decode token's record carries it.
+  r_verdict_head_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_bind |-> i_vq_valid && (i_vq_head.verdict.ctx == bind_ctx) &&
+               (i_vq_head.verdict.job == bind_job))
+  else $error("verdict of another job at the head");
+
+  r_verdict_of_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_job && (i_close.kind == CLOSE_DECODE) && i_close.job.screen |->
+      i_bound && (i_bound_verdict.verdict.ctx == i_close.job.ctx) &&
+      (i_bound_verdict.verdict.job == i_close.job.job))
+  else $error("screened job posted without its verdict");
+
+  r_verdict_unscreened :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && (i_close.kind == CLOSE_DECODE) && !i_close.job.screen |-> !i_bound)
+  else $error("verdict bound to a job without the screen");
+
+  // A SCREENED record: a rejected screened job, not aborted, two beats, RIDX
+  // 15, M and P of its verdict, CYCLES 0
+  r_screened_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_screened |-> (beat0[59:58] == 2'b00) && (i_count == WCOUNT_W'(2)) &&
+                     (i_close.kind == CLOSE_DECODE) && i_close.job.screen &&
+                     i_bound_verdict.verdict.reject && !i_ctx_aborted[i_close.job.ctx] &&
+                     (beat1[55:52] == 4'hF) && (beat1[51:36] == i_bound_verdict.verdict.m) &&
+                     (beat1[35:16] == 20'(i_bound_verdict.verdict.p)) && (beat1[15:0] == '0))
+  else $error("SCREENED record fields");
+
+  r_reject_screened :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_job && (i_close.kind == CLOSE_DECODE) && i_close.job.screen &&
+    i_bound_verdict.verdict.reject |-> rec_screened || (status == ST_ABORTED))
+  else $error("rejected job posted with a decoding result");
+
+  r_pass_not_screened :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_job && !(i_close.job.screen && i_bound_verdict.verdict.reject) |-> !beat0[57])
+  else $error("SCREENED record of a job that was not rejected");
+
+  // No core result is taken for a job that the core never started
+  r_no_core_for_unstarted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_core_valid && i_core_ready |->
+      !(i_vq_valid && !i_vq_head.core_res && (i_vq_head.verdict.ctx == i_core_res.job.ctx) &&
+        (i_vq_head.verdict.job == i_core_res.job.job)) &&
+      !(i_bound && !i_bound_verdict.core_res))
+  else $error("core result taken for a job that the core never started");
+
+  r_inject_not_core :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_inject |-> !i_core_ready && !i_vq_head.core_res)
+  else $error("token-only job with a core result");
 
   r_overrun_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -212,18 +289,27 @@ bind cmr_result cmr_result_sva #(
     .FREE_W  (FREE_W),
     .WCOUNT_W(WCOUNT_W)
 ) u_result_sva (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_close_valid(i_close_valid),
-    .i_close_ready(o_close_ready),
-    .i_close      (i_close),
-    .i_fire       (fire),
-    .i_count      (rec_count),
-    .i_beats      (rec_beats),
-    .i_free       (fifo_free),
-    .i_ext_take   (ext_take),
-    .i_ext_job    (ext_job),
-    .i_ctx_aborted(i_ctx_aborted),
-    .i_overrun    (i_overrun),
-    .i_ctx_free   (o_ctx_free)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_close_valid  (i_close_valid),
+    .i_close_ready  (o_close_ready),
+    .i_close        (i_close),
+    .i_fire         (fire),
+    .i_count        (rec_count),
+    .i_beats        (rec_beats),
+    .i_free         (fifo_free),
+    .i_ext_take     (ext_take),
+    .i_ext_job      (ext_job),
+    .i_ctx_aborted  (i_ctx_aborted),
+    .i_overrun      (i_overrun),
+    .i_ctx_free     (o_ctx_free),
+    .i_core_valid   (i_core_valid),
+    .i_core_ready   (o_core_ready),
+    .i_core_res     (i_core_res),
+    .i_vq_valid     (vq_valid),
+    .i_vq_head      (vq_head),
+    .i_bind         (scr_bind),
+    .i_inject       (inject),
+    .i_bound        (scr_bound_r),
+    .i_bound_verdict(scr_verdict_r)
 );

@@ -6,7 +6,9 @@
 // post the context's overrun entry, if any, and then release the context. A
 // PBCH job yields a three-beat PBCH record in place of its job record, and in
 // the base-station build a UCI job yields a UCI record. A decoded job whose
-// soft bits were not all written carries INCOMPLETE.
+// soft bits were not all written carries INCOMPLETE. A screened job also waits
+// for its verdict, and a reject yields a SCREENED record; a job that the core
+// never started goes through the extract stage on its token alone.
 module cmr_result
   import cmr_pkg::*;
 #(
@@ -39,6 +41,10 @@ module cmr_result
     // Written length of each soft-bit bank in beats
     input logic [1:0][BEAT_PTR_W-1:0] i_sb_written,
 
+    // Screen verdicts in job order. A build without the screen leaves them open.
+    input logic         i_verdict_valid = 1'b0,
+    input verdict_rel_t i_verdict = '0,
+
     // Result stream
     output logic             o_res_tvalid,
     input  logic             i_res_tready,
@@ -55,8 +61,20 @@ module cmr_result
   localparam int unsigned SUM_CNT_W = 6;
   localparam int unsigned PBCH_CNT_W = 3;
   localparam logic [3:0] NO_RNTI_INDEX = 4'hF;
+  localparam int unsigned VQ_DEPTH = 2;
+  localparam int unsigned VQ_FREE_W = $clog2(VQ_DEPTH + 1);
+
+  // Bit 57 extends the job record's status field above bits 59:58, so SCREENED
+  // (4) sets bit 57 alone and every other status keeps its bits
+  localparam logic [2:0] STATUS_SCREENED = 3'd4;
 
   // Extract stage
+  logic ext_core_valid;
+  logic ext_core_ready;
+  core_res_t ext_core_res;
+  core_res_t token_res;
+  logic ext_cancelled;
+  logic ext_ready;
   logic ext_done;
   logic ext_take;
   job_t ext_job;
@@ -119,11 +137,31 @@ module cmr_result
   logic sum_fire;
   logic ovr_fire;
 
+  // Screen verdicts: the FIFO, and the verdict of the extract stage's job
+  verdict_rel_t [VQ_DEPTH-1:0] vq_mem_r;
+  logic vq_wr_ptr_r;
+  logic vq_rd_ptr_r;
+  logic [VQ_FREE_W-1:0] vq_count_r;
+  logic [VQ_FREE_W-1:0] vq_free;
+  logic vq_valid;
+  verdict_rel_t vq_head;
+  logic vq_head_match;
+  logic scr_bind;
+  logic scr_bound_r;
+  verdict_rel_t scr_verdict_r;
+  logic scr_wait;
+  logic scr_reject;
+  logic screened;
+  logic inject;
+  logic core_job_match;
+  logic core_open;
+
   // Per-slot counts and the pending overrun summary
   logic [1:0][SUM_CNT_W-1:0] dci_count_r;
   logic [1:0][SUM_CNT_W-1:0] deadline_count_r;
   logic [1:0][SUM_CNT_W-1:0] abort_count_r;
   logic [1:0][PBCH_CNT_W-1:0] pbch_count_r;
+  logic [1:0][SUM_CNT_W-1:0] screened_count_r;
   logic ovr_pend_r;
   logic ovr_ctx_r;
   gen_t ovr_gen_r;
@@ -140,9 +178,9 @@ module cmr_result
   ) u_extract (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_core_valid(i_core_valid),
-      .o_core_ready(o_core_ready),
-      .i_core_res  (i_core_res),
+      .i_core_valid(ext_core_valid),
+      .o_core_ready(ext_core_ready),
+      .i_core_res  (ext_core_res),
       .i_pi        (i_pi),
       .i_pbch      (i_pbch),
       .i_ctx_cfg   (i_ctx_cfg),
@@ -152,6 +190,7 @@ module cmr_result
       .i_take      (ext_take),
       .o_job       (ext_job),
       .o_aborted   (ext_aborted),
+      .o_cancelled (ext_cancelled),
       .o_found     (ext_found),
       .o_incomplete(ext_incomplete),
       .o_rnti_index(ext_rnti_index),
@@ -161,6 +200,71 @@ module cmr_result
       .o_payload   (ext_payload),
       .o_pbch_mask (ext_pbch_mask)
   );
+
+  // Verdicts wait in a FIFO of two until the extract stage holds their job. A
+  // verdict belongs to a job that holds a channel buffer and a table set, and
+  // the extract stage's own job is the third, so two entries are enough.
+  always_ff @(posedge i_clk) begin
+    if (i_verdict_valid) vq_mem_r[vq_wr_ptr_r] <= i_verdict;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vq_wr_ptr_r <= 1'b0;
+      vq_rd_ptr_r <= 1'b0;
+      vq_count_r  <= '0;
+    end else begin
+      if (i_verdict_valid) vq_wr_ptr_r <= !vq_wr_ptr_r;
+      if (scr_bind) vq_rd_ptr_r <= !vq_rd_ptr_r;
+      vq_count_r <= vq_count_r + VQ_FREE_W'(i_verdict_valid) - VQ_FREE_W'(scr_bind);
+    end
+  end
+
+  assign vq_valid = vq_count_r != '0;
+  assign vq_free = VQ_FREE_W'(VQ_DEPTH) - vq_count_r;
+  assign vq_head = vq_mem_r[vq_rd_ptr_r];
+  assign vq_head_match = (i_close.job.ctx == vq_head.verdict.ctx) &&
+      (i_close.job.job == vq_head.verdict.job);
+
+  // A job that the core never started enters the extract stage from its token,
+  // as an empty result, once its token and its verdict are both at the head
+  assign inject = i_close_valid && is_decode && i_close.job.screen && vq_valid &&
+      !vq_head.core_res && vq_head_match && ext_core_ready;
+
+  always_comb begin
+    token_res = '0;
+    token_res.job = i_close.job;
+    token_res.cancelled = 1'b1;
+  end
+
+  // While the oldest verdict is of such a job, the extract stage takes only the
+  // core result of the head token's job, so that the result of a later job
+  // cannot overtake it
+  assign core_job_match = i_close_valid && is_decode &&
+      (i_core_res.job.ctx == i_close.job.ctx) && (i_core_res.job.job == i_close.job.job);
+  assign core_open = !(vq_valid && !vq_head.core_res) || core_job_match;
+
+  assign ext_core_valid = inject || (i_core_valid && core_open);
+  assign ext_core_res = inject ? token_res : i_core_res;
+  assign o_core_ready = ext_core_ready && !inject && core_open;
+
+  // The verdict at the head is bound to the extract stage's job once it holds
+  // one with the screen flag, and kept until its record has entered the FIFO
+  assign scr_bind = vq_valid && !scr_bound_r && (inject || (!ext_core_ready && ext_job.screen));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) scr_bound_r <= 1'b0;
+    else if (ext_take) scr_bound_r <= 1'b0;
+    else if (scr_bind) scr_bound_r <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scr_bind) scr_verdict_r <= vq_head;
+  end
+
+  assign scr_wait = ext_job.screen && !scr_bound_r;
+  assign scr_reject = ext_job.screen && scr_verdict_r.verdict.reject;
+  assign ext_ready = ext_done && !scr_wait;
 
   // Head token. A RANGE token carries its whole record, like a retired job.
   assign is_decode = i_close_dec.decode;
@@ -176,10 +280,14 @@ module cmr_result
   // RANGE record is held at NO_DCI here, which no summary count takes.
   always_comb begin
     if (i_ctx_aborted[job_ctx] || (is_decode && ext_aborted)) status = ST_ABORTED;
-    else if (is_decode) status = ext_found ? ST_DCI : ST_NO_DCI;
+    else if (is_decode) status = (ext_found && !scr_reject) ? ST_DCI : ST_NO_DCI;
     else if (is_range) status = ST_NO_DCI;
     else status = i_close.status;
   end
+
+  // A rejected job that the abort check lets through is SCREENED, built as a
+  // NO_DCI record with the screen's M and P
+  assign screened   = is_decode && scr_reject && (status != ST_ABORTED);
 
   // INCOMPLETE only on a decoded job that is not aborted. The extract stage has
   // already dropped it for an aborted core result, and the context's flag is
@@ -198,14 +306,20 @@ module cmr_result
       pay_beats = pay_beats_of(job.a);
     end
     if (status == ST_DCI) metric = ext_metric;
-    if (((status == ST_DCI) || (status == ST_NO_DCI)) && !is_range) cycles = ext_cycles;
+    if (((status == ST_DCI) || (status == ST_NO_DCI)) && !is_range && !screened) begin
+      cycles = ext_cycles;
+    end
+    if (screened) begin
+      rnti   = scr_verdict_r.verdict.m;
+      metric = METRIC_OUT_W'(scr_verdict_r.verdict.p);
+    end
   end
 
   // Job record
   always_comb begin
     job_beat0 = '0;
     job_beat0[63:60] = REC_JOB;
-    job_beat0[59:58] = status;
+    {job_beat0[57], job_beat0[59:58]} = screened ? STATUS_SCREENED : {1'b0, status};
     job_beat0[56] = incomplete;
     job_beat0[55:40] = i_ctx_cfg[job_ctx].slot_seq;
     job_beat0[39:24] = i_ctx_cfg[job_ctx].generation;
@@ -316,6 +430,7 @@ module cmr_result
     sum_beat1[63:48] = i_close.beats;
     sum_beat1[47:38] = i_close.skipped;
     sum_beat1[34:32] = pbch_count_r[sum_ctx];
+    sum_beat1[11:6] = screened_count_r[sum_ctx];
     sum_beat1[5:0] = uci_count[sum_ctx];
   end
 
@@ -345,17 +460,17 @@ module cmr_result
       rec_data[0] = sum_beat0;
       rec_data[1] = sum_beat1;
     end else if (is_pbch) begin
-      rec_valid   = i_close_valid && (is_retire || ext_done);
+      rec_valid   = i_close_valid && (is_retire || ext_ready);
       rec_data[0] = pbch_beat0;
       rec_data[1] = pbch_beat1;
       rec_data[2] = pbch_beat2;
     end else if (is_uci) begin
-      rec_valid   = i_close_valid && (is_closed || ext_done);
+      rec_valid   = i_close_valid && (is_closed || ext_ready);
       rec_data[0] = uci_beat0;
       rec_data[1] = uci_beat1;
       for (int b = 0; b < PAY_BEATS; b++) rec_data[2+b] = ext_payload[b];
     end else begin
-      rec_valid   = i_close_valid && (is_retire || ext_done);
+      rec_valid   = i_close_valid && (is_retire || ext_ready);
       rec_data[0] = job_beat0;
       rec_data[1] = job_beat1;
       for (int b = 0; b < PAY_BEATS; b++) rec_data[2+b] = ext_payload[b];
@@ -373,7 +488,7 @@ module cmr_result
       room[n] = (fifo_free >= FREE_W'(n));
     end
 
-    ext_dci   = ext_found && !ext_aborted && !i_ctx_aborted[ext_job.ctx];
+    ext_dci   = ext_found && !ext_aborted && !i_ctx_aborted[ext_job.ctx] && !scr_reject;
     ext_count = WCOUNT_W'(2);
     if (ext_job.pbch) ext_count = WCOUNT_W'(PBCH_REC_BEATS);
     else if (ext_dci) ext_count = WCOUNT_W'(2) + WCOUNT_W'(pay_beats_of(ext_job.a));
@@ -391,7 +506,7 @@ module cmr_result
     else if (!i_close_valid) fire = 1'b0;
     else if (is_summary) fire = room[2];
     else if (is_closed) fire = room[retire_count];
-    else fire = ext_done && room[ext_count];
+    else fire = ext_ready && room[ext_count];
   end
 
   assign ovr_fire = fire && ovr_pend_r;
@@ -414,6 +529,7 @@ module cmr_result
       deadline_count_r <= '0;
       abort_count_r <= '0;
       pbch_count_r <= '0;
+      screened_count_r <= '0;
       ovr_pend_r <= 1'b0;
       ovr_ctx_r <= 1'b0;
       ovr_gen_r <= '0;
@@ -426,12 +542,14 @@ module cmr_result
         if ((status == ST_DCI) && is_pbch) pbch_count_r[job_ctx] <= pbch_count_r[job_ctx] + 1'b1;
         if (status == ST_DEADLINE) deadline_count_r[job_ctx] <= deadline_count_r[job_ctx] + 1'b1;
         if (status == ST_ABORTED) abort_count_r[job_ctx] <= abort_count_r[job_ctx] + 1'b1;
+        if (screened) screened_count_r[job_ctx] <= screened_count_r[job_ctx] + 1'b1;
       end
       if (sum_fire) begin
         dci_count_r[sum_ctx] <= '0;
         deadline_count_r[sum_ctx] <= '0;
         abort_count_r[sum_ctx] <= '0;
         pbch_count_r[sum_ctx] <= '0;
+        screened_count_r[sum_ctx] <= '0;
         ovr_pend_r <= i_overrun[sum_ctx].pending;
         ovr_ctx_r <= sum_ctx;
         ovr_gen_r <= i_close.generation;
@@ -571,6 +689,53 @@ module cmr_result
                    job_fire && is_uci |-> (metric >> METRIC_ABS_W) == '0);
   a_ctx_free_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ctx_free));
+
+  // Screen verdicts: the FIFO never overflows, a bound verdict is that of the
+  // extract stage's job, a job the core never started takes no core result, and
+  // a cancelled core result belongs to a rejected job
+  a_core_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_core_valid && !o_core_ready |=> i_core_valid && $stable(
+      i_core_res
+  ));
+  a_verdict_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict_valid |-> (vq_free != '0));
+  a_verdict_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (vq_count_r <= VQ_FREE_W'(VQ_DEPTH)) && (!scr_bind || vq_valid));
+  a_verdict_head_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   vq_valid && !scr_bind |=> vq_valid && $stable(
+      vq_head
+  ));
+  a_verdict_bound_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   scr_bound_r |-> ext_job.screen &&
+                   (scr_verdict_r.verdict.ctx == ext_job.ctx) &&
+                   (scr_verdict_r.verdict.job == ext_job.job));
+  a_verdict_bind_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   scr_bind && !inject |->
+                   (vq_head.verdict.ctx == ext_job.ctx) && (vq_head.verdict.job == ext_job.job));
+  a_verdict_only_screened :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !ext_core_ready && ext_job.screen |-> !ext_job.pbch && !ext_job.uci);
+  a_unstarted_is_reject :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   vq_valid && !vq_head.core_res |-> vq_head.verdict.reject);
+  a_inject_no_core :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   inject |-> !(i_core_valid && core_job_match));
+  a_core_not_unstarted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_core_valid && o_core_ready && scr_bound_r |-> scr_verdict_r.core_res);
+  a_cancel_rejected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ext_take && ext_cancelled |-> ext_job.screen && scr_verdict_r.verdict.reject);
+  a_screened_no_payload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   job_fire && screened |-> !is_pbch && !is_uci && (status == ST_NO_DCI) &&
+                   (rec_count == WCOUNT_W'(2)) && (cycles == '0));
 `endif
 
 endmodule

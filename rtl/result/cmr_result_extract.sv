@@ -7,7 +7,8 @@
 // CRC-input bits and v' is read from them, then the first scrambling and the
 // payload interleaving are undone. A job whose last soft-bit beat lies past
 // its bank's written length is flagged incomplete, and such a PBCH block or
-// UCI is never found. A UCI result reports the absolute metric in 16 bits.
+// UCI is never found. A UCI result reports the absolute metric in 16 bits. A
+// cancelled core result has no occupied slot, so it goes the way of a NO_DCI.
 module cmr_result_extract
   import cmr_pkg::*;
   import cmr_pbch_pkg::*;
@@ -36,6 +37,7 @@ module cmr_result_extract
     input  logic                                i_take,
     output job_t                                o_job,
     output logic                                o_aborted,
+    output logic                                o_cancelled,
     output logic                                o_found,
     output logic                                o_incomplete,
     output logic  [             3:0]            o_rnti_index,
@@ -84,6 +86,7 @@ module cmr_result_extract
 
   job_t job_r;
   logic aborted_r;
+  logic cancelled_r;
   logic found_r;
   logic [CYC_W-1:0] cycles_r;
   logic [OFFSET_W-1:0] offset_r;
@@ -300,6 +303,7 @@ module cmr_result_extract
     if (accept) begin
       job_r <= i_core_res.job;
       aborted_r <= i_core_res.aborted;
+      cancelled_r <= i_core_res.cancelled;
       found_r <= !i_core_res.aborted && |cand;
       cycles_r <= i_core_res.cycles;
       offset_r <= i_core_res.offset;
@@ -340,6 +344,7 @@ module cmr_result_extract
   assign o_done = (state_r == ST_DONE);
   assign o_job = job_r;
   assign o_aborted = aborted_r;
+  assign o_cancelled = cancelled_r;
   assign o_found = found_r;
   assign o_incomplete = incomplete_r;
   assign o_rnti_index = ridx_r;
@@ -379,11 +384,6 @@ module cmr_result_extract
     else if (state_r == ST_SCATTER) written_r <= written_r | written_now;
   end
 
-  a_core_handshake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_core_valid && !o_core_ready |=> i_core_valid && $stable(
-      i_core_res
-  ));
   a_one_winner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> $onehot0(win));
   a_winner_has_rnti :

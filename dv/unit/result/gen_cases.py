@@ -71,6 +71,15 @@ OVR_W = 1 + 16 + 16 + 16
 PI_TABLE_W = K_MAX * PI_W
 PBCH_CHIPS = 116
 PBCH_BUF_W = 2 + 32 + 32 + 32 + PBCH_CHIPS
+VERDICT_W = 1 + 6 + 1 + 16 + 16 + 1
+
+# SCREENED job records, packed here from the interface specification (section
+# SC pre-screen) until the model's record rules have them: bit 57 extends the
+# status field above bits 59:58 and SCREENED (4) sets it alone, beat 1 has A,
+# RIDX 15, M in bits 51:36, P in bits 35:16 and CYCLES 0, and the summary
+# counts SCREENED records in beat 1, bits 11:6.
+SCREENED_BIT = 57
+SCREENED_SUM_LOW = 6
 
 
 class Packer:
@@ -137,6 +146,12 @@ class Scenario:
         self.aborted = [False, False]
         self.cfg = [None, None]
         self.written = [MAX_BEATS, MAX_BEATS]
+        self.screened = 0
+        # Screen verdicts: decode tokens so far, verdicts written, and the
+        # verdicts that every later core result must wait for
+        self.decodes = 0
+        self.verdicts = 0
+        self.core_need = 0
 
     # Context setup, applied by the testbench once earlier tokens are consumed
     def open_slot(self, overrun=None, pbch_cfg=None, written=MAX_BEATS):
@@ -170,7 +185,7 @@ class Scenario:
         self.written[ctx] = written
         self.lines.append(f"L {ctx} {written}")
         self.slot = {"ctx": ctx, "dci": 0, "deadline": 0, "aborts": 0, "pbchs": 0, "jobs": 0,
-                     "pbch_jobs": 0, "ucis": 0, "overrun": entry}
+                     "pbch_jobs": 0, "ucis": 0, "screened": 0, "overrun": entry}
 
     def random_job(self, index, a=None):
         rng = self.rng
@@ -192,6 +207,8 @@ class Scenario:
         packer.add(extra.get("short", 0), 1)
         assert packer.width == CLOSE_W
         self.lines.append(f"T {hexw(packer.value, CLOSE_W)}")
+        if kind == CLOSE_DECODE:
+            self.decodes += 1
         index = self.tokens
         self.tokens += 1
         return index
@@ -217,6 +234,9 @@ class Scenario:
                 self.slot["deadline"] += 1
             elif status == records.ABORTED:
                 self.slot["aborts"] += 1
+            elif status == "SCREENED":
+                self.slot["screened"] += 1
+                self.screened += 1
 
     # Jobs
     def decode_job(self, index, kind="random", a=None, aborted_core=False, cce=None, al=None,
@@ -284,8 +304,10 @@ class Scenario:
         self.slot["jobs"] += 1
         return token
 
-    def core_line(self, job, report, early_term, cycles, pi, pbch_buf, rng=None):
-        """Core result, pi table (random past its used entries) and PBCH buffer part."""
+    def core_line(self, job, report, early_term, cycles, pi, pbch_buf, rng=None, cancelled=0,
+                  need=0):
+        """Core result, pi table (random past its used entries) and PBCH buffer part.
+        need is the number of screen verdicts that the testbench gives before it."""
         rng = rng or self.rng
         core = Packer().add(pack_job(job), JOB_W).add(int(report["aborted"]), 1)
         core.add(int(early_term), 1).add(cycles, 16).add(report["offset"], 24)
@@ -297,13 +319,16 @@ class Scenario:
             core.add(report["metric"][s], 12)
         for s in reversed(range(LMAX)):
             core.add(bits_int(report["info"][s]), K_MAX)
-        core.add(report.get("metric_base", 0), 16).add(0, 1)
+        core.add(report.get("metric_base", 0), 16).add(cancelled, 1)
         assert core.width == CORE_W
         table = Packer()
         for entry in reversed(range(K_MAX)):
             table.add(pi[entry] if entry < len(pi) else rng.randrange(256), PI_W)
         self.lines.append(f"R {hexw(core.value, CORE_W)} {hexw(table.value, PI_TABLE_W)} "
                           f"{hexw(pbch_buf, PBCH_BUF_W)}")
+        need = max(need, self.core_need)
+        if need:
+            self.lines.append(f"Q {need}")
         self.core_results += 1
 
     # PBCH jobs
@@ -488,6 +513,7 @@ class Scenario:
             skipped=extra["skipped"], short=bool(extra["short"]), aborted=self.aborted[ctx],
             pbchs=slot["pbchs"])
         beats[1] |= slot["ucis"] << uci.UCIS_LOW
+        beats[1] |= slot["screened"] << SCREENED_SUM_LOW
         self.add_record(beats)
         self.summaries += 1
         entry = slot["overrun"]
@@ -500,6 +526,107 @@ class Scenario:
         self.aborted[ctx] = False
         self.ctx ^= 1
 
+    # Screened jobs
+    def verdict_line(self, job, reject, p, m, core_res, after_core=None):
+        """A verdict of the job, given by the testbench once the table set of the
+        job two decode tokens back is released (the job holds the other one), and
+        once the core result after_core has been taken when that is given."""
+        packer = Packer().add(job["ctx"], 1).add(job["job"], 6).add(int(reject), 1)
+        packer.add(p, 16).add(m, 16).add(int(core_res), 1)
+        assert packer.width == VERDICT_W
+        need_releases = max(0, self.decodes - 2)
+        after = -1 if after_core is None else after_core
+        self.lines.append(f"V {need_releases} {after} {hexw(packer.value, VERDICT_W)}")
+        index = self.verdicts
+        self.verdicts += 1
+        return index
+
+    def screened_job(self, index, reject, core="cancel", order="free", kind="random", a=None,
+                     cce=None, al=None, p=None, m=None, verdict_reject=None):
+        """A DCI job with the screen on. core is "none" (the core never started it),
+        "cancel" (the core's cancel token), "full" (a whole result, its kind as for
+        decode_job) or "early_term". order places the verdict "before" the core
+        result, "after" it is taken, or "free". A reject yields SCREENED unless the
+        context is aborted. verdict_reject overrides the verdict's own flag (an
+        aborted screen job passes)."""
+        rng = self.rng
+        job = self.random_job(index, a)
+        job["screen"] = 1
+        job["pbch"] = 0
+        if cce is not None:
+            job["cce"] = cce
+        if al is not None:
+            job["al"], job["e"] = al, SB_PER_CCE << al
+        job["buf_sel"] = self.buf_sel
+        self.buf_sel ^= 1
+        p = rng.choice((0, rng.randrange(1 << 16), (1 << 16) - 1)) if p is None else p
+        m = rng.choice((0, rng.randrange(1 << 16), (1 << 16) - 1)) if m is None else m
+        reject = bool(reject)
+        token = self.close_token(CLOSE_DECODE, 0, job)
+        k, a = job["k"], job["a"]
+        size = LIST_SIZES[job["list_code"]]
+        cycles = rng.randrange(1 << 16)
+        occupied, alive, metric, mask = [0] * LMAX, [0] * LMAX, [0] * LMAX, [0] * LMAX
+        info = [[0] * k for _ in range(LMAX)]
+        offset = 0
+        aborted_core = core == "cancel" and self.aborted[self.ctx] and rng.random() < 0.5
+        if core == "full":
+            offset = rng.choice((0, rng.randrange(1 << 16), rng.randrange(1 << 24)))
+            used = rng.randrange(1, size + 1)
+            level = rng.randrange(1 << 12)
+            for s in range(used):
+                occupied[s] = 1
+                alive[s] = int(kind == "dci" or (kind == "random" and rng.random() < 0.5))
+                metric[s] = rng.choice((level, rng.randrange(1 << 12), 0, (1 << 12) - 1))
+                mask[s] = rng.randrange(1, 256) if alive[s] else 0
+                info[s] = [rng.randrange(2) for _ in range(k)]
+        pi = [int(x) for x in construct.pi_table(k)] if rng.random() < 0.5 else rng.sample(range(k), k)
+        report = {"aborted": aborted_core, "occupied": occupied, "alive": alive,
+                  "metric": metric, "mask": mask, "info": info, "offset": offset}
+        core_res = core != "none"
+        # A job the core never started, or cancelled, was rejected whatever came after
+        flag = reject if verdict_reject is None or core in ("none", "cancel") else verdict_reject
+        if core_res:
+            core_index = self.core_results
+            if order == "after":
+                verdict = self.verdict_line(job, flag, p, m, True, after_core=core_index)
+                self.core_line(job, report, core == "early_term", cycles, pi,
+                               self.prng.randrange(1 << PBCH_BUF_W), cancelled=int(core == "cancel"))
+            else:
+                # The verdict comes first when it must, else whenever the testbench gives it
+                verdict = self.verdict_line(job, flag, p, m, True)
+                self.core_line(job, report, core == "early_term", cycles, pi,
+                               self.prng.randrange(1 << PBCH_BUF_W), cancelled=int(core == "cancel"),
+                               need=verdict + 1 if order == "before" else 0)
+        else:
+            # Every later core result waits for the verdict of a job the core never started
+            verdict = self.verdict_line(job, flag, p, m, False)
+            self.core_need = verdict + 1
+
+        cfg = self.cfg[self.ctx]
+        if self.aborted[self.ctx] or report["aborted"]:
+            status = records.ABORTED
+            beats = records.job_record(cfg["slot"], cfg["gen"], RecordJob(job), status)
+        elif flag:
+            status = "SCREENED"
+            beat0 = (records.TYPE_JOB << 60) | (1 << SCREENED_BIT)
+            beat0 |= int(incomplete(job, self.written[self.ctx])) << INCOMPLETE_BIT
+            beat0 |= (cfg["slot"] << 40) | (cfg["gen"] << 24) | (job["job"] << 18)
+            beat0 |= (job["desc"] << 12) | (job["cce"] << 5) | (job["al"] << 2) | job["size_idx"]
+            beat1 = (a << 56) | (records.NO_RNTI << 52) | (m << 36) | (p << 16)
+            beats = [beat0, beat1]
+        else:
+            out = select_output(report, {"k": k, "a": a, "pi": pi}, cfg["rntis"])
+            status = records.DCI if out["status"] == "DCI" else records.NO_DCI
+            beats = records.job_record(cfg["slot"], cfg["gen"], RecordJob(job), status,
+                                       out["rnti_index"], out["rnti"], out["metric"], cycles,
+                                       None if out["payload"] is None else list(out["payload"]))
+            if incomplete(job, self.written[self.ctx]):
+                beats[0] |= 1 << INCOMPLETE_BIT
+        self.add_record(beats, status)
+        self.slot["jobs"] += 1
+        return token
+
     def random_overrun(self):
         rng = self.rng
         if rng.random() < 0.3:
@@ -510,9 +637,11 @@ class Scenario:
 
     def write(self, folder):
         with open(os.path.join(folder, f"{self.name}.scn"), "w") as out:
-            out.write(f"W {CLOSE_W} {CORE_W} {CFG_W} {OVR_W} {PI_TABLE_W} {PBCH_BUF_W}\n")
+            out.write(f"W {CLOSE_W} {CORE_W} {CFG_W} {OVR_W} {PI_TABLE_W} {PBCH_BUF_W} "
+                      f"{VERDICT_W}\n")
             out.write(f"N {len(self.beats)} {self.records} {self.dcis} {self.summaries} "
-                      f"{self.core_results} {self.pbchs} {self.ucis}\n")
+                      f"{self.core_results} {self.pbchs} {self.ucis} {self.decodes} "
+                      f"{self.verdicts} {self.screened}\n")
             for line in self.lines:
                 out.write(line + "\n")
             out.write("X\n")
@@ -694,6 +823,118 @@ def pbch_scenarios(rng, out):
     scn.open_slot(pbch_cfg={"n_id": 1007, "lmax": 2, "mask": 0, "kval": 0})
     scn.pbch_job(0, "found")
     scn.summary()
+    scn.write(out)
+
+
+def screened_slot(scn, rng, jobs, abort_rate=0.0, pbch=True):
+    """A slot of random screened jobs, some unscreened DCI and PBCH jobs among
+    them, and retired jobs at the end."""
+    scn.open_slot(scn.random_overrun(), written=rng.choice(
+        (MAX_BEATS, MAX_BEATS, rng.randrange(MAX_BEATS + 1))))
+    abort_at = rng.randrange(jobs) if jobs and rng.random() < abort_rate else None
+    index = 0
+    for _ in range(jobs):
+        pick = rng.random()
+        if pick < 0.15:
+            token = scn.decode_job(index, rng.choice(("dci", "random", "no_dci")))
+        elif pick < 0.2 and pbch:
+            token = scn.pbch_job(index, "found", desc=scn.prng.randrange(4))
+        else:
+            reject = rng.random() < 0.6
+            core = rng.choice(("none", "cancel", "full", "early_term") if reject else
+                              ("full", "full", "early_term"))
+            order = rng.choice(("free", "before", "after")) if core != "none" else "free"
+            token = scn.screened_job(index, reject, core, order,
+                                     kind=rng.choice(("dci", "random", "no_dci")),
+                                     verdict_reject=False if scn.aborted[scn.ctx] else None)
+        if abort_at == index:
+            scn.schedule_abort(scn.ctx, token)
+        index += 1
+    for _ in range(rng.randrange(3)):
+        scn.retire_job(index, rng.choice((records.DEADLINE, records.ABORTED)))
+        index += 1
+    scn.summary()
+
+
+def screen_scenarios(out):
+    """Screened jobs. They draw from their own stream."""
+    rng = random.Random(47)
+
+    # Every kind once: reject without a core result, with the cancel token, with
+    # a whole result that found a DCI and with an early-terminated one, pass with
+    # a DCI and without, the verdict before and after the core result, M and P
+    # at their limits, and the summary's counts
+    scn = Scenario(rng, "screen")
+    scn.open_slot()
+    scn.screened_job(0, True, "none", p=0xFFFF, m=0xFFFF)
+    scn.screened_job(1, True, "cancel", "before", p=1, m=0x8000)
+    scn.screened_job(2, True, "cancel", "after", p=0x8000, m=1)
+    scn.screened_job(3, True, "full", "after", kind="dci", a=140)
+    scn.screened_job(4, True, "full", "before", kind="dci", a=64)
+    scn.screened_job(5, True, "early_term", "after")
+    scn.screened_job(6, False, "full", "before", kind="dci", a=140)
+    scn.screened_job(7, False, "full", "after", kind="dci", a=40)
+    scn.screened_job(8, False, "full", "free", kind="no_dci")
+    scn.screened_job(9, False, "early_term", "after")
+    scn.decode_job(10, "dci", 65)
+    scn.pbch_job(11, "found", desc=0)
+    scn.retire_job(12, records.DEADLINE)
+    scn.summary()
+    # Jobs the core never started, between started ones and at the slot's ends
+    scn.open_slot()
+    scn.screened_job(0, True, "none")
+    scn.screened_job(1, True, "none")
+    scn.decode_job(2, "dci", 40)
+    scn.screened_job(3, True, "none")
+    scn.screened_job(4, False, "full", "after", kind="dci")
+    scn.screened_job(5, True, "none")
+    scn.summary()
+    scn.open_slot()
+    scn.screened_job(0, True, "none")
+    scn.summary()
+    # INCOMPLETE on a SCREENED record as on NO_DCI, with and without a core result
+    scn.open_slot(written=500)
+    scn.screened_job(0, True, "none", cce=36, al=0)
+    scn.screened_job(1, True, "cancel", "after", cce=36, al=1)
+    scn.screened_job(2, True, "none", cce=32, al=2)
+    scn.screened_job(3, False, "full", "before", kind="dci", cce=36, al=1)
+    scn.summary()
+    scn.write(out)
+
+    # Abort taking effect at each position of a slot of screened jobs: every
+    # record from there on is ABORTED whatever the verdict
+    scn = Scenario(rng, "screen_abort")
+    kinds = [(True, "none"), (True, "cancel"), (False, "full"), (True, "full"), (True, "none"),
+             (False, "early_term")]
+    for position in range(len(kinds)):
+        scn.open_slot()
+        for index, (reject, core) in enumerate(kinds):
+            aborted = scn.aborted[scn.ctx]
+            order = "free" if core == "none" else rng.choice(("before", "after"))
+            token = scn.screened_job(index, reject, core, order, kind="dci",
+                                     verdict_reject=False if aborted and core != "none" else None)
+            if index == position:
+                scn.schedule_abort(scn.ctx, token)
+        scn.summary()
+    # The core's result of a cancelled job that saw the abort as well
+    scn.open_slot()
+    token = scn.decode_job(0, "dci", 40)
+    scn.schedule_abort(scn.ctx, token)
+    scn.screened_job(1, True, "cancel", "before")
+    scn.screened_job(2, True, "cancel", "after")
+    scn.summary()
+    scn.write(out)
+
+    # Random traffic of screened jobs
+    scn = Scenario(rng, "screen_random")
+    for _ in range(40):
+        screened_slot(scn, rng, rng.randrange(9), abort_rate=0.25)
+    scn.write(out)
+
+    # The base-station build, no PBCH jobs among them
+    scn = Scenario(rng, "screen_random_base")
+    for _ in range(20):
+        screened_slot(scn, rng, rng.randrange(9), abort_rate=0.25, pbch=False)
     scn.write(out)
 
 
@@ -960,6 +1201,7 @@ def main():
     scn.write(args.out)
 
     pbch_scenarios(rng, args.out)
+    screen_scenarios(args.out)
     incomplete_scenarios(args.out)
     wide_scenarios(args.out)
     uci.scenarios(Scenario, args.out)

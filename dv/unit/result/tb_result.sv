@@ -41,6 +41,8 @@ module tb_result;
   overrun_t [1:0] overrun;
   logic [1:0] ctx_free;
   logic [1:0][BEAT_PTR_W-1:0] sb_written;
+  logic verdict_valid;
+  verdict_rel_t verdict;
   logic res_tvalid;
   logic res_tready;
   logic [RES_W-1:0] res_tdata;
@@ -65,6 +67,13 @@ module tb_result;
   close_t token_q[$];
   core_res_t core_q[$];
   int unsigned core_token[$];
+  int unsigned core_setups[$];
+  int unsigned core_need[$];
+  int unsigned core_decode[$];
+  verdict_rel_t verdict_q[$];
+  int unsigned verdict_releases[$];
+  int verdict_after[$];
+  logic decode_buf[$];
   logic [PI_TABLE_W-1:0] pi_q[$];
   pbch_buf_t pbch_q[$];
   setup_t setup_q[$];
@@ -78,6 +87,9 @@ module tb_result;
   int unsigned exp_core;
   int unsigned exp_pbchs;
   int unsigned exp_ucis;
+  int unsigned exp_decodes;
+  int unsigned exp_verdicts;
+  int unsigned exp_screened;
 
   // Progress
   longint unsigned cycle;
@@ -87,6 +99,8 @@ module tb_result;
   int unsigned setups_done;
   int unsigned core_taken;
   int unsigned core_presented;
+  int unsigned verdicts_presented;
+  int unsigned unstarted_presented;
   int unsigned beats_seen;
   int unsigned releases;
   int unsigned frees;
@@ -111,6 +125,8 @@ module tb_result;
   bit in_restart;
   int unsigned uci_wait_min;
   int unsigned uci_wait_cycles;
+  int unsigned verdict_gap_pct;
+  bit early_core;
 
   assign close_dec = close_decode(
       close_token.kind,
@@ -141,6 +157,8 @@ module tb_result;
       .i_overrun(overrun),
       .o_ctx_free(ctx_free_of[0]),
       .i_sb_written(sb_written),
+      .i_verdict_valid(verdict_valid),
+      .i_verdict(verdict),
       .o_res_tvalid(res_tvalid_of[0]),
       .i_res_tready(res_tready),
       .o_res_tdata(res_tdata_of[0]),
@@ -168,6 +186,8 @@ module tb_result;
       .i_overrun(overrun),
       .o_ctx_free(ctx_free_of[1]),
       .i_sb_written(sb_written),
+      .i_verdict_valid(verdict_valid),
+      .i_verdict(verdict),
       .o_res_tvalid(res_tvalid_of[1]),
       .i_res_tready(res_tready),
       .o_res_tdata(res_tdata_of[1]),
@@ -191,7 +211,7 @@ module tb_result;
   task automatic load_scenario(string path);
     int fd;
     string line;
-    int widths[6];
+    int widths[7];
     int unsigned ctx;
     int unsigned index;
     logic [$bits(close_t)-1:0] close_bits;
@@ -211,34 +231,40 @@ module tb_result;
         "W": begin
           void'($sscanf(
               line,
-              "W %d %d %d %d %d %d",
+              "W %d %d %d %d %d %d %d",
               widths[0],
               widths[1],
               widths[2],
               widths[3],
               widths[4],
-              widths[5]
+              widths[5],
+              widths[6]
           ));
           if (widths[0] != $bits(
                   close_t
               ) || widths[1] != $bits(
                   core_res_t
               ) || widths[2] != CFG_W || widths[3] != OVR_W || widths[4] != PI_TABLE_W ||
-                  widths[5] != PBCH_BUF_W) begin
+                  widths[5] != PBCH_BUF_W || widths[6] != $bits(
+                  verdict_rel_t
+              )) begin
             fail("scenario widths do not match the package types");
           end
         end
         "N": begin
           void'($sscanf(
               line,
-              "N %d %d %d %d %d %d %d",
+              "N %d %d %d %d %d %d %d %d %d %d",
               index,
               exp_records,
               exp_dcis,
               exp_summaries,
               exp_core,
               exp_pbchs,
-              exp_ucis
+              exp_ucis,
+              exp_decodes,
+              exp_verdicts,
+              exp_screened
           ));
         end
         "G", "O", "L": begin
@@ -262,13 +288,31 @@ module tb_result;
         "T": begin
           void'($sscanf(line, "T %h", close_bits));
           token_q.push_back(close_t'(close_bits));
+          if (token_q[token_q.size()-1].kind == CLOSE_DECODE) begin
+            decode_buf.push_back(token_q[token_q.size()-1].job.buf_sel);
+          end
         end
         "R": begin
           void'($sscanf(line, "R %h %h %h", core_bits, pi_bits, pbch_bits));
           core_q.push_back(core_res_t'(core_bits));
           core_token.push_back(token_q.size() - 1);
+          core_setups.push_back(setup_q.size());
+          core_need.push_back(0);
+          core_decode.push_back(decode_buf.size() - 1);
           pi_q.push_back(pi_bits);
           pbch_q.push_back(pbch_buf_t'(pbch_bits));
+        end
+        "Q": begin
+          void'($sscanf(line, "Q %d", index));
+          core_need[core_need.size()-1] = index;
+        end
+        "V": begin
+          int after;
+          logic [$bits(verdict_rel_t)-1:0] verdict_bits;
+          void'($sscanf(line, "V %d %d %h", index, after, verdict_bits));
+          verdict_releases.push_back(index);
+          verdict_after.push_back(after);
+          verdict_q.push_back(verdict_rel_t'(verdict_bits));
         end
         "A": begin
           void'($sscanf(line, "A %d %d", ctx, index));
@@ -367,9 +411,14 @@ module tb_result;
         core_valid <= 1'b0;
       end
       next = core_taken + int'(taken);
-      // A core result never comes before its slot has been opened
+      // A core result never comes before its slot has been opened, nor before the
+      // verdicts that it must follow. With early_core it may come before its
+      // token reaches the head, once the job two decode tokens back has released
+      // the table set that it writes.
       if ((!core_valid || taken) && (next < core_q.size()) && (core_presented == next) &&
-          (tokens_presented > core_token[next]) && ($urandom_range(
+          (early_core ? ((setups_done >= core_setups[next]) && (releases + 1 >= core_decode[next])) :
+           (tokens_presented > core_token[next]))
+          && (verdicts_presented >= core_need[next]) && ($urandom_range(
               99
           ) >= core_gap_pct)) begin
         core_res <= core_q[next];
@@ -382,12 +431,37 @@ module tb_result;
     end
   end
 
-  // Code tables are scrambled once released
+  // Screen verdicts in order, each once the table set of the job two decode
+  // tokens back has been released and, where the case says so, once its job's
+  // core result has been taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_valid <= 1'b0;
+    end else begin
+      verdict_valid <= 1'b0;
+      if ((verdicts_presented < verdict_q.size()) &&
+          (releases >= verdict_releases[verdicts_presented]) &&
+          ((verdict_after[verdicts_presented] < 0) ||
+           (core_taken > verdict_after[verdicts_presented])) &&
+          ($urandom_range(
+              99
+          ) >= verdict_gap_pct)) begin
+        verdict <= verdict_q[verdicts_presented];
+        verdict_valid <= 1'b1;
+        if (!verdict_q[verdicts_presented].core_res) unstarted_presented <= unstarted_presented + 1;
+        verdicts_presented <= verdicts_presented + 1;
+      end
+    end
+  end
+
+  // Code tables are scrambled once released, one release per decode token
   always @(posedge clk) begin
     if (rst_n && cc_release) begin
-      if (releases >= core_taken) fail("o_cc_release without a core result");
-      pi[core_q[releases].job.buf_sel] <= random_table();
-      pbch_buf[core_q[releases].job.buf_sel] <= random_pbch();
+      if (releases >= core_taken + unstarted_presented) begin
+        fail("o_cc_release without a core result or a verdict of a job the core never started");
+      end
+      pi[decode_buf[releases]] <= random_table();
+      pbch_buf[decode_buf[releases]] <= random_pbch();
       releases <= releases + 1;
     end
   end
@@ -462,6 +536,8 @@ module tb_result;
     setups_done = 0;
     core_taken = 0;
     core_presented = 0;
+    verdicts_presented = 0;
+    unstarted_presented = 0;
     beats_seen = 0;
     releases = 0;
     frees = 0;
@@ -490,6 +566,8 @@ module tb_result;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("uci_build=%d", uci_build)) uci_build = 1'b0;
     if (!$value$plusargs("uci_wait_min=%d", uci_wait_min)) uci_wait_min = 0;
+    if (!$value$plusargs("verdict_gap_pct=%d", verdict_gap_pct)) verdict_gap_pct = 0;
+    early_core = $test$plusargs("early_core");
     uci_wait_cycles = 0;
     exp_ucis = 0;
     cycle = 0;
@@ -498,6 +576,8 @@ module tb_result;
     clear_progress();
     close_valid = 1'b0;
     core_valid = 1'b0;
+    verdict_valid = 1'b0;
+    verdict = '0;
     close_token = '0;
     core_res = '0;
     pi = '0;
@@ -505,8 +585,9 @@ module tb_result;
     res_tready = 1'b0;
     load_scenario({build_dir, "/cases/", scenario, ".scn"});
     load_expected({build_dir, "/cases/", scenario, ".exp"});
-    $display("scenario %s: %0d tokens, %0d core results, %0d beats", scenario, token_q.size(),
-             core_q.size(), exp_data.size());
+    $display(
+        "scenario %s: %0d tokens, %0d core results, %0d verdicts, %0d SCREENED records, %0d beats",
+        scenario, token_q.size(), core_q.size(), verdict_q.size(), exp_screened, exp_data.size());
 
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -529,14 +610,17 @@ module tb_result;
     end
 
     while (!((beats_seen == exp_data.size()) && (tokens_taken == token_q.size()) &&
-             (core_taken == core_q.size()))) begin
+             (core_taken == core_q.size()) && (verdicts_presented == verdict_q.size()))) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
 
     if (errors != 0) fail($sformatf("%0d beat mismatches", errors));
     if (beats_seen != exp_data.size()) fail("extra beats after the last record");
-    if (releases != core_q.size()) fail($sformatf("%0d code table releases", releases));
+    if (releases != decode_buf.size()) fail($sformatf("%0d code table releases", releases));
+    if ((decode_buf.size() != exp_decodes) || (verdict_q.size() != exp_verdicts)) begin
+      fail("scenario file: decode token or verdict count");
+    end
     if (frees != num_slots) fail($sformatf("%0d context releases for %0d slots", frees, num_slots));
     if (records_seen != exp_records) fail($sformatf("%0d record events", records_seen));
     if (dcis_seen != exp_dcis) fail($sformatf("%0d dci events", dcis_seen));
