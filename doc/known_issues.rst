@@ -152,6 +152,19 @@ Not built or not proved
 Weaknesses
 ----------
 
+* The SCREENED status code is read from an unclear sentence. The interface
+  specification widens the job record's STATUS to bits 59:57 with SCREENED 4
+  and bit 57 at 0 in every other record. Read as a three-bit number, 4 in
+  bits 59:57 is bits 59:58 = 2, the code of DEADLINE. The result unit and its
+  unit tests take bit 57 as the field's upper bit, so a SCREENED record has
+  bit 57 set and bits 59:58 at 0, which keeps the other records' bits and
+  tells SCREENED from DEADLINE. Software that reads bits 59:58 only sees such
+  a record as DCI without payload. The specification should state the bits.
+* The result unit relies on the sequencer for two orders that it cannot check
+  alone: every screened decode token gets exactly one verdict, and the verdict
+  of a job that the core never starts comes before the core result of any
+  later job. A missing verdict holds the record stream, and the unit tests
+  only drive traffic that keeps both.
 * A job of one whole-code node (UCI, N = 32) is checked against its exact
   bound in simulation only when it does not stop. No ``dv/unit/scl`` test
   aborts or resets such a job, and the two jobs of ``uci_whole`` with early

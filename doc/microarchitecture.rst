@@ -54,7 +54,8 @@ The result unit writes records in the order of the close tokens (``close_t``)
 from the sequencer:
 
 * ``CLOSE_DECODE`` is issued when a job starts preparation. The result unit
-  waits for the core result of that job, which arrives in the same order.
+  waits for the core result of that job, which arrives in the same order, and
+  for a screened job for its verdict as well (see Screen verdicts and cancel).
 * ``CLOSE_RETIRE`` is issued for a job that never started, with status DEADLINE
   or ABORTED. Such jobs are always after the started jobs of their slot.
 * ``CLOSE_SUMMARY`` is issued once every job of the slot has its close token, the
@@ -85,7 +86,7 @@ cycle in which the overrun record enters the FIFO, and pulses
 pending). ``o_ctx_free`` is combinational, so ``o_close_valid`` must not depend
 on it within the cycle. ``o_close_ready`` is high in the cycle in which the
 token's record enters the FIFO. ``o_cc_release`` is a registered one-cycle
-pulse, one per core result, two cycles after a NO_DCI, NOT_FOUND or aborted
+pulse, one per decode token, two cycles after a NO_DCI, NOT_FOUND or aborted
 result is taken (an incomplete PBCH block or UCI included, see Incomplete soft
 bits), 2 + ceil(K/16) cycles after a DCI result or a found UCI and
 4 + ceil(K'/16) cycles after a found PBCH block, where K' is 56 less the number
@@ -654,3 +655,133 @@ records from a reference of the record rules in ``dv/unit/result/uci_cases.py``,
 because the model has no UCI chain yet, and the ``_base`` tests run phone-build
 scenarios on the base-station build to show that its records are unchanged
 with no UCI job.
+
+Screen verdicts and cancel
+--------------------------
+
+With the SC pre-screen on, the core can be cancelled in the middle of a job,
+and the result unit takes the screen's verdicts beside the core results.
+
+SCL core cancel
+~~~~~~~~~~~~~~~
+
+============ ==== ===== ========================================================
+Port         Dir  Width Meaning
+============ ==== ===== ========================================================
+``i_cancel`` in   1     one-cycle pulse that cancels the job in the core. It
+                        defaults to 0, so a core without a screen can leave it
+                        open.
+============ ==== ===== ========================================================
+
+The controller treats ``i_cancel`` like the abort flag. In a walk state
+(first step, step or node) it stops the walk, which raises the same flush as
+an abort, and the job drains and finishes as an aborted one does. A pulse in
+any busy cycle up to the finish cycle, the drain included, is kept in a flag
+until the next job starts, and the core's report then has ``cancelled`` set,
+``early_term`` clear and every path field zero, while ``aborted`` follows the
+abort flag as before. A pulse in an idle cycle (the ``i_start`` cycle
+included) or while ``o_res_valid`` is high is dropped. The sequencer must
+therefore cancel a job only after its ``i_start`` cycle.
+
+A flush reaches the finish at most 11 cycles after it (the progress checks'
+``STOP_CYCLES``), so ``o_res_valid`` rises at most 12 cycles after the cancel.
+``a_cancel_bound`` in ``cmr_scl_core`` checks that bound, and
+``a_cancel_flag`` and ``a_cancel_report_empty`` check the report. Tests
+``cancel`` and ``cancel_backpressure`` of ``dv/unit/scl`` (``make test``) cancel
+five jobs (L = 2, 8 and 16, a PBCH block and a job that early termination
+ends) at their first cycles, in their first, middle and last sorts, in the
+second stage of the last sort, in the cycle before the result, in its first
+cycle, while idle, together with an abort, and in every cycle of a window
+around the end. They measure 6 cycles from most cancels to the result, and up
+to 12 from cancels in the last few nodes (12 in four of the five jobs, 10 at
+L = 8). Every test that ran before the cancel keeps its records and cycle
+counts.
+
+Result unit
+~~~~~~~~~~~
+
+=================== ==== ============= ============================================
+Port                Dir  Type          Meaning
+=================== ==== ============= ============================================
+``i_verdict_valid`` in   logic         one-cycle pulse, no backpressure
+``i_verdict``       in   verdict_rel_t the verdict and ``core_res``, set when a
+                                       core result or cancel token of the job has
+                                       come or will come
+=================== ==== ============= ============================================
+
+Both default to 0, so that a build without the screen can leave them open.
+
+Verdicts enter a FIFO of two entries and wait there until the extract stage
+holds their job. At that point the head verdict is bound to the extract
+stage's job in a register of its own and leaves the FIFO, and it stays bound
+until the job's record has entered the result FIFO. A verdict belongs to a job
+that holds a channel buffer and a table set, and a table set is released only
+when extraction is done and the verdict is known, so besides the bound verdict
+at most two are waiting. ``a_verdict_room`` checks that the FIFO never
+overflows.
+
+A screened decode token (``job.screen`` set) takes its record once the extract
+stage is done and its verdict is bound. On a reject the record is SCREENED
+unless the abort check at the FIFO entry gives ABORTED: it is built as a
+NO_DCI record, so INCOMPLETE is formed as for NO_DCI, with bit 57 set, RIDX 15,
+M in the RNTI field, P in the METRIC field and CYCLES 0. The job's status bits
+59:58 are then 0, because we read the interface specification's "STATUS 4" with
+bit 57 as the field's upper bit, which keeps every other record's bits and
+keeps SCREENED apart from DEADLINE (see Known issues). The record length and
+the DCI count use the bound verdict, a register, so the ready decision still
+reads registers only. On a pass the record is the core's record unchanged. A
+reject of a job whose core result found a DCI still yields SCREENED, after the
+extract stage has run its scatter.
+
+A job that the core never started (``core_res`` 0) has no core result. When
+its token is at the head and its verdict at the head of the FIFO, the result
+unit feeds the extract stage an empty result made from the token's job (the
+token path), which goes through the SUM cycle like a NO_DCI result, forms
+INCOMPLETE and pulses ``o_cc_release`` two cycles later, so the release still
+comes once per decode token and in order. While the oldest waiting verdict has
+``core_res`` 0, the extract stage takes only the core result of the head
+token's job, so that the result of a later job, which the core can finish
+before that token reaches the head, does not overtake it.
+
+The order rests on two things that the sequencer must give: every decode token
+with ``job.screen`` set gets exactly one verdict, also in an aborted context,
+and the verdict of a job that the core never starts reaches the result unit
+before the core result of any later job. The first is needed for progress (a
+missing verdict holds the record stream), and a break of the second is caught
+by ``a_decode_matches_core``. These assertions check the rest:
+
+=========================== ==================== ==========================================
+Assertion                   Module               Checks
+=========================== ==================== ==========================================
+``a_verdict_bind_job``      ``cmr_result``       a verdict is bound to the extract stage's
+                                                 job only if it is that job's
+``r_verdict_head_job``      ``cmr_result_sva``   the same, for the token path too
+``r_verdict_of_record``     ``cmr_result_sva``   a screened decode record is posted with
+                                                 its own verdict bound
+``r_screened_record``       ``cmr_result_sva``   a SCREENED record is two beats with RIDX
+                                                 15, its verdict's M and P and CYCLES 0,
+                                                 from a rejected job of a context that is
+                                                 not aborted
+``a_screened_no_payload``   ``cmr_result``       the same record has no payload beat
+``r_no_core_for_unstarted`` ``cmr_result_sva``   no core result is taken for a job whose
+                                                 verdict has ``core_res`` 0
+``a_inject_no_core``        ``cmr_result``       the token path never meets a core result
+                                                 of the same job
+``a_cancel_rejected``       ``cmr_result``       a cancel token belongs to a rejected job
+=========================== ==================== ==========================================
+
+The summary counts SCREENED records per context in beat 1, bits 11:6, and
+clears the count with the summary. DCIS, DEADLINE and ABORTS count as before,
+and the record event, which the RECORDS counter takes, includes SCREENED
+records.
+
+The unit tests with screened jobs (``screen``, ``screen_backpressure``,
+``screen_early_core``, ``screen_abort``, ``screen_random``,
+``screen_random_late``, ``screen_reset_mid_traffic`` and
+``screen_random_base`` of ``dv/unit/result``) give each verdict once the table
+set of the job two decode tokens back is released, before its core result,
+after it or at any time, and with ``+early_core`` give core results before
+their tokens reach the head. Their expected SCREENED beats are packed in
+``dv/unit/result/gen_cases.py`` from the interface specification, because the
+model's record rules do not have SCREENED yet.
+
