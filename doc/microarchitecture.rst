@@ -734,11 +734,12 @@ reject of a job whose core result found a DCI still yields SCREENED, after the
 extract stage has run its scatter.
 
 A job that the core never started (``core_res`` 0) has no core result. When
-its token is at the head and its verdict at the head of the FIFO, the result
-unit feeds the extract stage an empty result made from the token's job (the
-token path), which goes through the SUM cycle like a NO_DCI result, forms
-INCOMPLETE and pulses ``o_cc_release`` two cycles later, so the release still
-comes once per decode token and in order. While the oldest waiting verdict has
+its token is at the head and its verdict at the head of the FIFO, the extract
+stage takes the token's job as an empty result (the token path). The job is
+picked after the path selection, at the registers, so the selection still
+starts from the core result's registers. The job goes through the SUM cycle
+like a NO_DCI result, forms INCOMPLETE and pulses ``o_cc_release`` two cycles
+later, so the release still comes once per decode token and in order. While the oldest waiting verdict has
 ``core_res`` 0, the extract stage takes only the core result of the head
 token's job, so that the result of a later job, which the core can finish
 before that token reaches the head, does not overtake it.

@@ -71,8 +71,6 @@ module cmr_result
   // Extract stage
   logic ext_core_valid;
   logic ext_core_ready;
-  core_res_t ext_core_res;
-  core_res_t token_res;
   logic ext_cancelled;
   logic ext_ready;
   logic ext_done;
@@ -180,7 +178,9 @@ module cmr_result
       .i_rst_n     (i_rst_n),
       .i_core_valid(ext_core_valid),
       .o_core_ready(ext_core_ready),
-      .i_core_res  (ext_core_res),
+      .i_core_res  (i_core_res),
+      .i_token     (inject),
+      .i_token_job (i_close.job),
       .i_pi        (i_pi),
       .i_pbch      (i_pbch),
       .i_ctx_cfg   (i_ctx_cfg),
@@ -231,12 +231,6 @@ module cmr_result
   assign inject = i_close_valid && is_decode && i_close.job.screen && vq_valid &&
       !vq_head.core_res && vq_head_match && ext_core_ready;
 
-  always_comb begin
-    token_res = '0;
-    token_res.job = i_close.job;
-    token_res.cancelled = 1'b1;
-  end
-
   // While the oldest verdict is of such a job, the extract stage takes only the
   // core result of the head token's job, so that the result of a later job
   // cannot overtake it
@@ -245,7 +239,6 @@ module cmr_result
   assign core_open = !(vq_valid && !vq_head.core_res) || core_job_match;
 
   assign ext_core_valid = inject || (i_core_valid && core_open);
-  assign ext_core_res = inject ? token_res : i_core_res;
   assign o_core_ready = ext_core_ready && !inject && core_open;
 
   // The verdict at the head is bound to the extract stage's job once it holds

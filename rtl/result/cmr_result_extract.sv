@@ -8,7 +8,8 @@
 // payload interleaving are undone. A job whose last soft-bit beat lies past
 // its bank's written length is flagged incomplete, and such a PBCH block or
 // UCI is never found. A UCI result reports the absolute metric in 16 bits. A
-// cancelled core result has no occupied slot, so it goes the way of a NO_DCI.
+// cancelled core result has no occupied slot, so it goes the way of a NO_DCI,
+// and so does a job that the core never started, taken from its token alone.
 module cmr_result_extract
   import cmr_pkg::*;
   import cmr_pbch_pkg::*;
@@ -24,6 +25,10 @@ module cmr_result_extract
     input  logic      i_core_valid,
     output logic      o_core_ready,
     input  core_res_t i_core_res,
+    // A job that the core never started, taken with i_core_valid as an empty
+    // result. The core result's fields are not read then.
+    input  logic      i_token,
+    input  job_t      i_token_job,
 
     // Code tables and slot configuration
     input  logic      [1:0][     K_MAX-1:0][7:0] i_pi,
@@ -136,8 +141,15 @@ module cmr_result_extract
   logic [PBCH_A-1:0] pbch_payload;
 
   logic accept;
+  logic core_accept;
+  job_t accept_job;
 
   assign accept = (state_r == ST_IDLE) && i_core_valid;
+  assign core_accept = accept && !i_token;
+
+  // The token's job is picked after the path selection, so that the selection
+  // still starts from the core result's registers
+  assign accept_job = i_token ? i_token_job : i_core_res.job;
 
   // Path selection, slot s wins over t on a smaller metric or on a tie with s < t
   always_comb begin
@@ -199,7 +211,7 @@ module cmr_result_extract
   if (UCI_EN) begin : g_uci
     logic [SB_IDX_W:0] uci_last_sb;
 
-    assign accept_uci = i_core_res.job.uci;
+    assign accept_uci = i_core_res.job.uci && !i_token;
     assign uci_last_sb = (SB_IDX_W + 1)'(i_core_res.job.first_sb) +
         (SB_IDX_W + 1)'(i_core_res.job.e) - (SB_IDX_W + 1)'(1);
     assign job_uci = job_r.uci;
@@ -210,14 +222,14 @@ module cmr_result_extract
         METRIC_OUT_W'(metric_sum[METRIC_ABS_W-1:0]);
 
     always_comb begin
-      accept_last_beat = last_beat_of(i_core_res.job.cce, i_core_res.job.al);
+      accept_last_beat = last_beat_of(accept_job.cce, accept_job.al);
       if (accept_uci) accept_last_beat = BEAT_PTR_W'(uci_last_sb >> 3);
     end
   end else begin : g_no_uci
     assign accept_uci = 1'b0;
     assign job_uci = 1'b0;
     assign metric_abs = '0;
-    assign accept_last_beat = last_beat_of(i_core_res.job.cce, i_core_res.job.al);
+    assign accept_last_beat = last_beat_of(accept_job.cce, accept_job.al);
   end
 
   // Incomplete soft bits. The job's soft bits have all been read by now, so its
@@ -301,18 +313,18 @@ module cmr_result_extract
   // Datapath
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      job_r <= i_core_res.job;
-      aborted_r <= i_core_res.aborted;
-      cancelled_r <= i_core_res.cancelled;
-      found_r <= !i_core_res.aborted && |cand;
-      cycles_r <= i_core_res.cycles;
+      job_r <= accept_job;
+      aborted_r <= i_core_res.aborted && !i_token;
+      cancelled_r <= i_core_res.cancelled || i_token;
+      found_r <= !i_core_res.aborted && |cand && !i_token;
+      cycles_r <= i_token ? '0 : i_core_res.cycles;
       offset_r <= i_core_res.offset;
       metric_r <= win_metric;
       mask_r <= win_mask;
       info_r <= win_info;
       a_mask_r <= a_mask_nxt;
       k_used_r <= k_used_nxt;
-      pbch_mask_r <= i_core_res.job.pbch ? accept_mask : '0;
+      pbch_mask_r <= (i_core_res.job.pbch && !i_token) ? accept_mask : '0;
       last_beat_r <= accept_last_beat;
       payload_r <= '0;
       chunk_r <= '0;
@@ -387,7 +399,8 @@ module cmr_result_extract
   a_one_winner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> $onehot0(win));
   a_winner_has_rnti :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && |cand |-> (win_mask != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   core_accept && |cand |-> (win_mask != '0));
   a_pi_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_SCATTER |-> &pi_in_range);
   a_pi_unique :
@@ -400,10 +413,10 @@ module cmr_result_extract
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cc_release |-> o_done);
   a_pbch_known_is_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept && i_core_res.job.pbch |-> (accept_known_pos == mask_through_g));
+                   core_accept && i_core_res.job.pbch |-> (accept_known_pos == mask_through_g));
   a_pbch_bits_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept && i_core_res.job.pbch |->
+                   core_accept && i_core_res.job.pbch |->
                    (i_pbch[i_core_res.job.buf_sel].known_bits & ~accept_known_pos) == '0);
   a_last_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -421,6 +434,9 @@ module cmr_result_extract
   a_incomplete_block_not_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == ST_DONE && job_r.pbch && incomplete_r |-> !found_r);
+  a_token_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && i_token |-> !i_token_job.pbch && !i_token_job.uci);
   a_uci_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    accept && accept_uci |-> !i_core_res.job.out_of_range &&
@@ -435,7 +451,7 @@ module cmr_result_extract
                    state_r == ST_DONE && job_uci && incomplete_r |-> !found_r);
   a_pbch_buffer_lmax :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept && i_core_res.job.pbch |->
+                   core_accept && i_core_res.job.pbch |->
                    (i_pbch[i_core_res.job.buf_sel].lmax == i_ctx_cfg[i_core_res.job.ctx].pbch.lmax));
 `endif
 
