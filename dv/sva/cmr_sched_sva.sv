@@ -6,38 +6,44 @@ module cmr_sched_sva
     parameter int unsigned LIST_LEN = MAX_JOBS,
     parameter int unsigned DESC_LEN = NUM_DESC
 ) (
-    input logic                                    i_clk,
-    input logic                                    i_rst_n,
-    input logic                                    i_slot_strobe,
-    input glob_cfg_t                               i_glob,
-    input pbch_desc_t [NUM_PBCH-1:0]               i_pbch_desc,
-    input pbch_cfg_t                               i_pbch,
-    input uci_bank_t                               i_active_uci,
-    input logic                                    i_slot_accept,
-    input logic                                    i_open_ctx,
-    input slot_seq_t                               i_strobe_seq,
-    input gen_t                                    i_generation,
-    input logic                                    i_abort_req,
-    input slot_cfg_t  [         1:0]               i_ctx_cfg,
-    input logic       [         1:0]               i_ctx_busy,
-    input logic       [         1:0]               i_ctx_aborted,
-    input logic                                    i_expanding,
-    input job_cnt_t   [         1:0]               i_count,
-    input logic       [         1:0]               i_exp_done,
-    input job_entry_t [         1:0][LIST_LEN-1:0] i_jobs,
-    input uci_entry_t [         1:0][ NUM_UCI-1:0] i_uci,
-    input logic                                    i_prep_start,
-    input job_t                                    i_prep_job,
-    input logic                                    i_core_start,
-    input job_t                                    i_core_job,
-    input logic                                    i_llr_release,
-    input logic                                    i_cc_release,
-    input logic                                    i_close_push,
-    input close_t                                  i_close_token,
-    input logic                                    i_close_valid,
-    input logic                                    i_close_ready,
-    input close_t                                  i_close,
-    input logic       [         1:0]               i_ctx_free
+    input logic                                      i_clk,
+    input logic                                      i_rst_n,
+    input logic                                      i_slot_strobe,
+    input glob_cfg_t                                 i_glob,
+    input pbch_desc_t   [NUM_PBCH-1:0]               i_pbch_desc,
+    input pbch_cfg_t                                 i_pbch,
+    input uci_bank_t                                 i_active_uci,
+    input logic                                      i_slot_accept,
+    input logic                                      i_open_ctx,
+    input slot_seq_t                                 i_strobe_seq,
+    input gen_t                                      i_generation,
+    input logic                                      i_abort_req,
+    input slot_cfg_t    [         1:0]               i_ctx_cfg,
+    input logic         [         1:0]               i_ctx_busy,
+    input logic         [         1:0]               i_ctx_aborted,
+    input logic                                      i_expanding,
+    input job_cnt_t     [         1:0]               i_count,
+    input logic         [         1:0]               i_exp_done,
+    input job_entry_t   [         1:0][LIST_LEN-1:0] i_jobs,
+    input uci_entry_t   [         1:0][ NUM_UCI-1:0] i_uci,
+    input logic                                      i_prep_start,
+    input job_t                                      i_prep_job,
+    input logic                                      i_scr_start,
+    input job_t                                      i_scr_job,
+    input logic                                      i_verdict_valid,
+    input verdict_rel_t                              i_verdict,
+    input logic                                      i_core_start,
+    input job_t                                      i_core_job,
+    input logic                                      i_core_cancel,
+    input logic                                      i_core_res_valid,
+    input logic                                      i_llr_release,
+    input logic                                      i_cc_release,
+    input logic                                      i_close_push,
+    input close_t                                    i_close_token,
+    input logic                                      i_close_valid,
+    input logic                                      i_close_ready,
+    input close_t                                    i_close,
+    input logic         [         1:0]               i_ctx_free
 );
 
   // Slots in opening order, each until its context is released
@@ -260,94 +266,112 @@ module cmr_sched_sva
     i_slot_accept |-> !open_valid_r[i_open_ctx])
   else $error("context reopened before its release");
 
-  // Buffers: one token each, released in preparation order
-  logic [1:0] llr_owner_r;
+  // Buffer pairs. Each holds one job, with a flag per reader: the screen until
+  // the verdict (screened jobs only), the core until its LLR release or until
+  // a reject drops the job before its start, and the result unit until its
+  // table release, which comes once per job in preparation order.
+  logic [7:0] seq_next_r;
+  logic [1:0][7:0] buf_seq_r;
+  logic [1:0][JOB_CNT_W:0] buf_tag_r;
+  list_code_e [1:0] buf_list_r;
+  logic [1:0] scr_owner_r;
+  logic [1:0] core_owner_r;
+  logic [1:0] core_started_r;
   logic [1:0] cc_owner_r;
-  logic llr_next_r;
   logic cc_next_r;
+  logic [1:0] verdict_hit;
+  logic [1:0] core_wait;
+  logic [1:0] core_older;
+  logic drop;
+  logic verdict_buf;
+  logic head_buf;
+  logic run_buf;
+
+  assign drop = i_verdict_valid && !i_verdict.core_res;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      verdict_hit[b] = scr_owner_r[b] && (buf_tag_r[b] == {i_verdict.verdict.ctx, i_verdict.verdict.job});
+      core_wait[b] = core_owner_r[b] && !core_started_r[b];
+      core_older[b] = $signed(buf_seq_r[1-b] - buf_seq_r[b]) > 0;
+    end
+    verdict_buf = verdict_hit[1];
+    head_buf = (core_wait[0] && core_wait[1]) ? core_older[1] : core_wait[1];
+    run_buf = core_started_r[1] && core_owner_r[1];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      llr_owner_r <= '0;
-      cc_owner_r  <= '0;
-      llr_next_r  <= 1'b0;
-      cc_next_r   <= 1'b0;
+      seq_next_r <= '0;
+      buf_seq_r <= '0;
+      buf_tag_r <= '0;
+      scr_owner_r <= '0;
+      core_owner_r <= '0;
+      core_started_r <= '0;
+      cc_owner_r <= '0;
+      cc_next_r <= 1'b0;
     end else begin
-      if (i_llr_release) begin
-        llr_owner_r[llr_next_r] <= 1'b0;
-        llr_next_r <= !llr_next_r;
-      end
+      if (i_verdict_valid) scr_owner_r[verdict_buf] <= 1'b0;
+      if (drop) core_owner_r[verdict_buf] <= 1'b0;
+      if (i_core_start) core_started_r[head_buf] <= 1'b1;
+      if (i_llr_release) core_owner_r[run_buf] <= 1'b0;
       if (i_cc_release) begin
         cc_owner_r[cc_next_r] <= 1'b0;
         cc_next_r <= !cc_next_r;
       end
       if (i_prep_start) begin
-        llr_owner_r[i_prep_job.buf_sel] <= 1'b1;
-        cc_owner_r[i_prep_job.buf_sel]  <= 1'b1;
+        seq_next_r <= seq_next_r + 8'd1;
+        buf_seq_r[i_prep_job.buf_sel] <= seq_next_r;
+        buf_tag_r[i_prep_job.buf_sel] <= {i_prep_job.ctx, i_prep_job.job};
+        buf_list_r[i_prep_job.buf_sel] <= i_prep_job.list_code;
+        scr_owner_r[i_prep_job.buf_sel] <= i_prep_job.screen;
+        core_owner_r[i_prep_job.buf_sel] <= 1'b1;
+        core_started_r[i_prep_job.buf_sel] <= 1'b0;
+        cc_owner_r[i_prep_job.buf_sel] <= 1'b1;
       end
     end
   end
 
   s_llr_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_prep_start |-> !llr_owner_r[i_prep_job.buf_sel] && !cc_owner_r[i_prep_job.buf_sel])
-  else $error("buffer given to a second token");
+    i_prep_start |-> !scr_owner_r[i_prep_job.buf_sel] && !core_owner_r[i_prep_job.buf_sel] &&
+                     !cc_owner_r[i_prep_job.buf_sel])
+  else $error("buffer pair refilled while a reader holds it");
 
   // One property per buffer kind: Verilator does not apply disable iff to an
   // and of two implications, and fired this in reset.
   s_release_llr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_llr_release |-> llr_owner_r[llr_next_r])
-  else $error("release of an LLR buffer that no token holds");
+    i_llr_release |-> core_owner_r[run_buf] && core_started_r[run_buf])
+  else $error("release of an LLR buffer that no started job holds");
 
   s_release_cc_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cc_release |-> cc_owner_r[cc_next_r])
   else $error("release of a code-table buffer that no token holds");
 
-  // Core starts in preparation order, after expansion, never for an aborted slot
-  logic [2:0] prep_fill;
-  logic [JOB_CNT_W:0] prep_head;
+  s_one_core_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(core_started_r[0] && core_owner_r[0] &&
+                                                           core_started_r[1] && core_owner_r[1]))
+  else $error("two started jobs hold LLR buffers");
 
-  cmr_sched_prep_track #(
-      .TAG_W (JOB_CNT_W + 1),
-      .FILL_W(3),
-      .DEPTH (3)
-  ) u_prep (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_prep_start(i_prep_start),
-      .i_prep_tag  ({i_prep_job.ctx, i_prep_job.job}),
-      .i_core_start(i_core_start),
-      .o_fill      (prep_fill),
-      .o_head      (prep_head)
-  );
-
+  // Core starts in preparation order, skipping dropped jobs, after expansion,
+  // never for a job rejected before or in its start cycle
   s_core_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_core_start |-> (prep_fill != '0) && (prep_head == {i_core_job.ctx, i_core_job.job}))
+    i_core_start |-> core_wait[head_buf] &&
+                     (buf_tag_r[head_buf] == {i_core_job.ctx, i_core_job.job}) &&
+                     (i_core_job.buf_sel == head_buf))
   else $error("core start out of preparation order");
 
+  s_core_not_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_core_start |-> !(drop && (verdict_buf == head_buf)))
+  else $error("core start of a job rejected in the same cycle");
+
   // The core token keeps the list code that its job was prepared with
-  logic [2:0] prep_list_fill;
-  logic [2:0] prep_list_head;
-
-  cmr_sched_prep_track #(
-      .TAG_W (3),
-      .FILL_W(3),
-      .DEPTH (3)
-  ) u_prep_list (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_prep_start(i_prep_start),
-      .i_prep_tag  (i_prep_job.list_code),
-      .i_core_start(i_core_start),
-      .o_fill      (prep_list_fill),
-      .o_head      (prep_list_head)
-  );
-
   s_core_list_carried :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_core_start |-> i_core_job.list_code == prep_list_head)
+    i_core_start |-> i_core_job.list_code == buf_list_r[head_buf])
   else $error("core token with another list code than at its preparation");
 
   s_core_listed :
@@ -356,9 +380,62 @@ module cmr_sched_sva
                      (i_core_job.job < i_count[i_core_job.ctx]))
   else $error("core start of a PDCCH or PBCH job before expansion ended");
 
+  // Screen and verdicts: every screened job is started once in the screen and
+  // gets one verdict, in job order, before its pair is refilled
+  logic [1:0] scr_started_r;
+  logic scr_buf;
+
+  always_comb begin
+    scr_buf = i_scr_job.buf_sel;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scr_started_r <= '0;
+    end else begin
+      if (i_scr_start) scr_started_r[scr_buf] <= 1'b1;
+      if (i_prep_start) scr_started_r[i_prep_job.buf_sel] <= 1'b0;
+    end
+  end
+
+  s_screen_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_scr_start |-> scr_owner_r[scr_buf] && !scr_started_r[scr_buf] &&
+                    (buf_tag_r[scr_buf] == {i_scr_job.ctx, i_scr_job.job}) && i_scr_job.screen)
+  else $error("screen start of a job that is exempt, not held or screened already");
+
+  s_screen_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_scr_start |-> !(scr_owner_r[!scr_buf] && !scr_started_r[!scr_buf] && core_older[!scr_buf]))
+  else $error("screen passed over an older job");
+
+  s_verdict_relay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_verdict_valid |-> (verdict_hit != '0) && scr_started_r[verdict_buf])
+  else $error("verdict relay of a job that is not in the screen");
+
+  s_verdict_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_verdict_valid |-> !(scr_owner_r[!verdict_buf] && core_older[!verdict_buf]))
+  else $error("verdict relay out of job order");
+
+  s_verdict_core_res :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_verdict_valid |-> i_verdict.core_res == (!i_verdict.verdict.reject ||
+                                               core_started_r[verdict_buf]))
+  else $error("relay core_res differs from the core's start");
+
+  s_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_core_cancel |-> i_verdict_valid && i_verdict.verdict.reject &&
+                      core_started_r[verdict_buf] && !i_core_res_valid)
+  else $error("cancel without a reject of the job in the core");
+
   s_prep_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_fill <= 3'd2)
-  else $error("more than two prepared tokens");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_core_start |-> !(core_started_r[0] && core_owner_r[0]) &&
+                     !(core_started_r[1] && core_owner_r[1]))
+  else $error("core started while its previous job holds an LLR buffer");
 
   s_prep_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -639,36 +716,42 @@ bind cmr_sched cmr_sched_sva #(
     .LIST_LEN(LIST_LEN),
     .DESC_LEN(DESC_LEN)
 ) u_sched_sva (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_slot_strobe(i_slot_strobe),
-    .i_glob       (i_active.glob),
-    .i_pbch_desc  (i_active.pbch_desc),
-    .i_pbch       (i_active.pbch),
-    .i_active_uci (i_active_uci),
-    .i_slot_accept(o_slot_accept),
-    .i_open_ctx   (o_open_ctx),
-    .i_strobe_seq (o_strobe_seq),
-    .i_generation (i_generation),
-    .i_abort_req  (i_abort_req),
-    .i_ctx_cfg    (o_ctx_cfg),
-    .i_ctx_busy   (o_ctx_busy),
-    .i_ctx_aborted(o_ctx_aborted),
-    .i_expanding  (expanding),
-    .i_count      (job_count),
-    .i_exp_done   (exp_done),
-    .i_jobs       (jobs),
-    .i_uci        (uci_jobs),
-    .i_prep_start (o_prep_start),
-    .i_prep_job   (o_prep_job),
-    .i_core_start (o_core_start),
-    .i_core_job   (o_core_job),
-    .i_llr_release(i_core_llr_release),
-    .i_cc_release (i_res_cc_release),
-    .i_close_push (close_push),
-    .i_close_token(close_token),
-    .i_close_valid(o_close_valid),
-    .i_close_ready(i_close_ready),
-    .i_close      (o_close),
-    .i_ctx_free   (i_ctx_free)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_slot_strobe   (i_slot_strobe),
+    .i_glob          (i_active.glob),
+    .i_pbch_desc     (i_active.pbch_desc),
+    .i_pbch          (i_active.pbch),
+    .i_active_uci    (i_active_uci),
+    .i_slot_accept   (o_slot_accept),
+    .i_open_ctx      (o_open_ctx),
+    .i_strobe_seq    (o_strobe_seq),
+    .i_generation    (i_generation),
+    .i_abort_req     (i_abort_req),
+    .i_ctx_cfg       (o_ctx_cfg),
+    .i_ctx_busy      (o_ctx_busy),
+    .i_ctx_aborted   (o_ctx_aborted),
+    .i_expanding     (expanding),
+    .i_count         (job_count),
+    .i_exp_done      (exp_done),
+    .i_jobs          (jobs),
+    .i_uci           (uci_jobs),
+    .i_prep_start    (o_prep_start),
+    .i_prep_job      (o_prep_job),
+    .i_scr_start     (o_scr_start),
+    .i_scr_job       (o_scr_job),
+    .i_verdict_valid (o_verdict_valid),
+    .i_verdict       (o_verdict),
+    .i_core_start    (o_core_start),
+    .i_core_cancel   (o_core_cancel),
+    .i_core_res_valid(i_core_res_valid),
+    .i_core_job      (o_core_job),
+    .i_llr_release   (i_core_llr_release),
+    .i_cc_release    (i_res_cc_release),
+    .i_close_push    (close_push),
+    .i_close_token   (close_token),
+    .i_close_valid   (o_close_valid),
+    .i_close_ready   (i_close_ready),
+    .i_close         (o_close),
+    .i_ctx_free      (i_ctx_free)
 );

@@ -4,7 +4,6 @@ package cmr_sched_pkg;
 
   localparam int unsigned JOB_CNT_W = 6;
   localparam int unsigned CLOSE_DEPTH = 4;
-  localparam int unsigned PREP_DEPTH = 2;
   localparam int unsigned SKIP_PEND_W = 12;
   localparam int unsigned DEADLINE_W = CPMS_W + 1;
   localparam int unsigned UCI_GROUP = 4;

@@ -43,6 +43,15 @@ module tb_sched;
   logic core_start;
   job_t core_job;
   logic core_ready;
+  logic scr_start;
+  job_t scr_job;
+  logic scr_ready;
+  logic verdict_valid;
+  verdict_t verdict;
+  logic rel_valid;
+  verdict_rel_t rel;
+  logic core_cancel;
+  logic core_res_valid;
   logic core_llr_release;
   logic close_valid;
   logic close_ready;
@@ -80,6 +89,11 @@ module tb_sched;
   job_t phone_prep_job;
   logic phone_core_start;
   job_t phone_core_job;
+  logic phone_scr_start;
+  job_t phone_scr_job;
+  logic phone_rel_valid;
+  verdict_rel_t phone_rel;
+  logic phone_core_cancel;
   logic phone_close_valid;
   close_t phone_close_token;
   close_dec_t phone_close_dec;
@@ -97,6 +111,11 @@ module tb_sched;
   job_t bs_prep_job;
   logic bs_core_start;
   job_t bs_core_job;
+  logic bs_scr_start;
+  job_t bs_scr_job;
+  logic bs_rel_valid;
+  verdict_rel_t bs_rel;
+  logic bs_core_cancel;
   logic bs_close_valid;
   close_t bs_close_token;
   close_dec_t bs_close_dec;
@@ -129,9 +148,18 @@ module tb_sched;
       .i_rr_done(rr_done),
       .i_cc_ready(cc_ready),
       .i_cc_done(cc_done),
+      .o_scr_start(phone_scr_start),
+      .o_scr_job(phone_scr_job),
+      .i_scr_ready(scr_ready),
+      .i_verdict_valid(verdict_valid),
+      .i_verdict(verdict),
+      .o_verdict_valid(phone_rel_valid),
+      .o_verdict(phone_rel),
       .o_core_start(phone_core_start),
       .o_core_job(phone_core_job),
       .i_core_ready(core_ready),
+      .o_core_cancel(phone_core_cancel),
+      .i_core_res_valid(core_res_valid),
       .i_core_llr_release(core_llr_release),
       .o_close_valid(phone_close_valid),
       .i_close_ready(close_ready),
@@ -171,9 +199,18 @@ module tb_sched;
       .i_rr_done(rr_done),
       .i_cc_ready(cc_ready),
       .i_cc_done(cc_done),
+      .o_scr_start(bs_scr_start),
+      .o_scr_job(bs_scr_job),
+      .i_scr_ready(scr_ready),
+      .i_verdict_valid(verdict_valid),
+      .i_verdict(verdict),
+      .o_verdict_valid(bs_rel_valid),
+      .o_verdict(bs_rel),
       .o_core_start(bs_core_start),
       .o_core_job(bs_core_job),
       .i_core_ready(core_ready),
+      .o_core_cancel(bs_core_cancel),
+      .i_core_res_valid(core_res_valid),
       .i_core_llr_release(core_llr_release),
       .o_close_valid(bs_close_valid),
       .i_close_ready(close_ready),
@@ -199,6 +236,11 @@ module tb_sched;
       prep_job = bs_prep_job;
       core_start = bs_core_start;
       core_job = bs_core_job;
+      scr_start = bs_scr_start;
+      scr_job = bs_scr_job;
+      rel_valid = bs_rel_valid;
+      rel = bs_rel;
+      core_cancel = bs_core_cancel;
       close_valid = bs_close_valid;
       close_token = bs_close_token;
       close_dec = bs_close_dec;
@@ -219,6 +261,11 @@ module tb_sched;
       prep_job = phone_prep_job;
       core_start = phone_core_start;
       core_job = phone_core_job;
+      scr_start = phone_scr_start;
+      scr_job = phone_scr_job;
+      rel_valid = phone_rel_valid;
+      rel = phone_rel;
+      core_cancel = phone_core_cancel;
       close_valid = phone_close_valid;
       close_token = phone_close_token;
       close_dec = phone_close_dec;
@@ -540,6 +587,54 @@ module tb_sched;
   job_t prep_q[$];
   int open_q[$];
 
+  // Every prepared job by its tag (preparation count since reset), with the
+  // cycles of its events at the unit ports
+  localparam int MAX_TAGS = 16384;
+  bit scr_mode;
+  string scr_plan;
+  int scr_lo;
+  int scr_hi;
+  int after_lo;
+  int after_hi;
+  int rej_pct;
+  int scr_ready_pct;
+  job_t pj_tok[MAX_TAGS];
+  longint pj_rr[MAX_TAGS];
+  longint pj_cc[MAX_TAGS];
+  longint pj_scr[MAX_TAGS];
+  longint pj_ver[MAX_TAGS];
+  longint pj_start[MAX_TAGS];
+  longint pj_res[MAX_TAGS];
+  longint pj_llr[MAX_TAGS];
+  longint pj_ccrel[MAX_TAGS];
+  bit pj_reject[MAX_TAGS];
+  bit pj_cancel[MAX_TAGS];
+  bit pj_core_res[MAX_TAGS];
+  int pj_rel[MAX_TAGS];
+  int n_tags;
+  int n_rr_tags;
+  int n_cc_tags;
+  int n_ccrel_tags;
+  int scr_ptr;
+  int core_ptr;
+  int core_cur;
+  int tag_of[2][MAX_JOBS];
+  int buf_tag[2];
+  int rel_q[$];
+
+  // Race counts of the screen tests
+  int n_drop;
+  int n_cancel;
+  int n_rej_same_start;
+  int n_pass_same_start;
+  int n_rej_same_result;
+  int n_rej_after_result;
+  int n_pass_after_result;
+  int n_abort_screen;
+  int n_reset_screen;
+  int n_screened_records;
+  int n_verdicts;
+
   // Deadline value of a slot opened under bank own, loaded at a strobe after
   // which bank time is active: the slot time of bank time minus the guard of
   // bank own
@@ -617,10 +712,190 @@ module tb_sched;
     end
     check(tok.list_code == banks[b].glob.list_code && tok.et_en == banks[b].glob.et_en, $sformatf(
           "slot %0d job %0d: list size or ET from the wrong bank", seq, j));
+    check(tok.screen == (banks[b].glob.screen_en && !tok.pbch && !tok.uci), $sformatf(
+          "slot %0d job %0d: screen flag %0d", seq, j, tok.screen));
     if (final_mask) begin
       check(int'(tok.rnti_mask) == ex_mask[b][j], $sformatf(
             "slot %0d job %0d: RNTI mask %02h, expected %02h", seq, j, tok.rnti_mask, ex_mask[b][j]
             ));
+    end
+  endtask
+
+  function automatic bit dropped_now(job_t tok);
+    int t;
+    t = tag_of[tok.ctx][tok.job];
+    return t >= 0 && pj_reject[t] && pj_ver[t] <= cyc && pj_start[t] == NEVER;
+  endfunction
+
+  // A job rejected before the core took it leaves the core order
+  task automatic purge_dropped();
+    while (prep_q.size() > 0 && dropped_now(prep_q[0])) void'(prep_q.pop_front());
+  endtask
+
+  task automatic tags_reset();
+    for (int t = 0; t < MAX_TAGS; t++) begin
+      pj_rr[t] = NEVER;
+      pj_cc[t] = NEVER;
+      pj_scr[t] = NEVER;
+      pj_ver[t] = NEVER;
+      pj_start[t] = NEVER;
+      pj_res[t] = NEVER;
+      pj_llr[t] = NEVER;
+      pj_ccrel[t] = NEVER;
+      pj_reject[t] = 0;
+      pj_cancel[t] = 0;
+      pj_core_res[t] = 0;
+      pj_rel[t] = 0;
+    end
+    for (int c = 0; c < 2; c++) begin
+      for (int j = 0; j < MAX_JOBS; j++) tag_of[c][j] = -1;
+      buf_tag[c] = -1;
+    end
+    n_tags = 0;
+    n_rr_tags = 0;
+    n_cc_tags = 0;
+    n_ccrel_tags = 0;
+    scr_ptr = 0;
+    core_ptr = 0;
+    core_cur = -1;
+    rel_q.delete();
+  endtask
+
+  // Screen, core and result-unit events against the rules of the interface
+  // and microarchitecture specifications: the screen takes the oldest filled
+  // job to screen as soon as it is free, the core the oldest filled job not
+  // rejected as soon as it is ready and the slot's expansion has ended, a
+  // reject in the cycle of that start wins, a reject cancels only a job that
+  // the core has started and whose result is not out, every verdict is relayed
+  // in its own cycle, and a buffer pair is filled again only when its job's
+  // readers are done.
+  task automatic screen_monitor();
+    bit cancel_exp;
+    bit scr_exp;
+    bit core_exp;
+    int t;
+    int head;
+
+    // Core result out
+    if (core_res_valid && core_cur >= 0 && pj_res[core_cur] == NEVER) pj_res[core_cur] = cyc;
+
+    // Verdict, relay and cancel
+    cancel_exp = 0;
+    check(rel_valid == verdict_valid, "verdict relay not in the verdict's cycle");
+    if (verdict_valid) begin
+      t = tag_of[verdict.ctx][verdict.job];
+      check(t >= 0 && pj_scr[t] < cyc && pj_ver[t] == NEVER, $sformatf(
+            "verdict for job %0d of context %0d that is not in the screen", verdict.job, verdict.ctx
+            ));
+      if (t >= 0) begin
+        bit started;
+        n_verdicts++;
+        started = pj_start[t] < cyc;
+        pj_ver[t] = cyc;
+        pj_reject[t] = verdict.reject;
+        pj_core_res[t] = !verdict.reject || started;
+        cancel_exp = verdict.reject && started && pj_res[t] == NEVER;
+        if (verdict.reject && !started) n_drop++;
+        if (cancel_exp) n_cancel++;
+        if (verdict.reject && pj_res[t] == cyc) n_rej_same_result++;
+        if (verdict.reject && pj_res[t] < cyc) n_rej_after_result++;
+        if (!verdict.reject && pj_res[t] < cyc) n_pass_after_result++;
+        check(rel_valid && rel.verdict == verdict && rel.core_res == pj_core_res[t], $sformatf(
+              "relay of job %0d: core_res %0d, expected %0d",
+              verdict.job,
+              rel.core_res,
+              pj_core_res[t]
+              ));
+        pj_rel[t]++;
+        rel_q.push_back(t);
+      end
+    end
+    check(core_cancel == cancel_exp, $sformatf(
+          "core cancel %0d, expected %0d", core_cancel, cancel_exp));
+    if (core_cancel && core_cur >= 0) pj_cancel[core_cur] = 1;
+
+    // Screen start
+    while (scr_ptr < n_tags && (!pj_tok[scr_ptr].screen || pj_scr[scr_ptr] != NEVER)) scr_ptr++;
+    head = scr_ptr;
+    scr_exp = scr_ready && head < n_tags && pj_rr[head] < cyc && pj_cc[head] < cyc;
+    check(scr_start == scr_exp, $sformatf("screen start %0d, expected %0d", scr_start, scr_exp));
+    if (scr_start && head < n_tags) begin
+      check(
+          scr_job.ctx == pj_tok[head].ctx && scr_job.job == pj_tok[head].job &&
+                scr_job.buf_sel == pj_tok[head].buf_sel && scr_job.screen,
+          "screen token out of order");
+      pj_scr[head] = cyc;
+      n_screened_records += 0;
+    end
+
+    // Core start
+    while (core_ptr < n_tags && (pj_start[core_ptr] != NEVER ||
+                                 (pj_reject[core_ptr] && pj_ver[core_ptr] < cyc))) begin
+      core_ptr++;
+    end
+    head = core_ptr;
+    core_exp = core_ready && head < n_tags && pj_rr[head] < cyc && pj_cc[head] < cyc &&
+        (exp_done_w[pj_tok[head].ctx] || pj_tok[head].uci);
+    if (core_exp && pj_reject[head] && pj_ver[head] == cyc) begin
+      n_rej_same_start++;
+      core_exp = 0;
+    end
+    if (scr_mode) begin
+      check(core_start == core_exp, $sformatf("core start %0d, expected %0d", core_start, core_exp
+            ));
+    end
+    if (core_start && head < n_tags) begin
+      check(
+          core_job.ctx == pj_tok[head].ctx && core_job.job == pj_tok[head].job &&
+                core_job.buf_sel == pj_tok[head].buf_sel,
+          "core token is not the oldest job");
+      check(!(pj_reject[head] && pj_ver[head] <= cyc), "rejected job started in the core");
+      if (pj_ver[head] == cyc && !pj_reject[head]) n_pass_same_start++;
+      pj_start[head] = cyc;
+      core_cur = head;
+    end
+
+    // Releases and fills
+    if (core_llr_release) begin
+      check(core_cur >= 0 && pj_start[core_cur] < cyc && pj_llr[core_cur] == NEVER,
+            "LLR release with no job in the core");
+      if (core_cur >= 0) pj_llr[core_cur] = cyc;
+    end
+    if (res_cc_release) begin
+      check(n_ccrel_tags < n_tags, "table release with no job");
+      pj_ccrel[n_ccrel_tags] = cyc;
+      n_ccrel_tags++;
+    end
+    if (rr_done) begin
+      check(n_rr_tags < n_tags, "rate recovery done with no job");
+      pj_rr[n_rr_tags] = cyc;
+      n_rr_tags++;
+    end
+    if (cc_done) begin
+      check(n_cc_tags < n_tags, "code constructor done with no job");
+      pj_cc[n_cc_tags] = cyc;
+      n_cc_tags++;
+    end
+
+    // New job: its buffer pair must be free of every reader of the job before
+    if (prep_start) begin
+      int m;
+      m = buf_tag[prep_job.buf_sel];
+      if (m >= 0) begin
+        check(!pj_tok[m].screen || pj_ver[m] < cyc, $sformatf(
+              "buffer pair %0d refilled before the screen's verdict", prep_job.buf_sel));
+        check(pj_start[m] == NEVER ? (pj_reject[m] && pj_ver[m] < cyc) : pj_llr[m] < cyc, $sformatf(
+              "buffer pair %0d refilled while the core holds it", prep_job.buf_sel));
+        check(pj_ccrel[m] < cyc, $sformatf(
+              "buffer pair %0d refilled before the table release", prep_job.buf_sel));
+      end
+      check(n_tags < MAX_TAGS, "too many jobs for the testbench");
+      if (n_tags < MAX_TAGS) begin
+        pj_tok[n_tags] = prep_job;
+        tag_of[prep_job.ctx][prep_job.job] = n_tags;
+        buf_tag[prep_job.buf_sel] = n_tags;
+        n_tags++;
+      end
     end
   endtask
 
@@ -686,6 +961,8 @@ module tb_sched;
         watch_prep = prep_start;
       end
 
+      screen_monitor();
+
       // Preparation start
       if (prep_start) begin
         int seq;
@@ -720,6 +997,7 @@ module tb_sched;
         int   seq;
         job_t expect_tok;
         seq = ctx_slot[core_job.ctx];
+        purge_dropped();
         check(prep_q.size() > 0, "core start with nothing prepared");
         expect_tok = prep_q.pop_front();
         check(
@@ -908,13 +1186,17 @@ module tb_sched;
       n_lockstep++;
       check(
           {phone_slot_accept, phone_strobe_seq, phone_slot_seq, phone_ctx_aborted, phone_ctx_busy,
-             phone_abort_busy, phone_prep_start, phone_core_start, phone_close_valid, phone_events} ==
+             phone_abort_busy, phone_prep_start, phone_core_start, phone_close_valid, phone_events,
+             phone_scr_start, phone_rel_valid, phone_core_cancel} ==
                 {bs_slot_accept, bs_strobe_seq, bs_slot_seq, bs_ctx_aborted, bs_ctx_busy,
-                 bs_abort_busy, bs_prep_start, bs_core_start, bs_close_valid, bs_events},
+                 bs_abort_busy, bs_prep_start, bs_core_start, bs_close_valid, bs_events,
+                 bs_scr_start, bs_rel_valid, bs_core_cancel},
           "base-station build differs from the phone build in a control output");
       check(!phone_slot_accept || phone_open_ctx == bs_open_ctx, "opened context differs");
       check(!phone_prep_start || phone_prep_job == bs_prep_job, "prepared token differs");
       check(!phone_core_start || phone_core_job == bs_core_job, "core token differs");
+      check(!phone_scr_start || phone_scr_job == bs_scr_job, "screen token differs");
+      check(!phone_rel_valid || phone_rel == bs_rel, "verdict relay differs");
       check(
           !phone_close_valid || (phone_close_token == bs_close_token &&
                                    phone_close_dec == bs_close_dec),
@@ -977,29 +1259,126 @@ module tb_sched;
   job_t core_tok;
   job_t core_res_q[$];
 
+  bit core_released;
+  bit core_tok_cancel;
+  bit core_out_pending;
+  bit core_cancel_q[$];
+  bit res_now;
+  job_t res_now_tok;
+
+  // Screen model state
+  bit scr_busy;
+  job_t scr_tok;
+  int scr_tag;
+  longint scr_due;
+  longint scr_abort_due;
+  bit scr_reject;
+  bit scr_abort_seen;
+  int scr_after;
+
+  // The core and the screen share one process, so that a verdict can be timed
+  // against the core's start or result in the same cycle
   always @(posedge clk) begin
     if (!rst_n) begin
       core_ready <= 1'b0;
       core_llr_release <= 1'b0;
+      core_res_valid <= 1'b0;
       core_busy = 0;
+      core_out_pending = 0;
       core_res_q.delete();
+      core_cancel_q.delete();
+      scr_busy = 0;
+      scr_ready <= 1'b0;
+      verdict_valid <= 1'b0;
     end else begin
+      bit verdict_now;
+      bit gate;
       core_llr_release <= 1'b0;
+      if (!scr_mode) core_res_valid <= 1'b0;
+      res_now = 0;
       if (core_start) begin
         core_busy = 1;
         core_tok = core_job;
+        core_tok_cancel = 0;
+        core_released = 0;
         core_release_at = cyc + rnd(core_lo, core_hi);
         core_result_at = core_release_at + rnd(0, core_hi / 4);
       end else if (core_busy) begin
+        // The cancel ends the job through the abort's flush, within a few cycles
+        if (core_cancel) begin
+          check(verdict.ctx == core_tok.ctx && verdict.job == core_tok.job,
+                "cancel of a job that is not in the core");
+          core_tok_cancel = 1;
+          if (!core_released && core_release_at > cyc + 3) core_release_at = cyc + rnd(1, 3);
+          if (core_result_at > core_release_at + 5) core_result_at = core_release_at + rnd(1, 5);
+        end
         if (cyc == core_release_at) begin
           core_llr_release <= 1'b1;
+          core_released = 1;
         end
         if (cyc >= core_result_at && cyc > core_release_at) begin
           core_res_q.push_back(core_tok);
+          core_cancel_q.push_back(core_tok_cancel);
           core_busy = 0;
+          core_res_valid <= 1'b1;
+          core_out_pending = scr_mode;
+          res_now = 1;
+          res_now_tok = core_tok;
+        end
+      end else begin
+        check(!core_cancel, "cancel with the core idle");
+      end
+
+      // Screen: a verdict after the planned delay, timed against the core in
+      // some plans, and within a few cycles with reject 0 once the job's
+      // context is aborted
+      verdict_valid <= 1'b0;
+      verdict_now = 0;
+      if (scr_busy) begin
+        bit go;
+        if (ctx_aborted[scr_tok.ctx] && !scr_abort_seen) begin
+          scr_abort_seen = 1;
+          scr_abort_due  = cyc + rnd(1, 3);
+          n_abort_screen++;
+        end
+        case (scr_plan)
+          "result":
+          go = cyc >= scr_due && ((res_now && res_now_tok.ctx == scr_tok.ctx &&
+                                   res_now_tok.job == scr_tok.job) || pj_res[scr_tag] < cyc);
+          "after":
+          go = cyc >= scr_due && pj_res[scr_tag] < cyc && cyc >= pj_res[scr_tag] + scr_after;
+          default: go = cyc >= scr_due;
+        endcase
+        if (scr_abort_seen) go = cyc >= scr_abort_due;
+        if (go) begin
+          verdict_valid <= 1'b1;
+          verdict.ctx <= scr_tok.ctx;
+          verdict.job <= scr_tok.job;
+          verdict.reject <= scr_reject && !scr_abort_seen;
+          verdict.p <= scr_metric_t'($urandom);
+          verdict.m <= scr_conf_t'($urandom);
+          verdict_now = 1;
+          scr_busy = 0;
         end
       end
-      core_ready <= !core_busy && !core_start && (rnd(1, 100) <= ready_pct);
+      if (scr_start) begin
+        check(!scr_busy && scr_ready, "screen start while the screen is busy");
+        scr_busy = 1;
+        scr_tok = scr_job;
+        scr_tag = tag_of[scr_job.ctx][scr_job.job];
+        scr_due = cyc + rnd(scr_lo, scr_hi);
+        scr_reject = rnd(1, 100) <= rej_pct;
+        scr_after = rnd(after_lo, after_hi);
+        scr_abort_seen = 0;
+      end
+      scr_ready <= scr_mode && !scr_busy && (rnd(1, 100) <= scr_ready_pct);
+
+      // In the start plan the core is ready only in verdict cycles, and now
+      // and then otherwise so that nothing waits for ever
+      gate = (scr_plan != "start") || verdict_now || (rnd(1, 100) <= 2);
+      core_ready <= !core_busy && !core_start && !core_out_pending && gate && (rnd(
+          1, 100
+      ) <= ready_pct);
     end
   end
 
@@ -1012,6 +1391,7 @@ module tb_sched;
   } rs_state_e;
   rs_state_e rs_state;
   close_t rs_tok;
+  bit rs_have_rel;
   longint cc_rel_due[$];
 
   task automatic take_close(close_t tok);
@@ -1104,6 +1484,7 @@ module tb_sched;
       ctx_free <= '0;
       res_cc_release <= 1'b0;
       rs_state <= RS_IDLE;
+      rs_have_rel = 0;
       cc_rel_due.delete();
     end else begin
       res_cc_release <= 1'b0;
@@ -1127,10 +1508,50 @@ module tb_sched;
           end
         end
         RS_WAIT_CORE: begin
-          if (core_res_q.size() > 0) begin
+          if (scr_mode) begin
+            int t;
+            bit need_core;
+            t = tag_of[rs_tok.job.ctx][rs_tok.job.job];
+            if (rs_tok.job.screen && !rs_have_rel && rel_q.size() > 0) begin
+              int r;
+              r = rel_q.pop_front();
+              check(r == t, "verdict relay out of job order");
+              rs_have_rel = 1;
+            end
+            need_core = !rs_tok.job.screen || (t >= 0 && pj_core_res[t]);
+            if (!rs_tok.job.screen || rs_have_rel) begin
+              bit done;
+              done = 0;
+              if (!need_core) begin
+                done = 1;
+              end else if (core_res_valid && core_res_q.size() > 0) begin
+                job_t res;
+                bit   cancelled;
+                res = core_res_q.pop_front();
+                cancelled = core_cancel_q.pop_front();
+                check(res.ctx == rs_tok.job.ctx && res.job == rs_tok.job.job, "core result order");
+                check(t >= 0 && cancelled == pj_cancel[t], "cancel token differs from the cancel");
+                core_res_valid <= 1'b0;
+                core_out_pending = 0;
+                done = 1;
+              end
+              if (done) begin
+                longint last;
+                if (ctx_aborted[rs_tok.job.ctx]) sl_aborted_records[close_slot]++;
+                else sl_decode_records[close_slot]++;
+                if (rs_tok.job.screen && t >= 0 && pj_reject[t]) n_screened_records++;
+                last = (cc_rel_due.size() > 0) ? cc_rel_due[$] : 0;
+                cc_rel_due.push_back((cyc + rnd(result_lo, result_hi) > last) ? cyc + rnd(
+                                     result_lo, result_hi) : last + 1);
+                rs_have_rel = 0;
+                rs_state <= RS_IDLE;
+              end
+            end
+          end else if (core_res_q.size() > 0) begin
             job_t   res;
             longint last;
             res = core_res_q.pop_front();
+            void'(core_cancel_q.pop_front());
             check(res.ctx == rs_tok.job.ctx && res.job == rs_tok.job.job, "core result order");
             if (ctx_aborted[res.ctx]) sl_aborted_records[close_slot]++;
             else sl_decode_records[close_slot]++;
@@ -1240,7 +1661,8 @@ module tb_sched;
         check(sl_closed[s] == ex_count[sl_bank[s]], $sformatf("slot %0d jobs not all closed", s));
         if (sl_aborted[s] == 1) begin
           check(
-              sl_decode_records[s] == 0 || mode == "strobe_abort" || mode == "random" || mode == "reset",
+              sl_decode_records[s] == 0 || mode == "strobe_abort" || mode == "random" || mode == "reset" ||
+                  mode == "screen" || mode == "screen_abort",
               $sformatf("slot %0d aborted with %0d normal records", s, sl_decode_records[s]));
         end
       end
@@ -1274,7 +1696,48 @@ module tb_sched;
       check(n_uci_aborted > 0, "no UCI job retired as ABORTED");
     end
     check(uci_mode || n_lockstep > 0, "base-station build never compared");
+    purge_dropped();
     check(prep_q.size() == 0 && core_res_q.size() == 0, "tokens left over");
+    for (int t = 0; t < n_tags; t++) begin
+      bit dropped;
+      dropped = pj_reject[t] && pj_start[t] == NEVER;
+      if (pj_tok[t].screen) begin
+        check(pj_scr[t] != NEVER && pj_rel[t] == 1, $sformatf(
+              "job tag %0d: screened %0d, %0d relays", t, pj_scr[t] != NEVER, pj_rel[t]));
+      end else begin
+        check(pj_scr[t] == NEVER && pj_rel[t] == 0, $sformatf("exempt job tag %0d screened", t));
+      end
+      if (!dropped) begin
+        check(pj_start[t] != NEVER && pj_llr[t] != NEVER && pj_res[t] != NEVER, $sformatf(
+              "job tag %0d never finished in the core", t));
+      end
+      check(pj_ccrel[t] != NEVER, $sformatf("job tag %0d: table set never released", t));
+    end
+    if ($test$plusargs("want_drop")) check(n_drop > 0, "no reject before the core start");
+    if ($test$plusargs("want_cancel")) check(n_cancel > 0, "no reject during the core's decode");
+    if ($test$plusargs("want_same_start")) begin
+      check(n_rej_same_start > 0, "no reject in the cycle of the core start");
+      check(n_pass_same_start > 0, "no pass in the cycle of the core start");
+    end
+    if ($test$plusargs("want_same_result")) begin
+      check(n_rej_same_result > 0, "no reject in the cycle of the core's result");
+    end
+    if ($test$plusargs("want_after")) begin
+      check(n_rej_after_result > 0, "no reject after the core's result");
+      check(n_pass_after_result > 0, "no pass after the core's result");
+    end
+    if ($test$plusargs("want_abort_screen")) begin
+      check(n_abort_screen > 0, "no abort with a job in the screen");
+    end
+    if ($test$plusargs("want_reset_screen")) begin
+      check(n_reset_screen > 0, "no reset with a job in the screen");
+    end
+    if (scr_mode) begin
+      $display(
+          "screen: %0d verdicts, %0d drops, %0d cancels, same-cycle start %0d reject %0d pass, reject at result %0d, after result %0d reject %0d pass, %0d aborts in the screen, %0d SCREENED",
+          n_verdicts, n_drop, n_cancel, n_rej_same_start, n_pass_same_start, n_rej_same_result,
+          n_rej_after_result, n_pass_after_result, n_abort_screen, n_screened_records);
+    end
     $display(
         "slots %0d opened %0d dropped, %0d deadline retirements, %0d aborted records, %0d overrun entries",
         n_opened, n_dropped, n_deadline_closes, total_aborted(), n_overrun_posted);
@@ -1362,6 +1825,7 @@ module tb_sched;
     end
     prep_q.delete();
     open_q.delete();
+    tags_reset();
     min_prep_offset = NEVER;
     min_core_offset = NEVER;
   endtask
@@ -1865,12 +2329,109 @@ module tb_sched;
     strobe();
   endtask
 
+  // Screen tests: traffic with the screen on, with commits and, when asked,
+  // aborts, then a strobe that ends the last packet
+  task automatic run_screen();
+    int strobes;
+    int abort_pct;
+    int gap_lo;
+    int gap_hi;
+    if (!$value$plusargs("strobes=%d", strobes)) strobes = 30;
+    if (!$value$plusargs("abort_pct=%d", abort_pct)) abort_pct = 0;
+    if (!$value$plusargs("gap_lo=%d", gap_lo)) gap_lo = 200;
+    if (!$value$plusargs("gap_hi=%d", gap_hi)) gap_hi = 1500;
+    disc_pct = 5;
+    tlast_lo = 20;
+    tlast_hi = 3000;
+    for (int i = 0; i < strobes; i++) begin
+      int pick;
+      pick = rnd(0, 99);
+      if (pick < 30) commit(rnd(0, n_banks - 1));
+      if (rnd(0, 99) < abort_pct) abort();
+      stall   <= (rnd(0, 9) == 0);
+      disc_en <= (rnd(0, 3) == 0);
+      tick(rnd(1, 30));
+      strobe();
+      tick(rnd(gap_lo, gap_hi));
+    end
+    stall   <= 1'b0;
+    disc_en <= 1'b0;
+    tick(5);
+    strobe();
+  endtask
+
+  // ABORT while the screen decodes a job of the slot
+  task automatic run_screen_abort();
+    tlast_lo = 20;
+    tlast_hi = 300;
+    for (int i = 0; i < 8; i++) begin
+      longint limit;
+      commit(rnd(0, n_banks - 1));
+      tick(rnd(1, 5));
+      strobe();
+      limit = cyc + 3000;
+      while (!scr_busy && cyc < limit) tick(1);
+      tick(rnd(0, 20));
+      abort();
+      wait_idle();
+    end
+    tick(5);
+    strobe();
+  endtask
+
+  // Reset while the screen decodes a job, then a strobe in the first cycle
+  // after it, with the screen free from that cycle on
+  task automatic run_screen_reset();
+    for (int i = 0; i < 3; i++) begin
+      longint limit;
+      commit(rnd(0, n_banks - 1));
+      tick(rnd(1, 5));
+      strobe();
+      limit = cyc + 3000;
+      while (!scr_busy && cyc < limit) tick(1);
+      tick(rnd(0, 20));
+      if (scr_busy) n_reset_screen++;
+      rst_n <= 1'b0;
+      slot_strobe <= 1'b0;
+      abort_req <= 1'b0;
+      commit_req <= 1'b0;
+      stall <= 1'b0;
+      disc_en <= 1'b0;
+      tick(1);
+      model_reset();
+      tick(rnd(1, 4));
+      rst_n <= 1'b1;
+      strobe();
+      tick(1);
+      check(n_opened == 1 && sl_ctx[0] == 0 && sl_gen[0] == 0, "first strobe after reset");
+      tick(1500);
+      wait_idle();
+    end
+    tick(5);
+    strobe();
+  endtask
+
   initial begin
     if (!$value$plusargs("mode=%s", mode)) mode = "expand";
     if (!$value$plusargs("cases=%s", case_name)) case_name = "expand";
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/sched";
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3000000;
     load_cases({build_dir, "/cases/", case_name, ".txt"});
+
+    // Screen knobs. SCREEN_EN is set in every bank, or in every other one.
+    scr_mode = $test$plusargs("scr");
+    if (!$value$plusargs("plan=%s", scr_plan)) scr_plan = "time";
+    if (!$value$plusargs("scr_lo=%d", scr_lo)) scr_lo = 20;
+    if (!$value$plusargs("scr_hi=%d", scr_hi)) scr_hi = 450;
+    if (!$value$plusargs("after_lo=%d", after_lo)) after_lo = 1;
+    if (!$value$plusargs("after_hi=%d", after_hi)) after_hi = 40;
+    if (!$value$plusargs("rej_pct=%d", rej_pct)) rej_pct = 50;
+    if (!$value$plusargs("scr_ready_pct=%d", scr_ready_pct)) scr_ready_pct = 80;
+    if (scr_mode) begin
+      for (int b = 0; b < n_banks; b++) begin
+        banks[b].glob.screen_en = $test$plusargs("screen_alt") ? (b % 2 == 0) : 1'b1;
+      end
+    end
 
     prep_lo = 2;
     prep_hi = 40;
@@ -1905,7 +2466,15 @@ module tb_sched;
     rst_n <= 1'b1;
     tick(3);
 
+    if (scr_mode) begin
+      if (!$value$plusargs("core_lo=%d", core_lo)) core_lo = 5;
+      if (!$value$plusargs("core_hi=%d", core_hi)) core_hi = 60;
+    end
+
     case (mode)
+      "screen": run_screen();
+      "screen_abort": run_screen_abort();
+      "screen_reset": run_screen_reset();
       "expand": run_expand();
       "merge": run_merge();
       "commit": run_commit();
