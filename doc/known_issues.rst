@@ -63,6 +63,12 @@ Not built or not proved
   that the unbounded task does not decide. A proof of the core token against
   the slot's code, with the unbounded properties assumed, had not ended after
   about 5 minutes.
+* The SC pre-screen's buffer rule (no channel LLR buffer or table set is
+  filled again while the screen, the core or the result unit still reads it)
+  has no formal proof yet, which the design review asks for. The scheduler
+  proof runs with SCREEN_EN at 0. The rule is checked by assertions in
+  ``cmr_sched_seq`` and ``cmr_sched_sva`` and by the scheduler unit tests
+  ``screen_*`` only.
 * No proof bounds the time from ABORT to ABORT_DONE. The summary of an aborted
   slot waits until its packet has ended (TLAST or the next strobe), as
   specified, so ABORT_DONE has no bound of its own while the soft-bit stream

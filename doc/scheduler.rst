@@ -4,8 +4,8 @@ Scheduler
 The scheduler (``cmr_sched``) owns the two slot contexts. At every slot strobe
 it decides whether the slot opens, takes the configuration snapshot, expands
 the active descriptors into the slot's job list and then hands the jobs out in
-order: to rate recovery and the code constructor, to the SCL core, and as close
-tokens to the result unit. It also keeps each slot's deadline, the abort flags
+order: to rate recovery and the code constructor, to the SC pre-screen and
+the SCL core, and as close tokens to the result unit. It also keeps each slot's deadline, the abort flags
 and the dropped-slot (overrun) entries.
 
 It is built from five modules:
@@ -20,8 +20,9 @@ Module                    Contents
                           job lists of both contexts (flops), skipped-pair counts
 ``cmr_sched_uci``         UCI pass of the base-station build: group walk, K, PC
                           bits, N and the out-of-range tests
-``cmr_sched_seq``         in-order issue, buffer accounting, prepared-token queue,
-                          core start, close tokens
+``cmr_sched_seq``         in-order issue, buffer pairs with a busy flag per reader,
+                          screen and core start, verdict relay, drop and cancel,
+                          close tokens
 ``cmr_sched_close_queue`` four-entry queue of close tokens to the result unit
 ========================= ===========================================================
 
@@ -58,10 +59,19 @@ i_rr_ready         in   rate recovery can take a token
 i_rr_done          in   rate recovery is done with its oldest token
 i_cc_ready         in   code constructor can take a token
 i_cc_done          in   code constructor is done with its oldest token
+o_scr_start        out  screen start pulse
+o_scr_job          out  screen token (``buf_sel`` selects LLR buffer and table set)
+i_scr_ready        in   screen can take a token
+i_verdict_valid    in   screen verdict pulse, in job order
+i_verdict          in   screen verdict (``verdict_t``)
+o_verdict_valid    out  verdict relay pulse to the result unit, in the verdict's cycle
+o_verdict          out  relayed verdict with ``core_res`` (``verdict_rel_t``)
 o_core_start       out  core start pulse
 o_core_job         out  core token with the final RNTI mask
 i_core_ready       in   core can take a token
-i_core_llr_release in   LLR buffer of the oldest core token is free
+o_core_cancel      out  cancel pulse for the job in the core
+i_core_res_valid   in   the core presents its result (its ``o_res_valid``)
+i_core_llr_release in   the started job's LLR buffer is no longer read
 o_close_valid      out  close token valid
 i_close_ready      in   result unit takes the close token
 o_close            out  close token
@@ -232,19 +242,97 @@ job order. In each cycle it does at most one of these for the current slot:
 The token fields are K = A + 24, E = 108 x AL and log2 N (computed in stage 1
 and stored in the list), c_init, ``pbch`` and ``v`` from the list entry, list
 size and early termination from the snapshot, and ``buf_sel``, which toggles
-with every prepared token. A buffer pair is marked busy when its token is prepared. The
-LLR buffer is freed by ``i_core_llr_release`` and the code-table buffer by
-``i_res_cc_release``, each counted in token order. Preparation can run back to
-back, so at most two tokens hold buffers at any time.
+with every prepared token. The ``screen`` flag is set when the slot's snapshot
+has SCREEN_EN and the job is neither a PBCH nor a UCI job.
 
-Prepared tokens wait in a two-entry queue. ``i_rr_done`` and ``i_cc_done`` mark
-the oldest token still waiting for that unit. The head starts the core when
-both have marked it, the core is ready and its slot's expansion has ended. The
-RNTI mask of ``o_core_job`` is read from the job list in that cycle, so it
-holds every merge of the slot.
+Each buffer pair (channel LLR buffer and code-table set ``buf_sel``) holds the
+job prepared into it until every reader of that job is done, and preparation
+takes pair ``buf_sel`` only when it is free. Preparation can run back to back,
+so at most two jobs hold buffers at any time, and when both pairs are held the
+older job is the one in pair ``buf_sel``, because that is the pair to be filled
+next. Each pair keeps these flags, all registers:
+
+================ ================================================================
+Flag             Set and cleared
+================ ================================================================
+fill done        one for rate recovery and one for the constructor, set by
+                 ``i_rr_done`` and ``i_cc_done``, which go to the oldest job whose
+                 flag is still clear
+screen reader    set at preparation of a screened job, cleared by its verdict
+core reader      set at preparation, cleared by the LLR release of the started
+                 job, or by a reject that drops the job before its start
+core decoding    set at the core start, cleared when ``i_core_res_valid`` shows
+                 the job's result
+result reader    set at preparation, cleared by ``i_res_cc_release``, which
+                 comes once per job in preparation order
+================ ================================================================
+
+The pair is free when its screen, core and result reader flags are all clear.
+With the screen off only the core and result flags are ever set, and they
+follow exactly the LLR and code-table busy flags of release 1.3, so every
+preparation and core start happens in the same cycle as before.
+
+The core starts the oldest job whose core reader is still waiting, once both
+fills are done, the core is ready and the job's slot has ended expansion. It
+does not wait for a pending verdict. The RNTI mask of ``o_core_job`` is read
+from the job list in that cycle, so it holds every merge of the slot.
 
 The summary token carries the slot's job count and skip count and the beats
 discarded since the previous summary, including a beat of the same cycle.
+
+Screen and verdicts
+-------------------
+
+The screen takes the oldest prepared job that needs screening and has not
+been screened yet, as soon as ``i_scr_ready`` is high and both fills of that
+job are done. It does not wait for the end of expansion, because the verdict
+does not depend on the RNTI mask. A younger job never passes an older one
+that still waits for the screen. Exempt jobs (``screen`` clear) are skipped.
+
+Verdicts come in job order, so a verdict belongs to the oldest job with its
+screen reader set. The sequencer clears that flag and relays the verdict
+combinationally on ``o_verdict_valid`` and ``o_verdict`` in the same cycle.
+``core_res`` is 0 exactly when the verdict rejects a job that the core has not
+started, and 1 otherwise. A reject has one of these effects:
+
+=============================================== ============================================
+Case                                            Sequencer action
+=============================================== ============================================
+job waiting for the core                        dropped: its core reader is cleared, the
+                                                core never starts it, ``core_res`` = 0
+job that the core would start in the verdict's  the reject wins: the job is dropped and the
+cycle                                           core starts nothing in that cycle
+                                                (``core_res`` = 0). A younger job can start
+                                                from the next cycle.
+job in the core, its result not yet shown       ``o_core_cancel`` in the verdict's cycle,
+                                                ``core_res`` = 1
+job in the core, result shown in that cycle     nothing is cancelled, ``core_res`` = 1
+or earlier
+=============================================== ============================================
+
+We let the reject win over a start in the same cycle because the start would
+only cost the core a flush for a job whose record is already known. The price
+is one cycle of the core for the next job, and only in that coincidence. A
+pass never delays a start. The cancel is combinational from the verdict, so the
+core sees it while it still holds the job. A cancelled job still ends with an
+LLR release and a core result (the cancel token), so its core reader and the
+result unit's wait end as for any other job.
+
+Aborts, the deadline and reset keep their rules. A job of an aborted context is
+still screened if it was prepared, and the screen ends it within a few cycles
+with a pass, so that the result unit gets its verdict and posts ABORTED. A job
+that the deadline retires is never prepared, so it is never screened. A reset
+clears every flag together with the screen, so no verdict of a job from before
+the reset can arrive after it.
+
+For example, with both pairs free, job 0 is prepared into pair 0 in cycle t and
+its fills are done in t + 30. The screen and, once expansion has ended, the
+core start it. If the verdict rejects it in t + 300 while the core decodes, the
+sequencer pulses ``o_core_cancel`` in t + 300 and relays the verdict with
+``core_res`` = 1. Pair 0 is free once the core has released the LLR buffer
+after its flush and the result unit has posted SCREENED and released the
+tables. Job 1 in pair 1, filled meanwhile, starts as soon as the core is ready
+again.
 
 Deadline
 --------
@@ -493,6 +581,40 @@ assertions in ``cmr_sched_sva``, beside the assertions in ``cmr_sched_uci``,
 written once and never merged, out-of-range jobs never prepared). The UCI
 fields themselves (K, N, the PC bits and the range tests) are fixed in the
 proof and checked by the simulation tests above only.
+
+The screen tests (``screen_*``) force SCREEN_EN on in every bank, or in every
+other bank (``screen_alt``), and add models of the screen and the core's
+cancel at the scheduler's ports. The screen model issues each verdict after a
+random delay, or timed against the core model: in the cycle in which the core
+shows the job's result (``screen_reject_at_result``), some cycles after it
+(``screen_verdict_after_result``), or, with the core ready only in verdict
+cycles, in the cycle in which the core would start the job
+(``screen_reject_at_start``). Once the job's context is aborted it passes the
+job within three cycles. The core model ends a cancelled job within a few
+cycles with a cancel token, and the result unit model waits for the relay of
+every screened job and, when ``core_res`` is set, for its core result. The
+testbench computes from the rules above and checks, cycle by cycle: when the
+screen and the core must start and which job they take, the cancel pulse, the
+relay and its ``core_res``, that no rejected job starts in or after its
+verdict's cycle, that no pair is filled again before the verdict (screened
+jobs), the LLR release or drop and the table release of its previous job, and
+at the end that every screened job has exactly one relay and every job that was
+not dropped has finished in the core. Each directed test fails unless its race
+happened: a reject before the core start (``screen_reject_before_start``),
+during the decode (``screen_reject_during_decode``), in the cycle of the core's
+result or of its start, a pass and a reject after the core has ended
+(``screen_core_ends_first``), an ABORT with a job in the screen
+(``screen_abort``), and a reset with a job in the screen followed by a strobe
+in the first cycle after it, with the screen free from that cycle
+(``screen_reset``). ``screen_random`` mixes random verdicts with ABORTs and
+commits, and ``screen_pass_random`` runs the random traffic of
+``random_traffic`` with every verdict a pass. The rules of this section also
+run as assertions at the end of ``cmr_sched_seq`` and in ``cmr_sched_sva``
+(no pair filled while a reader holds it, a rejected job never started, one
+relay per screened job in job order, cancel only of the job in the core), and
+the races are cover points in ``cmr_sched_screen_cover``. The formal
+scheduler proof runs with SCREEN_EN at 0 in every bank, so it covers none of
+this yet.
 
 The deadline check is one-sided: a preparation in the cycle before the
 predicted expiry or later fails the test, because its soft-bit read would start

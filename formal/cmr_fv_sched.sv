@@ -141,6 +141,8 @@ module cmr_fv_sched
   // Generations wrap at four, which still tells apart every slot in flight
   assign gen_r = gen_t'(gen_count_r);
 
+  // SCREEN_EN stays 0 in every bank here, so no token is screened and the
+  // screen and verdict inputs are tied off
   cmr_sched #(
       .LIST_LEN(LIST_LEN),
       .DESC_LEN(DESC_LEN),
@@ -171,9 +173,18 @@ module cmr_fv_sched
       .i_rr_done         (i_rr_done),
       .i_cc_ready        (i_cc_ready),
       .i_cc_done         (i_cc_done),
+      .o_scr_start       (),
+      .o_scr_job         (),
+      .i_scr_ready       (1'b0),
+      .i_verdict_valid   (1'b0),
+      .i_verdict         ('0),
+      .o_verdict_valid   (),
+      .o_verdict         (),
       .o_core_start      (core_start),
       .o_core_job        (core_job),
       .i_core_ready      (i_core_ready),
+      .o_core_cancel     (),
+      .i_core_res_valid  (1'b0),
       .i_core_llr_release(i_llr_release),
       .o_close_valid     (close_valid),
       .i_close_ready     (i_close_ready),

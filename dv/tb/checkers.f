@@ -3,6 +3,7 @@ dv/cover/cmr_softbit_ports_cover.sv
 dv/cover/cmr_scl_cover.sv
 dv/cover/cmr_regs_cover.sv
 dv/cover/cmr_sched_cover.sv
+dv/cover/cmr_sched_screen_cover.sv
 dv/cover/cmr_softbit_cover.sv
 dv/cover/cmr_rate_cover.sv
 dv/cover/cmr_result_cover.sv

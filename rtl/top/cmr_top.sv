@@ -83,7 +83,17 @@ module cmr_top
   logic core_start;
   job_t core_job;
   logic core_ready;
+  logic core_cancel;
   logic core_llr_release;
+
+  // SC pre-screen
+  logic scr_start;
+  job_t scr_job;
+  logic scr_ready;
+  logic verdict_valid;
+  verdict_t verdict;
+  logic rel_valid;
+  verdict_rel_t rel;
 
   // Channel LLR buffers
   logic llr_buf;
@@ -176,9 +186,18 @@ module cmr_top
       .i_rr_done         (rr_done),
       .i_cc_ready        (cc_ready),
       .i_cc_done         (cc_done),
+      .o_scr_start       (scr_start),
+      .o_scr_job         (scr_job),
+      .i_scr_ready       (scr_ready),
+      .i_verdict_valid   (verdict_valid),
+      .i_verdict         (verdict),
+      .o_verdict_valid   (rel_valid),
+      .o_verdict         (rel),
       .o_core_start      (core_start),
       .o_core_job        (core_job),
       .i_core_ready      (core_ready),
+      .o_core_cancel     (core_cancel),
+      .i_core_res_valid  (core_res_valid),
       .i_core_llr_release(core_llr_release),
       .o_close_valid     (close_valid),
       .i_close_ready     (close_ready),
@@ -323,6 +342,13 @@ module cmr_top
       .o_events     (result_events)
   );
 
+  // Screen not yet connected
+  assign scr_ready = 1'b0;
+  assign verdict_valid = 1'b0;
+  assign verdict = '0;
+  logic unused_screen;
+  assign unused_screen = ^{scr_start, scr_job, rel_valid, rel, core_cancel};
+
   // cc_frozen is kept on the constructor's ports for its unit tests
   logic unused_frozen;
   assign unused_frozen = ^cc_frozen;
@@ -334,7 +360,9 @@ module cmr_top
   assign core_last_beat = core_res.job.uci ?
       BEAT_PTR_W'(((SB_IDX_W + 1)'(core_res.job.first_sb) + (SB_IDX_W + 1)'(core_res.job.e) -
                    (SB_IDX_W + 1)'(1)) >> 3) :
-      last_beat_of(core_res.job.cce, core_res.job.al);
+      last_beat_of(
+      core_res.job.cce, core_res.job.al
+  );
 
   a_incomplete_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,6 +9,7 @@ rtl/sched/cmr_sched_close_queue.sv
 rtl/sched/cmr_sched.sv
 dv/unit/sched/tb_sched.sv
 dv/cover/cmr_sched_cover.sv
+dv/cover/cmr_sched_screen_cover.sv
 dv/cover/cmr_sched_uci_cover.sv
 dv/sva/cmr_sched_deadline_track.sv
 dv/sva/cmr_sched_prep_track.sv
