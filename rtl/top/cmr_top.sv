@@ -1,7 +1,8 @@
 // Cormorant-SCL instance. Jobs flow in order from the scheduler through rate
-// recovery and code construction (one job ahead, double-buffered) into the SCL
-// core, and the result unit turns every job and slot into records on the
-// output stream. The whole instance is one clock and one synchronous reset.
+// recovery and code construction (one job ahead, double-buffered) into the SC
+// pre-screen and the SCL core, and the result unit turns every job and slot
+// into records on the output stream. The whole instance is one clock and one
+// synchronous reset.
 module cmr_top
   import cmr_pkg::*;
 #(
@@ -295,6 +296,24 @@ module cmr_top
       .o_pc         (cc_pc)
   );
 
+  cmr_screen u_screen (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (scr_start),
+      .i_job          (scr_job),
+      .o_ready        (scr_ready),
+      .i_ctx_cfg      (ctx_cfg),
+      .i_ctx_aborted  (ctx_aborted),
+      .o_llr_buf      (scr_llr_buf),
+      .o_llr_addr     (scr_llr_addr),
+      .i_llr_data     (scr_llr_data),
+      .i_conf         (rr_conf),
+      .i_nodes        (cc_nodes),
+      .i_node_count   (cc_node_count),
+      .o_verdict_valid(verdict_valid),
+      .o_verdict      (verdict)
+  );
+
   cmr_scl_core #(
       .UCI_EN(UCI_EN)
   ) u_scl_core (
@@ -311,6 +330,7 @@ module cmr_top
       .i_llr_data0  (llr_data0),
       .i_llr_data1  (llr_data1),
       .o_llr_release(core_llr_release),
+      .i_cancel     (core_cancel),
       .i_nodes      (cc_nodes),
       .i_node_count (cc_node_count),
       .i_crc_col    (cc_crc_col),
@@ -326,47 +346,36 @@ module cmr_top
   cmr_result #(
       .UCI_EN(UCI_EN)
   ) u_result (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_close_valid(close_valid),
-      .o_close_ready(close_ready),
-      .i_close      (close_token),
-      .i_close_dec  (close_dec),
-      .i_core_valid (core_res_valid),
-      .o_core_ready (core_res_ready),
-      .i_core_res   (core_res),
-      .i_pi         (cc_pi),
-      .i_pbch       (cc_pbch),
-      .o_cc_release (res_cc_release),
-      .i_ctx_aborted(ctx_aborted),
-      .i_ctx_cfg    (ctx_cfg),
-      .i_overrun    (overrun),
-      .o_ctx_free   (ctx_free),
-      .i_sb_written (sb_written),
-      .o_res_tvalid (o_res_tvalid),
-      .i_res_tready (i_res_tready),
-      .o_res_tdata  (o_res_tdata),
-      .o_res_tlast  (o_res_tlast),
-      .o_events     (result_events)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_close_valid  (close_valid),
+      .o_close_ready  (close_ready),
+      .i_close        (close_token),
+      .i_close_dec    (close_dec),
+      .i_core_valid   (core_res_valid),
+      .o_core_ready   (core_res_ready),
+      .i_core_res     (core_res),
+      .i_verdict_valid(rel_valid),
+      .i_verdict      (rel),
+      .i_pi           (cc_pi),
+      .i_pbch         (cc_pbch),
+      .o_cc_release   (res_cc_release),
+      .i_ctx_aborted  (ctx_aborted),
+      .i_ctx_cfg      (ctx_cfg),
+      .i_overrun      (overrun),
+      .o_ctx_free     (ctx_free),
+      .i_sb_written   (sb_written),
+      .o_res_tvalid   (o_res_tvalid),
+      .i_res_tready   (i_res_tready),
+      .o_res_tdata    (o_res_tdata),
+      .o_res_tlast    (o_res_tlast),
+      .o_events       (result_events)
   );
-
-  // Screen not yet connected
-  assign scr_ready = 1'b0;
-  assign verdict_valid = 1'b0;
-  assign verdict = '0;
-  logic unused_screen;
-  assign unused_screen = ^{scr_start, scr_job, rel_valid, rel, core_cancel};
 
   // cc_frozen is kept on the constructor's ports for its unit tests
   logic unused_frozen;
   assign unused_frozen = ^cc_frozen;
 
-  // Screen port and confidence sums, idle until the screen is placed
-  assign scr_llr_buf   = 1'b0;
-  assign scr_llr_addr  = '0;
-
-  logic unused_screen;
-  assign unused_screen = ^{scr_llr_data, rr_conf};
 
 `ifndef SYNTHESIS
   // The result unit forms INCOMPLETE from the written length when it takes the

@@ -4,6 +4,7 @@ rtl/common/cmr_pbch_chip_pkg.sv
 rtl/common/cmr_const_pkg.sv
 rtl/sched/cmr_sched_pkg.sv
 rtl/scl/cmr_scl_pkg.sv
+rtl/screen/cmr_screen_pkg.sv
 -f rtl/common/ram.f
 rtl/common/cmr_fifo.sv
 rtl/regs/cmr_regs.sv
@@ -28,6 +29,12 @@ rtl/code/cmr_code_crc_table.sv
 rtl/code/cmr_code_pc_table.sv
 rtl/code/cmr_code_pbch.sv
 rtl/code/cmr_code_constructor.sv
+rtl/screen/cmr_screen_pe.sv
+rtl/screen/cmr_screen_llr_mem.sv
+rtl/screen/cmr_screen_psum.sv
+rtl/screen/cmr_screen_leaf.sv
+rtl/screen/cmr_screen_walk.sv
+rtl/screen/cmr_screen.sv
 rtl/scl/cmr_path_sorter.sv
 rtl/scl/cmr_crc_tracker.sv
 rtl/scl/cmr_scl_pe_array.sv
