@@ -26,7 +26,7 @@ BUILD := build
 
 # Suites that run in make test (each has tb.f and tests.txt)
 UNIT_SUITES := dv/unit/ram dv/unit/regs dv/unit/sched dv/unit/softbit dv/unit/rate dv/unit/code \
-	dv/unit/sorter dv/unit/tracker dv/unit/scl dv/unit/result
+	dv/unit/sorter dv/unit/tracker dv/unit/scl dv/unit/result dv/unit/screen
 TOP_SUITES := dv/top dv/top_bs dv/perf
 SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 

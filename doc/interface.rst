@@ -1217,14 +1217,16 @@ job.
 SCREENED record
 ~~~~~~~~~~~~~~~
 
-STATUS of a job record widens to bits 59:57, and SCREENED is 4. Bit 57 is 0
-in every other record, so the other status codes keep their values.
+A SCREENED record is a job record with STATUS 1 (NO_DCI) and bit 57
+(SCREENED) set. Bit 57 is 0 in every other record, so software that does not
+know the screen reads a SCREENED record as a job without a DCI.
 
 ====== ========== ==================================================
 Bits   Field      Meaning
 ====== ========== ==================================================
 63:60  TYPE       1
-59:57  STATUS     4 SCREENED
+59:58  STATUS     1
+57     SCREENED   1, the screen rejected the job
 56     INCOMPLETE as for NO_DCI
 55:0   ...        as in a job record
 ====== ========== ==================================================

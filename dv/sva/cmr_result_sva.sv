@@ -238,7 +238,7 @@ module cmr_result_sva
   // 15, M and P of its verdict, CYCLES 0
   r_screened_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_screened |-> (beat0[59:58] == 2'b00) && (i_count == WCOUNT_W'(2)) &&
+    rec_screened |-> (beat0[59:58] == ST_NO_DCI) && (i_count == WCOUNT_W'(2)) &&
                      (i_close.kind == CLOSE_DECODE) && i_close.job.screen &&
                      i_bound_verdict.verdict.reject && !i_ctx_aborted[i_close.job.ctx] &&
                      (beat1[55:52] == 4'hF) && (beat1[51:36] == i_bound_verdict.verdict.m) &&

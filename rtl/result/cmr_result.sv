@@ -64,9 +64,9 @@ module cmr_result
   localparam int unsigned VQ_DEPTH = 2;
   localparam int unsigned VQ_FREE_W = $clog2(VQ_DEPTH + 1);
 
-  // Bit 57 extends the job record's status field above bits 59:58, so SCREENED
-  // (4) sets bit 57 alone and every other status keeps its bits
-  localparam logic [2:0] STATUS_SCREENED = 3'd4;
+  // A SCREENED record is NO_DCI with bit 57 set, so that software which does
+  // not know the screen reads it as a job without a DCI
+  localparam int unsigned SCREENED_BIT = 57;
 
   // Extract stage
   logic ext_core_valid;
@@ -312,7 +312,8 @@ module cmr_result
   always_comb begin
     job_beat0 = '0;
     job_beat0[63:60] = REC_JOB;
-    {job_beat0[57], job_beat0[59:58]} = screened ? STATUS_SCREENED : {1'b0, status};
+    job_beat0[59:58] = screened ? ST_NO_DCI : status;
+    job_beat0[SCREENED_BIT] = screened;
     job_beat0[56] = incomplete;
     job_beat0[55:40] = i_ctx_cfg[job_ctx].slot_seq;
     job_beat0[39:24] = i_ctx_cfg[job_ctx].generation;

@@ -12,12 +12,12 @@ ABORTED = 3
 STATUS_NAMES = {DCI: "DCI", NO_DCI: "NO_DCI", DEADLINE: "DEADLINE", ABORTED: "ABORTED"}
 STATUS_CODES = {name: code for code, name in STATUS_NAMES.items()}
 
-# A SCREENED job record has STATUS 4 in bits 59:57, the other job records keep
-# their two-bit code in bits 59:58 with bit 57 clear. Read as the two-bit field,
-# 4 is the code of DEADLINE, so the beat 0 of the two records is the same and
-# only beat 1 (P and M) tells them apart.
+# A SCREENED job record has STATUS NO_DCI in bits 59:58 and bit 57 set, the
+# other job records keep bit 57 clear. SCREENED is the model's own status code
+# of such a record, SCREENED_FIELD the value of bits 59:57.
 SCREENED = 4
 SCREENED_LOW = 57
+SCREENED_FIELD = (NO_DCI << 1) | 1
 
 FOUND = 0
 NOT_FOUND = 1
@@ -133,11 +133,11 @@ def screened_record(slot, gen, job, p, m, incomplete=False):
     the RNTI field, P in the METRIC field, RIDX 15, CYCLES 0 and no payload.
     INCOMPLETE is set as for NO_DCI."""
     beat0 = pack_fields(JOB_BEAT0, {
-        "TYPE": TYPE_JOB, "STATUS": 0, "INCOMPLETE": int(incomplete),
+        "TYPE": TYPE_JOB, "STATUS": NO_DCI, "INCOMPLETE": int(incomplete),
         "SLOT": slot & 0xFFFF, "GEN": gen & 0xFFFF,
         "JOB": job.index, "DESC": job.desc, "CCE": job.cce, "AL": job.al_code,
         "SIZE": job.size_index,
-    }) | SCREENED << SCREENED_LOW
+    }) | 1 << SCREENED_LOW
     beat1 = pack_fields(JOB_BEAT1, {
         "A": job.a, "RIDX": NO_RNTI, "RNTI": m, "METRIC": p, "CYCLES": 0,
     })
@@ -245,8 +245,8 @@ def unpack(beats):
 
 
 def describe(beats, screened=False):
-    """One line of text. A SCREENED job record reads as DEADLINE in beat 0, so the
-    caller that built it says so with screened."""
+    """One line of text. The caller that built a SCREENED job record says so
+    with screened."""
     fields = unpack(beats)
     if fields.get("TYPE") == TYPE_JOB:
         name = "SCREENED" if screened else STATUS_NAMES[fields["STATUS"]]

@@ -78,7 +78,7 @@ class _Job:
 def test_screened_record_fields():
     beats = records.screened_record(9, 2, _Job, p=1234, m=40000, incomplete=True)
     assert len(beats) == 2
-    assert (beats[0] >> 57) & 0x7 == records.SCREENED
+    assert (beats[0] >> 57) & 0x7 == records.SCREENED_FIELD
     fields = records.unpack(beats)
     assert (fields["TYPE"], fields["INCOMPLETE"], fields["SLOT"], fields["GEN"]) == (1, 1, 9, 2)
     assert (fields["JOB"], fields["DESC"], fields["CCE"], fields["AL"], fields["SIZE"]) \
@@ -88,13 +88,15 @@ def test_screened_record_fields():
     assert "SCREENED" in records.describe(beats, screened=True)
 
 
-def test_screened_status_reads_as_deadline_in_beat_zero():
-    # STATUS 4 in bits 59:57 is the bit pattern of DEADLINE (2 in bits 59:58), so
-    # beat 0 alone cannot tell the two apart. This pins the reading the model takes.
+def test_screened_status_reads_as_no_dci_with_bit_57():
+    # A SCREENED record is a NO_DCI record in bits 59:58 with bit 57 set, and no
+    # other record sets bit 57
     screened = records.screened_record(9, 2, _Job, p=7, m=300)
-    deadline = records.job_record(9, 2, _Job, records.DEADLINE)
-    assert screened[0] == deadline[0]
-    assert screened[1] != deadline[1]
+    no_dci = records.job_record(9, 2, _Job, records.NO_DCI)
+    assert (screened[0] >> 58) & 0x3 == records.NO_DCI
+    assert screened[0] == no_dci[0] | (1 << 57)
+    for status in (records.NO_DCI, records.DEADLINE, records.ABORTED):
+        assert not (records.job_record(9, 2, _Job, status)[0] >> 57) & 1
 
 
 def test_summary_screened_field():
@@ -235,7 +237,7 @@ def test_threshold_zero_rejects_every_job_with_p_above_zero():
     model, soft, on = _records(0x1003, [0] * 5)
     for (cce, al_code, _), record in zip(JOBS, on):
         p, m = _screen_of(soft, cce, al_code)
-        assert ((record.beats[0] >> 57) & 0x7 == records.SCREENED) == (p > 0)
+        assert ((record.beats[0] >> 57) & 0x7 == records.SCREENED_FIELD) == (p > 0)
 
 
 def test_threshold_taken_by_aggregation_level():
@@ -244,8 +246,8 @@ def test_threshold_taken_by_aggregation_level():
     for (cce, al_code, _), record in zip(JOBS, on):
         p, m = _screen_of(soft, cce, al_code)
         t = 255 if al_code == 1 else 0
-        assert ((record.beats[0] >> 57) & 0x7 == records.SCREENED) == (256 * p > t * m)
-    assert [(r.beats[0] >> 57) & 0x7 == records.SCREENED for r in on[:-1]] \
+        assert ((record.beats[0] >> 57) & 0x7 == records.SCREENED_FIELD) == (256 * p > t * m)
+    assert [(r.beats[0] >> 57) & 0x7 == records.SCREENED_FIELD for r in on[:-1]] \
         == [False, False, False, True]
 
 
@@ -265,7 +267,7 @@ def test_incomplete_screened_job():
     for index, word in enumerate(words):
         assert model.beat(slots.Beat(word, index == 0, model.seq & 0xF, index == len(words) - 1))
     record = model.slot_records(model.last_open)[0]
-    assert (record.beats[0] >> 57) & 0x7 == records.SCREENED
+    assert (record.beats[0] >> 57) & 0x7 == records.SCREENED_FIELD
     assert records.unpack(record.beats)["INCOMPLETE"] == 1
 
 
@@ -275,7 +277,7 @@ def test_flexible_slot_keeps_alternatives_and_masks_the_count():
     slot = model.last_open
     slot.flexible = "abort"
     out = model.slot_records(slot)
-    assert (out[0].beats[0] >> 57) & 0x7 == records.SCREENED
+    assert (out[0].beats[0] >> 57) & 0x7 == records.SCREENED_FIELD
     assert out[0].alt == records.job_record(slot.seq, slot.gen, slot.jobs[0], records.ABORTED)
     assert out[-1].masks[1] & records.field_mask(11, 6) == 0
 

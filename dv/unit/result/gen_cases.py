@@ -73,11 +73,10 @@ PBCH_CHIPS = 116
 PBCH_BUF_W = 2 + 32 + 32 + 32 + PBCH_CHIPS
 VERDICT_W = 1 + 6 + 1 + 16 + 16 + 1
 
-# SCREENED job records, packed here from the interface specification (section
-# SC pre-screen) until the model's record rules have them: bit 57 extends the
-# status field above bits 59:58 and SCREENED (4) sets it alone, beat 1 has A,
-# RIDX 15, M in bits 51:36, P in bits 35:16 and CYCLES 0, and the summary
-# counts SCREENED records in beat 1, bits 11:6.
+# SCREENED job records, packed from the interface specification (section SC
+# pre-screen): STATUS NO_DCI with bit 57 set, beat 1 with A, RIDX 15, M in bits
+# 51:36, P in bits 35:16 and CYCLES 0, and the summary counts SCREENED records
+# in beat 1, bits 11:6.
 SCREENED_BIT = 57
 SCREENED_SUM_LOW = 6
 
@@ -609,7 +608,7 @@ class Scenario:
             beats = records.job_record(cfg["slot"], cfg["gen"], RecordJob(job), status)
         elif flag:
             status = "SCREENED"
-            beat0 = (records.TYPE_JOB << 60) | (1 << SCREENED_BIT)
+            beat0 = (records.TYPE_JOB << 60) | (records.NO_DCI << 58) | (1 << SCREENED_BIT)
             beat0 |= int(incomplete(job, self.written[self.ctx])) << INCOMPLETE_BIT
             beat0 |= (cfg["slot"] << 40) | (cfg["gen"] << 24) | (job["job"] << 18)
             beat0 |= (job["desc"] << 12) | (job["cce"] << 5) | (job["al"] << 2) | job["size_idx"]
