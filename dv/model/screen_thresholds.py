@@ -323,9 +323,6 @@ def train(levels, processes, decodes_only, cached_only):
 
 
 def thresholds(levels, processes, decodes_only, cached_only):
-    if not seeds_disjoint():
-        log("a target's seed falls in the training range")
-        return 1
     if any(SNR[al] is None for al in levels):
         log("no operating point yet for AL " + ", ".join(str(al) for al in levels if SNR[al] is None))
         return 1
@@ -564,6 +561,8 @@ def main(argv=None):
                         help="with thresholds: the chunks in the cache alone (a partial "
                         "figure, never the rule's result)")
     args = parser.parse_args(argv)
+    if not seeds_disjoint():
+        parser.error("a seed of the targets falls in this script's range")
     levels = [int(text) for text in args.levels.split(",")]
     if any(al not in LEVELS for al in levels):
         parser.error("--levels: choose from 1, 2, 4, 8 and 16")

@@ -27,6 +27,7 @@ MODULES = [
     "test_uci_fixture",
     "test_uci_slots",
     "test_bler_judge",
+    "test_screen_thresholds",
 ]
 
 
