@@ -44,6 +44,17 @@ Missed targets
   (``make test``, ``dv/perf``, test ``et_noise_l16``, which ``make test-full``
   runs now), for the same reason as
   at L = 8. Records are identical with it on and off.
+* Noise-only rejection of the SC pre-screen. At the default thresholds the
+  model rejects 0.99 % of noise-only N = 512 jobs at AL 8 (T 76) and 0.59 % at
+  AL 16 (T 77), against a target of at least 90 %. Measured on the model with
+  ``dv/model/screen_thresholds.py noise`` (10,000 jobs per level, see the
+  verification page, section SC pre-screen thresholds), not yet on the RTL.
+  At the operating points the ratio 256 P / M of noise lies inside the range
+  of decodable codewords, so the threshold rule, which allows 0.02 % of them
+  to be rejected, passes nearly all noise. Reaching 90 % needs T 67 or less
+  at both levels, and T 68 (85 % and 88 % rejected) already gives 233 and 315
+  block errors of 5,000 at AL 8 and 16 against the baseline's 55 and 58, so
+  no threshold meets both screen targets at these points.
 
 Not built or not proved
 -----------------------

@@ -946,6 +946,169 @@ expected records of small runs (100 realizations per point for L = 16 and UCI,
 writer of each script wrote the same files as before for the first two
 batches of such small runs.
 
+SC pre-screen thresholds
+------------------------
+
+The default thresholds of the pre-screen and its two statistical targets are
+measured on the model first, because the screen's rule is defined there bit
+for bit. ``dv/model/screen_thresholds.py`` holds all of it, and its results
+are written below with the commands that produced them. The figures are
+model-level: the RTL's screen-on error rate comes later through ``make bler``.
+
+Operating points
+~~~~~~~~~~~~~~~~
+
+The threshold rule of the decoding specification (section SC pre-screen)
+trains each aggregation level at the SNR where the floating-point L = 8
+baseline has a block error rate near 1e-2. AL 8 and 16 use the DCI points of
+``make bler``. For AL 1, 2 and 4 we chose the points in the same way, as the
+0.1 dB step whose baseline rate lies in 0.8e-2 to 1.25e-2 and is nearest
+1e-2, from 3,000 realizations per level on the search seeds
+(``screen_thresholds.py snr``, after a coarse pass of 1,000 at 0.4 to 1 dB
+steps). py3gpp's rate recovery handles repetition only, so at these levels
+the baseline decodes LLRs combined at the model's own codeword positions,
+with punctured positions at 0 and shortened ones certain, as for the UCI
+points. At AL 8 and 16 it is exactly the baseline of ``make bler``. The
+codes at A = 40 have N = 128 (shortened) at AL 1, N = 256 (punctured) at AL 2
+and N = 512 at AL 4 (punctured), 8 and 16 (repeated).
+
+===== ======== ================================= ==============================
+Level Es/N0    Baseline block errors             Neighbours
+===== ======== ================================= ==============================
+AL 1  +3.1 dB  29 of 3,000 (0.97e-2)             42 at +3.0 dB, 25 at +3.2 dB
+AL 2  -0.9 dB  31 of 3,000 (1.03e-2)             45 at -1.0 dB, 21 at -0.8 dB
+AL 4  -4.2 dB  28 of 3,000 (0.93e-2)             34 at -4.3 dB, 22 at -4.1 dB
+AL 8  -7.3 dB  55 of 5,000 (1.10e-2)             the point of ``make bler``
+AL 16 -10.4 dB 58 of 5,000 (1.16e-2)             the point of ``make bler``
+===== ======== ================================= ==============================
+
+Seeds
+~~~~~
+
+Every generator of the script is ``np.random.default_rng(seed)`` with a seed
+in 0x5C310000 to 0x5C33FFFF:
+
+============== ======================================= ===================
+Set            Seed                                    Size
+============== ======================================= ===================
+SNR search     0x5C310000 + AL                         one per level
+training       0x5C320000 + 256 AL + chunk             500 codewords each
+noise-only     0x5C330000 + 256 AL + chunk             500 jobs each
+============== ======================================= ===================
+
+The error-rate realizations of ``make bler`` and the noise sets of the other
+measurements take the CRC-32 of their names as seed (``channel.rng``), for
+example 0x7773DD32 for ``perf/bler/al8`` and 0x04DAE300 for
+``perf/bler/al16``. The script refuses to run when one of the named seeds of
+the targets falls in its range, and the model's test
+``test_screen_thresholds`` checks that the three sets of the script do not
+overlap. A new target set must keep its seed out of this range. A search
+generator gives the same payloads and noise draws at every SNR, scaled to it,
+as the error-rate realizations do.
+
+Threshold rule
+~~~~~~~~~~~~~~
+
+``screen_thresholds.py thresholds`` (proposed as ``make screen-thresholds``)
+draws each training codeword as ``make bler`` draws a realization: a random
+A = 40 payload, the RNTI 0x4601, c_init 0, QPSK over AWGN at the level's
+point, and soft bits at the DCI scale. The bit-exact L = 8 model decodes it
+with early termination off, and the codeword counts as decoded when the
+record is a DCI of RNTI index 0 with the sent payload. For each decoded
+codeword the model's screen gives P and M, and the smallest threshold that
+passes it is ``ceil(256 P / M)`` (0 when P = 0, none when M = 0 and P > 0).
+The script checks every such value against the model's verdict one step
+either side. Chunks of 500 are taken in seed order until at least 50,000
+codewords of the level are decoded, and the default is the smallest T from 0
+to 255 under which at most one in 5,000 of those is rejected, that is
+``5000 x rejected <= decoded``.
+
+The generator writes ``dv/model/screen_thresholds.txt`` and prints the five
+thresholds with the SCREEN_THR0 and SCREEN_THR1 values that hold them. It
+writes the file only when every level has its 50,000 decoded codewords, and
+``--cached-only`` gives a figure of whatever part has run, which is never the
+rule's result. Chunks are kept in ``build/screen_thresholds`` with hashes of
+the model sources that made them, so a stopped run resumes and a changed
+model recomputes.
+
+Default thresholds
+~~~~~~~~~~~~~~~~~~
+
+The full run (``screen_thresholds.py thresholds --processes 3``) took about
+4,540 s of wall time with three processes on a machine shared with layout
+and simulation jobs (load 7 to 30 on eight cores), in two parts that the
+chunk cache joined. A bit-exact L = 8 decode at
+N = 512 takes 25 to 40 ms on one core of that machine. Run again on the
+kept chunks, the generator wrote the same file in under a second.
+
+===== ======== ====================== ========================== ===== ==================
+Level Es/N0    Codewords drawn        Decoded                    T     Rejected at T (T-1)
+===== ======== ====================== ========================== ===== ==================
+AL 1  +3.1 dB  51,000 (0x5C320100 to  50,269                     32    3 (13)
+               0x5C320165)
+AL 2  -0.9 dB  51,000 (0x5C320200 to  50,422                     52    9 (30)
+               0x5C320265)
+AL 4  -4.2 dB  50,500 (0x5C320400 to  50,111                     72    10 (29)
+               0x5C320464)
+AL 8  -7.3 dB  50,500 (0x5C320800 to  50,019                     76    8 (21)
+               0x5C320864)
+AL 16 -10.4 dB 51,000 (0x5C321000 to  50,364                     77    5 (11)
+               0x5C321065)
+===== ======== ====================== ========================== ===== ==================
+
+The registers holding these are SCREEN_THR0 = 0x4C483420 and SCREEN_THR1 =
+0x0000004D.
+
+Noise-only rejection
+~~~~~~~~~~~~~~~~~~~~
+
+``screen_thresholds.py noise`` (proposed with the next run as ``make
+screen-model``) screens 10,000 noise-only A = 40 jobs per level. Their soft
+bits are AWGN alone at the noise power of the level's point, quantized as in
+``perf.py`` (``noise_soft``), and pass through the model's rate recovery, so
+M is that of the job as the instance forms it. The jobs are N = 512 at AL 4,
+8 and 16, and N = 128 and 256 at AL 1 and 2, because that is the code of
+A = 40 there. The run took 334 s with three processes.
+
+===== ======== ============ =========================================================
+Level T        Rejected     Rejected at other thresholds
+===== ======== ============ =========================================================
+AL 1  32       0 %          64 % at T 16, none from T 32 up
+AL 2  52       0.17 %       99.95 % at T 32, 5.8 % at T 48, none from T 56 up
+AL 4  72       1.33 %       99 % at T 60, 82 % at T 64, 28 % at T 68
+AL 8  76       0.99 %       99.4 % at T 64, 85 % at T 68, 29 % at T 72
+AL 16 77       0.59 %       99.6 % at T 64, 88 % at T 68, 35 % at T 72
+===== ======== ============ =========================================================
+
+The target of at least 90 % at AL 8 and at AL 16 is missed by far (see the
+known issues). At the operating points the ratio 256 P / M of a decodable
+codeword and that of noise lie close together (noise-only jobs at AL 8 have
+their median at 71, decoded training codewords reach 79), so a threshold
+that keeps rejections of decoded codewords to 0.02 % passes nearly all
+noise.
+
+Screen-on error rate
+~~~~~~~~~~~~~~~~~~~~
+
+``screen_thresholds.py bler`` decodes the 5,000 realizations of each DCI
+point of ``make bler`` (``perf.bler_frames``, the same payloads and noise)
+with the bit-exact L = 8 model, screens each job, and counts a block error
+for every job that is not decoded or is rejected. The float baseline is that
+of ``make bler``. The run took 416 s with three processes.
+
+===== ===== ========== ============================ ======== ==============
+Level T     Screen off Screen on                    Baseline Ratio on (off)
+===== ===== ========== ============================ ======== ==============
+AL 8  76    59         60 (1 decoded but rejected)  55       1.09 (1.07)
+AL 16 77    61         61                           58       1.05 (1.05)
+===== ===== ========== ============================ ======== ==============
+
+Both points meet the target of at most 1.3 times the baseline at the model
+level. The screen-off counts and the baseline equal those of the last
+``make bler`` run on the RTL. The errors only grow as T falls, and at T 68,
+which still rejects less than 90 % of noise at both levels, they are 233 and
+315, so no threshold meets both screen targets at these points.
+
 Coverage
 --------
 
