@@ -29,6 +29,7 @@ MODULES = [
     "test_bler_judge",
     "test_screen",
     "test_screen_slots",
+    "test_screen_thresholds",
 ]
 
 
