@@ -105,9 +105,8 @@
 #define CMR_CINIT_MASK              0x7FFFFFFFu
 
 /* SC pre-screen thresholds T, one byte per aggregation level, no value refused */
-#define CMR_SCREEN_THR_DEFAULT      255u
 #define CMR_SCREEN_THR0             0x058u
-#define CMR_SCREEN_THR0_RESET       0xFFFFFFFFu
+#define CMR_SCREEN_THR0_RESET       0x4C483420u
 #define CMR_SCREEN_THR0_AL1_SHIFT   0
 #define CMR_SCREEN_THR0_AL1_MASK    (0xFFu << CMR_SCREEN_THR0_AL1_SHIFT)
 #define CMR_SCREEN_THR0_AL2_SHIFT   8
@@ -117,7 +116,7 @@
 #define CMR_SCREEN_THR0_AL8_SHIFT   24
 #define CMR_SCREEN_THR0_AL8_MASK    (0xFFu << CMR_SCREEN_THR0_AL8_SHIFT)
 #define CMR_SCREEN_THR1             0x05Cu
-#define CMR_SCREEN_THR1_RESET       0x000000FFu
+#define CMR_SCREEN_THR1_RESET       0x0000004Du
 #define CMR_SCREEN_THR1_AL16_SHIFT  0
 #define CMR_SCREEN_THR1_AL16_MASK   (0xFFu << CMR_SCREEN_THR1_AL16_SHIFT)
 

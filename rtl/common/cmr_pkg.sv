@@ -112,9 +112,11 @@ package cmr_pkg;
   localparam int unsigned SCR_RD_WORDS = 2 * SCR_PE / LLR_WORD;
   localparam int unsigned SCR_CNT_W = 6;
 
-  // Thresholds after reset, index = AL code. Provisional until the threshold
-  // rule of the decoding specification has been run.
-  localparam logic [NUM_AL-1:0][SCR_THR_W-1:0] SCREEN_THR_DEFAULT = {5{8'd255}};
+  // Thresholds after reset, index = AL code, as the threshold rule of the
+  // decoding specification gives them (dv/model/screen_thresholds.txt)
+  localparam logic [NUM_AL-1:0][SCR_THR_W-1:0] SCREEN_THR_DEFAULT = {
+    8'd77, 8'd76, 8'd72, 8'd52, 8'd32
+  };
 
   typedef logic [5:0] job_idx_t;
   typedef logic [5:0] desc_idx_t;
