@@ -14,5 +14,6 @@ dv/tb/cmr_tb_decode_tap.sv
 dv/tb/cmr_tb_reset_watch.sv
 dv/tb/cmr_tb_cover.sv
 dv/tb/cmr_tb_uci_cover.sv
+dv/tb/cmr_tb_screen_cover.sv
 dv/tb/tb_top.sv
 dv/perf/tb_perf.sv

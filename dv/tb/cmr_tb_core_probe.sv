@@ -1,4 +1,5 @@
-// Phases of a UCI job in the SCL core, and the core's first sight of an abort
+// Phases of a UCI job in the SCL core, the core's first sight of an abort, and
+// the screen's cancel in the last sort
 module cmr_tb_core_probe
   import cmr_pkg::*;
   import cmr_scl_pkg::*;
@@ -13,7 +14,8 @@ module cmr_tb_core_probe
     input logic       [NODE_IDX_W-1:0] i_nodes_left,
     input logic                        i_sort_stage2,
     input logic                        i_aborted,
-    input logic                        i_abort_seen
+    input logic                        i_abort_seen,
+    input logic                        i_cancel
 );
 
   // Kind of the node in progress
@@ -31,6 +33,21 @@ module cmr_tb_core_probe
   assign cmr_tb_probe_pkg::core_uci_last_sort = i_uci && i_sort_stage2 && i_node_busy &&
       i_last_round && i_nodes_left == '0;
   assign cmr_tb_probe_pkg::core_abort_new = i_aborted && !i_abort_seen;
+  assign cmr_tb_probe_pkg::screen_cancel_last_sort = i_cancel && i_sort_stage2 && i_node_busy &&
+      i_last_round && i_nodes_left == '0;
+
+  // Cancels, with +screen_timing
+  bit show = 1'b0;
+  longint unsigned now = 0;
+
+  initial show = $test$plusargs("screen_timing");
+
+  always @(posedge i_clk) begin
+    now <= now + 1;
+    if (show && i_rst_n && i_cancel)
+      $display("%0d: core cancel%s", now, i_sort_stage2 && i_node_busy && i_last_round &&
+               i_nodes_left == '0 ? " in the last sort" : "");
+  end
 
 endmodule
 
@@ -45,5 +62,6 @@ bind cmr_scl_core cmr_tb_core_probe u_core_probe (
     .i_nodes_left (u_ctrl.nodes_left_r),
     .i_sort_stage2(u_sorter.s1_valid_r),
     .i_aborted    (i_ctx_aborted[job.ctx]),
-    .i_abort_seen (u_ctrl.abort_r)
+    .i_abort_seen (u_ctrl.abort_r),
+    .i_cancel     (i_cancel)
 );

@@ -104,6 +104,8 @@ module cmr_tb_invariants (
   localparam int STATUS_DCI = 0;
   localparam int STATUS_NO_DCI = 1;
   localparam int STATUS_DEADLINE = 2;
+  localparam int STATUS_SCREENED = 4;
+  localparam int NO_RNTI = 15;
 
   // CRC interleaver pattern for K = 164, TS 38.212 Table 5.3.1.1-1, as py3gpp
   // gives it. Information bit k of a path, in decoding order, is c(Pi(k)).
@@ -197,6 +199,7 @@ module cmr_tb_invariants (
   bit slot_other[MAX_STROBES];
   int slot_deadline[MAX_STROBES];
   int slot_aborts[MAX_STROBES];
+  int slot_screened[MAX_STROBES];
   int slot_last_pdesc[MAX_STROBES];
   bit slot_closed[MAX_STROBES];
 
@@ -929,11 +932,14 @@ module cmr_tb_invariants (
       mark(slot, STROBE_OPENED, kind == TYPE_SUMMARY ? "summary" : "job record");
       check_generation(slot, gen, kind == TYPE_SUMMARY ? "summary" : "job record");
       check_order(slot, kind);
-      if (kind != TYPE_SUMMARY && record_status(kind) >= STATUS_DEADLINE && beats[0][56])
+      if (kind != TYPE_SUMMARY && (record_status(kind) == STATUS_DEADLINE ||
+          record_status(kind) == STATUS_ABORTED) && beats[0][56])
         fail($sformatf("retired record of slot %0d job %0d carries INCOMPLETE", slot,
                        beats[0][23:18]));
       if (kind == TYPE_UCI) check_uci(slot);
-      if (kind == TYPE_JOB && beats[0][59:58] == STATUS_DCI) check_dci(slot, gen, tapped, entry);
+      if (kind == TYPE_JOB && record_status(kind) == STATUS_SCREENED) check_screened(slot);
+      if (kind == TYPE_JOB && record_status(kind) == STATUS_DCI)
+        check_dci(slot, gen, tapped, entry);
       if (kind == TYPE_PBCH) check_pbch(slot, gen, tapped, entry);
       if (kind != TYPE_SUMMARY && record_status(kind) == STATUS_DEADLINE) check_deadline(slot);
     end else begin
@@ -953,6 +959,7 @@ module cmr_tb_invariants (
       slot_found[t] = 0;
       slot_deadline[t] = 0;
       slot_aborts[t] = 0;
+      slot_screened[t] = 0;
       slot_last_pdesc[t] = -1;
       slot_last_udesc[t] = -1;
       slot_ucis[t] = 0;
@@ -963,9 +970,23 @@ module cmr_tb_invariants (
 
   initial order_reset();
 
-  // STATUS is three bits wide in a UCI record and two bits in the others
+  // STATUS is three bits wide in a UCI and a job record and two bits in the others
   function automatic int record_status(input int kind);
-    return kind == TYPE_UCI ? int'(beats[0][59:57]) : int'(beats[0][59:58]);
+    return kind == TYPE_UCI || kind == TYPE_JOB ? int'(beats[0][59:57]) : int'(beats[0][59:58]);
+  endfunction
+
+  // Fields that a SCREENED record must carry: no payload, no RNTI, P in the
+  // low 16 bits of METRIC and CYCLES 0
+  function automatic void check_screened(input int slot);
+    if (beat_count != 2)
+      fail($sformatf("SCREENED record of slot %0d job %0d in %0d beats", slot, beats[0][23:18],
+                     beat_count));
+    if (beats[1][55:52] != 4'(NO_RNTI) || beats[1][35:32] != '0 || beats[1][15:0] != '0)
+      fail($sformatf("SCREENED record of slot %0d job %0d with RIDX %0d, METRIC %0h, CYCLES %0d",
+                     slot, beats[0][23:18], beats[1][55:52], beats[1][35:16], beats[1][15:0]));
+    if (beats[1][63:56] < 8'd12 || beats[1][63:56] > 8'd140)
+      fail($sformatf("SCREENED record of slot %0d job %0d with A %0d", slot, beats[0][23:18],
+                     beats[1][63:56]));
   endfunction
 
   // Fields that a UCI record of any status must carry
@@ -996,20 +1017,23 @@ module cmr_tb_invariants (
     if (kind == TYPE_SUMMARY) begin
       if (int'(beats[0][23:18]) != slot_jobs[slot] || int'(beats[0][17:12]) != slot_dcis[slot] ||
           int'(beats[0][11:6]) != slot_deadline[slot] || int'(beats[0][5:0]) != slot_aborts[slot] ||
-          int'(beats[1][34:32]) != slot_found[slot] || int'(beats[1][5:0]) != slot_ucis[slot])
+          int'(beats[1][34:32]) != slot_found[slot] || int'(beats[1][5:0]) != slot_ucis[slot] ||
+          int'(beats[1][11:6]) != slot_screened[slot])
         fail($sformatf(
-             "summary of slot %0d counts JOBS %0d DCIS %0d DEADLINE %0d ABORTS %0d PBCHS %0d, its records give %0d %0d %0d %0d %0d",
+             "summary of slot %0d counts JOBS %0d DCIS %0d DEADLINE %0d ABORTS %0d PBCHS %0d SCREENED %0d, its records give %0d %0d %0d %0d %0d %0d",
              slot,
              beats[0][23:18],
              beats[0][17:12],
              beats[0][11:6],
              beats[0][5:0],
              beats[1][34:32],
+             beats[1][11:6],
              slot_jobs[slot],
              slot_dcis[slot],
              slot_deadline[slot],
              slot_aborts[slot],
-             slot_found[slot]
+             slot_found[slot],
+             slot_screened[slot]
              ));
       slot_closed[slot] = 1;
       order_checked++;
@@ -1053,6 +1077,7 @@ module cmr_tb_invariants (
     if (kind == TYPE_JOB && status == STATUS_DCI) slot_dcis[slot]++;
     if (status == STATUS_DEADLINE) slot_deadline[slot]++;
     if (status == STATUS_ABORTED) slot_aborts[slot]++;
+    if (kind == TYPE_JOB && status == STATUS_SCREENED) slot_screened[slot]++;
     slot_jobs[slot]++;
   endfunction
 

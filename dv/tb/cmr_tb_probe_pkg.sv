@@ -22,4 +22,23 @@ package cmr_tb_probe_pkg;
   logic core_uci_last_sort;
   logic core_abort_new;
 
+  // SC pre-screen against the core, one pulse per job: a reject of a job that
+  // the core never starts, a reject while the core decodes the job, in the
+  // cycle the core's result is first presented and after it, a pass after the
+  // core's result, and a core result ended by early termination before the
+  // job's verdict
+  logic screen_reject_queued;
+  logic screen_reject_in_decode;
+  logic screen_reject_at_result;
+  logic screen_reject_after_result;
+  logic screen_pass_after_result;
+  logic screen_et_before_verdict;
+
+  // The core's cancel in the second stage of the last sort of a job
+  logic screen_cancel_last_sort;
+
+  // The screen holds a job, and the first cycle in which that job's context is aborted
+  logic screen_busy;
+  logic screen_abort_new;
+
 endpackage

@@ -181,6 +181,13 @@ module tb_top;
       .i_res_tlast      (res_tlast)
   );
 
+  cmr_tb_screen_cover screen_cover_points (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_psel   (psel),
+      .i_penable(penable)
+  );
+
   cmr_tb_uci_cover uci_cover_points (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -203,13 +210,29 @@ module tb_top;
   longint unsigned watchdog = 400000;
   int unsigned drain = 3000;
   bit verbose = 0;
-  int unsigned covers_required = 0;
+  longint unsigned covers_required = 0;
 
   // Required covers of ABORT and reset in the UCI phases take one bit a phase,
   // upwards from these
   localparam int unsigned COVER_UCI_ABORT = 262144;
   localparam int unsigned COVER_UCI_RESET = 4194304;
   localparam int UCI_PHASES = 4;
+
+  // Required covers of the screen's races take one bit each, upwards from this
+  localparam longint unsigned COVER_SCREEN = 64'h1_0000_0000;
+  localparam int SCREEN_RACES = 9;
+
+  string screen_race_name[SCREEN_RACES] = '{
+      "reject of a job that the core never starts",
+      "reject while the core decodes the job",
+      "reject in the cycle the core's result is presented",
+      "reject after the core's result",
+      "pass after the core's result",
+      "core result ended by early termination before the verdict",
+      "cancel in the core's last sort",
+      "ABORT while the screen holds a job of the context",
+      "reset while the screen holds a job, with an access in the first cycle after it"
+  };
 
   string uci_abort_place[UCI_PHASES] = '{
       "in the column pass",
@@ -264,6 +287,7 @@ module tb_top;
   int queue_dci_count[MAX_QUEUES];
   int queue_found_count[MAX_QUEUES];
   int queue_uci_count[MAX_QUEUES];
+  int queue_screened_count[MAX_QUEUES];
   int queue_count = 0;
   longint group_expect[MAX_GROUPS];
   longint group_actual[MAX_GROUPS];
@@ -467,7 +491,7 @@ module tb_top;
         "gaps": idle_percent = int'(value);
         "watchdog": watchdog = value;
         "drain": drain = int'(value);
-        "covers": covers_required = int'(value);
+        "covers": covers_required = value;
         "disagreements":
         fail($sformatf("the model disagrees with %0d outcomes that the scenario states (see gen.log)",
                        value));
@@ -511,6 +535,7 @@ module tb_top;
         queue_dci_count[q]   = 0;
         queue_found_count[q] = 0;
         queue_uci_count[q]   = 0;
+        queue_screened_count[q] = 0;
         queue_count++;
         for (int r = 0; r < n; r++) begin
           int hash;
@@ -578,7 +603,7 @@ module tb_top;
 
   function automatic string field_name(input int kind, input int beat, input int bit_index);
     if (kind == 1 && beat == 0) begin
-      if (bit_index >= 18) return header_field(bit_index, 58);
+      if (bit_index >= 18) return header_field(bit_index, 57);
       if (bit_index >= 12) return "DESC";
       if (bit_index >= 5) return "CCE";
       if (bit_index >= 2) return "AL";
@@ -631,7 +656,8 @@ module tb_top;
       if (bit_index >= 35) return "reserved";
       if (bit_index >= 32) return "PBCHS";
       if (bit_index >= 16) return "DROPPED";
-      if (bit_index >= 6) return "reserved";
+      if (bit_index >= 12) return "reserved";
+      if (bit_index >= 6) return "SCREENED";
       return "UCIS";
     end
     if (kind == 4 && beat == 0) begin
@@ -735,9 +761,10 @@ module tb_top;
     return 0;
   endfunction
 
-  // Record STATUS: three bits in a UCI record (4 is RANGE), two in the others
+  // Record STATUS: three bits in a UCI record (4 is RANGE) and in a job record
+  // (4 is SCREENED), two in a PBCH record
   function automatic int status_of(input logic [63:0] beat0);
-    return beat0[63:60] == 4'd4 ? int'(beat0[59:57]) : int'(beat0[59:58]);
+    return beat0[63:60] == 4'd4 || beat0[63:60] == 4'd1 ? int'(beat0[59:57]) : int'(beat0[59:58]);
   endfunction
 
   // Every record as received, for the comparison of the two builds
@@ -748,6 +775,84 @@ module tb_top;
     $fwrite(record_log, "%0d", received_beats);
     for (int b = 0; b < received_beats; b++) $fwrite(record_log, " %016h", received[b]);
     $fwrite(record_log, "\n");
+  endtask
+
+  // CYCLES of decoded job records, for +cycles_pairs=ON:OFF[,ON:OFF...]: every
+  // DCI or NO_DCI record of slot ON (screen on) must carry the CYCLES of the
+  // same job's record in slot OFF (the same packet with the screen off)
+  localparam int MAX_PAIRS = 64;
+
+  int cycles_of[longint];
+  int pair_on[MAX_PAIRS];
+  int pair_off[MAX_PAIRS];
+  int pair_count = 0;
+
+  function automatic longint cycles_key(input int slot, input int job);
+    return (longint'(slot) << 8) | longint'(job);
+  endfunction
+
+  function automatic void note_cycles(input logic [63:0] beat0, input logic [63:0] beat1);
+    if (status_of(beat0) <= 1)
+      cycles_of[cycles_key(int'(beat0[55:40]), int'(beat0[23:18]))] = int'(beat1[15:0]);
+  endfunction
+
+  task automatic read_pairs();
+    string text;
+    string number;
+    int on;
+    on = -1;
+    if (!$value$plusargs("cycles_pairs=%s", text)) return;
+    number = "";
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == "," || text[i] == ":") begin
+        if (number == "") fail({"+cycles_pairs: cannot parse ", text});
+        if (on < 0) begin
+          on = number.atoi();
+          if (i == text.len() || text[i] != ":") fail({"+cycles_pairs: cannot parse ", text});
+        end else begin
+          if (pair_count == MAX_PAIRS) fail("+cycles_pairs: too many pairs");
+          pair_on[pair_count] = on;
+          pair_off[pair_count] = number.atoi();
+          pair_count++;
+          on = -1;
+        end
+        number = "";
+      end else begin
+        number = {number, text.substr(i, i)};
+      end
+    end
+  endtask
+
+  task automatic check_pairs();
+    for (int p = 0; p < pair_count; p++) begin
+      int compared;
+      compared = 0;
+      for (int job = 0; job < 64; job++) begin
+        longint on_key;
+        longint off_key;
+        on_key  = cycles_key(pair_on[p], job);
+        off_key = cycles_key(pair_off[p], job);
+        if (!cycles_of.exists(on_key)) continue;
+        if (!cycles_of.exists(off_key))
+          fail($sformatf("slot %0d job %0d was decoded with the screen on, but not in slot %0d",
+                         pair_on[p], job, pair_off[p]));
+        if (cycles_of[on_key] != cycles_of[off_key])
+          fail($sformatf(
+               "slot %0d job %0d took %0d cycles with the screen on, %0d in slot %0d with it off",
+               pair_on[p],
+               job,
+               cycles_of[on_key],
+               cycles_of[off_key],
+               pair_off[p]
+               ));
+        compared++;
+      end
+      if (compared == 0)
+        fail($sformatf("slot %0d has no decoded job to compare with slot %0d", pair_on[p],
+                       pair_off[p]));
+      $display("Slot %0d: CYCLES of %0d passed jobs equal those of slot %0d", pair_on[p],
+               compared, pair_off[p]);
+    end
   endtask
 
   // A retired job record matches the first alternative (DEADLINE or ABORTED)
@@ -829,6 +934,8 @@ module tb_top;
       if (beat0[63:60] == 4'd1 && status_of(beat0) == 0) queue_dci_count[chosen]++;
       if (beat0[63:60] == 4'd3 && status_of(beat0) == 0) queue_found_count[chosen]++;
       if (beat0[63:60] == 4'd4 && status_of(beat0) == 0) queue_uci_count[chosen]++;
+      if (beat0[63:60] == 4'd1 && status_of(beat0) == 4) queue_screened_count[chosen]++;
+      if (beat0[63:60] == 4'd1) note_cycles(beat0, beat1);
       if (status_of(beat0) <= 1 && beat1[15:0] == 0) fail("CYCLES is 0 in a decoded job record");
     end
     if ((record_flags[record] & FLAG_SUMMARY) && !beat0[57]) begin
@@ -838,15 +945,17 @@ module tb_top;
           beat0[17:12] != queue_dci_count[chosen] ||
           beat0[11:6] != queue_status_count[chosen][2] ||
           beat0[5:0] != queue_status_count[chosen][3] ||
-          beat1[34:32] != queue_found_count[chosen] || beat1[5:0] != queue_uci_count[chosen])
+          beat1[34:32] != queue_found_count[chosen] || beat1[5:0] != queue_uci_count[chosen] ||
+          beat1[11:6] != queue_screened_count[chosen])
         fail($sformatf(
-             "summary counts %0d/%0d/%0d/%0d/%0d/%0d differ from the job records received",
+             "summary counts %0d/%0d/%0d/%0d/%0d/%0d/%0d differ from the job records received",
              beat0[23:18],
              beat0[17:12],
              beat0[11:6],
              beat0[5:0],
              beat1[34:32],
-             beat1[5:0]
+             beat1[5:0],
+             beat1[11:6]
              ));
     end
     if (record_group[record] >= 0) begin
@@ -1158,6 +1267,7 @@ module tb_top;
     end
     verbose = $test$plusargs("verbose");
     load_params();
+    read_pairs();
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     load_expected();
@@ -1270,6 +1380,13 @@ module tb_top;
     if ((covers_required & (COVER_UCI_RESET << p)) && uci_cover_points.hits_reset[p] == 0)
       fail({"no reset in ", uci_reset_place[p],
             " of a UCI job with an access in the first cycle after it"});
+    for (int r = 0; r < SCREEN_RACES; r++) begin
+      if (screen_cover_points.hits[r] != 0)
+        $display("Screen race hit %0d times: %s", screen_cover_points.hits[r], screen_race_name[r]);
+      if ((covers_required & (COVER_SCREEN << r)) && screen_cover_points.hits[r] == 0)
+        fail({"no ", screen_race_name[r]});
+    end
+    check_pairs();
     if (record_log != 0) $fclose(record_log);
     $display("TEST PASSED");
     $finish;

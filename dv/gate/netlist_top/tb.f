@@ -8,4 +8,5 @@ dv/tb/cmr_tb_invariants.sv
 dv/tb/cmr_tb_reset_watch.sv
 dv/tb/cmr_tb_cover.sv
 dv/tb/cmr_tb_uci_cover.sv
+dv/tb/cmr_tb_screen_cover.sv
 dv/tb/tb_top.sv

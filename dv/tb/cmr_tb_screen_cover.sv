@@ -1,0 +1,76 @@
+// Cover points of the SC pre-screen's races with the core, ABORT and reset
+module cmr_tb_screen_cover (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_psel,
+    input logic i_penable
+);
+
+  localparam int RACES = 9;
+  localparam int REJECT_QUEUED = 0;
+  localparam int REJECT_IN_DECODE = 1;
+  localparam int REJECT_AT_RESULT = 2;
+  localparam int REJECT_AFTER_RESULT = 3;
+  localparam int PASS_AFTER_RESULT = 4;
+  localparam int ET_BEFORE_VERDICT = 5;
+  localparam int CANCEL_LAST_SORT = 6;
+  localparam int ABORT_IN_SCREEN = 7;
+  localparam int RESET_IN_SCREEN = 8;
+
+  logic [RACES-1:0] race;
+  int unsigned hits[RACES];
+
+  initial for (int r = 0; r < RACES; r++) hits[r] = 0;
+
+  // Reset while the screen holds a job, then a setup phase in the first cycle after it
+  logic running;
+  logic [0:0] access_after_reset;
+
+  cmr_tb_reset_watch #(
+      .WIDTH(1)
+  ) reset_watch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_psel        (i_psel),
+      .i_penable     (i_penable),
+      .i_state       (cmr_tb_probe_pkg::screen_busy === 1'b1),
+      .o_running     (running),
+      .o_access_after(access_after_reset)
+  );
+
+  assign race[REJECT_QUEUED] = cmr_tb_probe_pkg::screen_reject_queued === 1'b1;
+  assign race[REJECT_IN_DECODE] = cmr_tb_probe_pkg::screen_reject_in_decode === 1'b1;
+  assign race[REJECT_AT_RESULT] = cmr_tb_probe_pkg::screen_reject_at_result === 1'b1;
+  assign race[REJECT_AFTER_RESULT] = cmr_tb_probe_pkg::screen_reject_after_result === 1'b1;
+  assign race[PASS_AFTER_RESULT] = cmr_tb_probe_pkg::screen_pass_after_result === 1'b1;
+  assign race[ET_BEFORE_VERDICT] = cmr_tb_probe_pkg::screen_et_before_verdict === 1'b1;
+  assign race[CANCEL_LAST_SORT] = cmr_tb_probe_pkg::screen_cancel_last_sort === 1'b1;
+  assign race[ABORT_IN_SCREEN] = cmr_tb_probe_pkg::screen_abort_new === 1'b1;
+  assign race[RESET_IN_SCREEN] = access_after_reset[0];
+
+  cp_screen_reject_queued :
+  cover property (@(posedge i_clk) i_rst_n && race[REJECT_QUEUED]);
+  cp_screen_reject_in_decode :
+  cover property (@(posedge i_clk) i_rst_n && race[REJECT_IN_DECODE]);
+  cp_screen_reject_at_result :
+  cover property (@(posedge i_clk) i_rst_n && race[REJECT_AT_RESULT]);
+  cp_screen_reject_after_result :
+  cover property (@(posedge i_clk) i_rst_n && race[REJECT_AFTER_RESULT]);
+  cp_screen_pass_after_result :
+  cover property (@(posedge i_clk) i_rst_n && race[PASS_AFTER_RESULT]);
+  cp_screen_et_before_verdict :
+  cover property (@(posedge i_clk) i_rst_n && race[ET_BEFORE_VERDICT]);
+  cp_screen_cancel_last_sort :
+  cover property (@(posedge i_clk) i_rst_n && race[CANCEL_LAST_SORT]);
+  cp_screen_abort_in_screen :
+  cover property (@(posedge i_clk) i_rst_n && race[ABORT_IN_SCREEN]);
+  cp_screen_reset_apb :
+  cover property (@(posedge i_clk) race[RESET_IN_SCREEN]);
+
+  // The same conditions counted for the testbench, because not every
+  // simulator runs the action of a cover property
+  always @(posedge i_clk) begin
+    for (int r = 0; r < RACES; r++) if (race[r] && (i_rst_n || r == RESET_IN_SCREEN)) hits[r]++;
+  end
+
+endmodule
