@@ -778,8 +778,9 @@ module tb_top;
   endtask
 
   // CYCLES of decoded job records, for +cycles_pairs=ON:OFF[,ON:OFF...]: every
-  // DCI or NO_DCI record of slot ON (screen on) must carry the CYCLES of the
-  // same job's record in slot OFF (the same packet with the screen off)
+  // decoded DCI, PBCH or UCI record of slot ON (screen on) must carry the
+  // CYCLES of the same job's record in slot OFF (the same packet with the
+  // screen off)
   localparam int MAX_PAIRS = 64;
 
   int cycles_of[longint];
@@ -935,7 +936,7 @@ module tb_top;
       if (beat0[63:60] == 4'd3 && status_of(beat0) == 0) queue_found_count[chosen]++;
       if (beat0[63:60] == 4'd4 && status_of(beat0) == 0) queue_uci_count[chosen]++;
       if (beat0[63:60] == 4'd1 && status_of(beat0) == 4) queue_screened_count[chosen]++;
-      if (beat0[63:60] == 4'd1) note_cycles(beat0, beat1);
+      if (beat0[63:60] != 4'd2) note_cycles(beat0, beat1);
       if (status_of(beat0) <= 1 && beat1[15:0] == 0) fail("CYCLES is 0 in a decoded job record");
     end
     if ((record_flags[record] & FLAG_SUMMARY) && !beat0[57]) begin
