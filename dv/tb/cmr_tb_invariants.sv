@@ -970,9 +970,14 @@ module cmr_tb_invariants (
 
   initial order_reset();
 
-  // STATUS is three bits wide in a UCI and a job record and two bits in the others
+  // STATUS is three bits wide in a UCI record and two bits in the others. A
+  // SCREENED job record (4 in bits 59:57) has the bits of DEADLINE in beat 0,
+  // so it is told apart by P, at least 1, in the METRIC field of beat 1.
   function automatic int record_status(input int kind);
-    return kind == TYPE_UCI || kind == TYPE_JOB ? int'(beats[0][59:57]) : int'(beats[0][59:58]);
+    if (kind == TYPE_UCI) return int'(beats[0][59:57]);
+    if (kind == TYPE_JOB && beats[0][59:57] == 3'(STATUS_SCREENED) && beats[1][35:16] != '0)
+      return STATUS_SCREENED;
+    return int'(beats[0][59:58]);
   endfunction
 
   // Fields that a SCREENED record must carry: no payload, no RNTI, P in the

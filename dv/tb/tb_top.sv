@@ -603,7 +603,7 @@ module tb_top;
 
   function automatic string field_name(input int kind, input int beat, input int bit_index);
     if (kind == 1 && beat == 0) begin
-      if (bit_index >= 18) return header_field(bit_index, 57);
+      if (bit_index >= 18) return header_field(bit_index, 58);
       if (bit_index >= 12) return "DESC";
       if (bit_index >= 5) return "CCE";
       if (bit_index >= 2) return "AL";
@@ -761,10 +761,14 @@ module tb_top;
     return 0;
   endfunction
 
-  // Record STATUS: three bits in a UCI record (4 is RANGE) and in a job record
-  // (4 is SCREENED), two in a PBCH record
-  function automatic int status_of(input logic [63:0] beat0);
-    return beat0[63:60] == 4'd4 || beat0[63:60] == 4'd1 ? int'(beat0[59:57]) : int'(beat0[59:58]);
+  // Record STATUS: three bits in a UCI record (4 is RANGE), two in the others.
+  // A SCREENED job record (4 in bits 59:57) has the bits of DEADLINE in beat 0,
+  // so it is told apart by beat 1, where its METRIC holds P, at least 1, and a
+  // DEADLINE record has 0.
+  function automatic int status_of(input logic [63:0] beat0, input logic [63:0] beat1);
+    if (beat0[63:60] == 4'd4) return int'(beat0[59:57]);
+    if (beat0[63:60] == 4'd1 && beat0[59:57] == 3'd4 && beat1[35:16] != '0) return 4;
+    return int'(beat0[59:58]);
   endfunction
 
   // Every record as received, for the comparison of the two builds
@@ -793,7 +797,7 @@ module tb_top;
   endfunction
 
   function automatic void note_cycles(input logic [63:0] beat0, input logic [63:0] beat1);
-    if (status_of(beat0) <= 1)
+    if (status_of(beat0, beat1) <= 1)
       cycles_of[cycles_key(int'(beat0[55:40]), int'(beat0[23:18]))] = int'(beat1[15:0]);
   endfunction
 
@@ -925,19 +929,19 @@ module tb_top;
     // A RANGE record's ABORTED form is its second alternative and any other job's
     // can be its first, so the order rule reads the status received
     if (record_flags[record] & FLAG_JOB) begin
-      if (as_alt > 0 && status_of(beat0) == 2 && queue_alt2_seen[chosen])
+      if (as_alt > 0 && status_of(beat0, beat1) == 2 && queue_alt2_seen[chosen])
         fail("a DEADLINE record follows an ABORTED one of the same slot");
-      if (as_alt > 0 && status_of(beat0) == 3) queue_alt2_seen[chosen] = 1;
+      if (as_alt > 0 && status_of(beat0, beat1) == 3) queue_alt2_seen[chosen] = 1;
       if (as_alt > 0) queue_alt_seen[chosen] = 1;
       else if (queue_alt_seen[chosen] && record_alt_beats[record] + record_alt2_beats[record] > 0)
         fail("a decoded job record follows a retired one of the same slot");
-      queue_status_count[chosen][status_of(beat0)]++;
-      if (beat0[63:60] == 4'd1 && status_of(beat0) == 0) queue_dci_count[chosen]++;
-      if (beat0[63:60] == 4'd3 && status_of(beat0) == 0) queue_found_count[chosen]++;
-      if (beat0[63:60] == 4'd4 && status_of(beat0) == 0) queue_uci_count[chosen]++;
-      if (beat0[63:60] == 4'd1 && status_of(beat0) == 4) queue_screened_count[chosen]++;
+      queue_status_count[chosen][status_of(beat0, beat1)]++;
+      if (beat0[63:60] == 4'd1 && status_of(beat0, beat1) == 0) queue_dci_count[chosen]++;
+      if (beat0[63:60] == 4'd3 && status_of(beat0, beat1) == 0) queue_found_count[chosen]++;
+      if (beat0[63:60] == 4'd4 && status_of(beat0, beat1) == 0) queue_uci_count[chosen]++;
+      if (beat0[63:60] == 4'd1 && status_of(beat0, beat1) == 4) queue_screened_count[chosen]++;
       if (beat0[63:60] != 4'd2) note_cycles(beat0, beat1);
-      if (status_of(beat0) <= 1 && beat1[15:0] == 0) fail("CYCLES is 0 in a decoded job record");
+      if (status_of(beat0, beat1) <= 1 && beat1[15:0] == 0) fail("CYCLES is 0 in a decoded job record");
     end
     if ((record_flags[record] & FLAG_SUMMARY) && !beat0[57]) begin
       if (beat0[23:18] != queue_status_count[chosen][0] + queue_status_count[chosen][1]
