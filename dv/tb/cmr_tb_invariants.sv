@@ -972,10 +972,13 @@ module cmr_tb_invariants (
 
   // STATUS is three bits wide in a UCI record and two bits in the others. A
   // SCREENED job record (4 in bits 59:57) has the bits of DEADLINE in beat 0,
-  // so it is told apart by P, at least 1, in the METRIC field of beat 1.
+  // so it is told apart by P, at least 1, in the METRIC field of beat 1. A job
+  // record with bit 57 set is taken as SCREENED too, and the testbench compares
+  // its STATUS with the model's.
   function automatic int record_status(input int kind);
     if (kind == TYPE_UCI) return int'(beats[0][59:57]);
-    if (kind == TYPE_JOB && beats[0][59:57] == 3'(STATUS_SCREENED) && beats[1][35:16] != '0)
+    if (kind == TYPE_JOB && (beats[0][57] ||
+        (beats[0][59:57] == 3'(STATUS_SCREENED) && beats[1][35:16] != '0)))
       return STATUS_SCREENED;
     return int'(beats[0][59:58]);
   endfunction

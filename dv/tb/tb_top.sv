@@ -764,9 +764,11 @@ module tb_top;
   // Record STATUS: three bits in a UCI record (4 is RANGE), two in the others.
   // A SCREENED job record (4 in bits 59:57) has the bits of DEADLINE in beat 0,
   // so it is told apart by beat 1, where its METRIC holds P, at least 1, and a
-  // DEADLINE record has 0.
+  // DEADLINE record has 0. A job record with bit 57 set is counted as SCREENED
+  // too, and its STATUS is then checked against the model with every other field.
   function automatic int status_of(input logic [63:0] beat0, input logic [63:0] beat1);
     if (beat0[63:60] == 4'd4) return int'(beat0[59:57]);
+    if (beat0[63:60] == 4'd1 && beat0[57]) return 4;
     if (beat0[63:60] == 4'd1 && beat0[59:57] == 3'd4 && beat1[35:16] != '0) return 4;
     return int'(beat0[59:58]);
   endfunction
