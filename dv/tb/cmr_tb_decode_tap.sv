@@ -8,6 +8,8 @@ module cmr_tb_decode_tap
     input logic            i_core_valid,
     input logic            i_core_ready,
     input core_res_t       i_core_res,
+    input logic            i_verdict_valid,
+    input verdict_rel_t    i_verdict,
     input logic            i_close_valid,
     input logic            i_close_ready,
     input close_t          i_close,
@@ -15,25 +17,54 @@ module cmr_tb_decode_tap
 );
 
   core_res_t taken[$];
+  verdict_rel_t verdicts[$];
+
+  // The verdict of a screened job, taken from the list. Returns 0 when none came.
+  function automatic bit take_verdict(input logic ctx, input job_idx_t job,
+                                      output verdict_rel_t verdict);
+    foreach (verdicts[i]) begin
+      if (verdicts[i].verdict.ctx == ctx && verdicts[i].verdict.job == job) begin
+        verdict = verdicts[i];
+        verdicts.delete(i);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
 
   initial tap_present = 1;
 
   // A decode token's record is made from the oldest core result taken, because
-  // results come in the order of the decode tokens
+  // results come in the order of the decode tokens. A screened job that the
+  // core never started (core_res clear in its verdict) has no core result.
   always @(posedge i_clk) begin
     entry_t entry;
     core_res_t result;
+    verdict_rel_t verdict;
+    bit core_owed;
     if (!i_rst_n) begin
       taken.delete();
       entered.delete();
+      verdicts.delete();
     end else begin
       if (i_core_valid && i_core_ready) taken.push_back(i_core_res);
+      if (i_verdict_valid) verdicts.push_back(i_verdict);
 
       if (i_close_valid && i_close_ready) begin
         entry = '0;
         entry.summary = i_close.kind == CLOSE_SUMMARY;
         entry.job = i_close.job.job;
-        if (i_close.kind == CLOSE_DECODE) begin
+        core_owed = 1'b1;
+        if (i_close.kind == CLOSE_RETIRE) void'(take_verdict(i_close.job.ctx, i_close.job.job, verdict));
+        if (i_close.kind == CLOSE_DECODE && i_close.job.screen) begin
+          if (!take_verdict(i_close.job.ctx, i_close.job.job, verdict)) begin
+            $display("TEST FAILED: record of screened job %0d enters the result FIFO before its verdict",
+                     i_close.job.job);
+            $fatal(1, "TEST FAILED: screened record without verdict");
+          end
+          core_owed = verdict.core_res;
+        end
+        if (i_close.kind == CLOSE_DECODE && core_owed) begin
           if (taken.size() == 0) begin
             $display("TEST FAILED: decoded record enters the result FIFO before its core result");
             $fatal(1, "TEST FAILED: record without core result");
@@ -119,6 +150,8 @@ bind cmr_result cmr_tb_decode_tap u_decode_tap (
     .i_core_valid (i_core_valid),
     .i_core_ready (o_core_ready),
     .i_core_res   (i_core_res),
+    .i_verdict_valid(i_verdict_valid),
+    .i_verdict    (i_verdict),
     .i_close_valid(i_close_valid),
     .i_close_ready(o_close_ready),
     .i_close      (i_close),
