@@ -33,8 +33,15 @@ module cmr_tb_core_probe
   assign cmr_tb_probe_pkg::core_uci_last_sort = i_uci && i_sort_stage2 && i_node_busy &&
       i_last_round && i_nodes_left == '0;
   assign cmr_tb_probe_pkg::core_abort_new = i_aborted && !i_abort_seen;
-  assign cmr_tb_probe_pkg::screen_cancel_last_sort = i_cancel && i_sort_stage2 && i_node_busy &&
-      i_last_round && i_nodes_left == '0;
+  // Flopped, so that a reader in another module sees it for a whole cycle
+  logic cancel_last_sort_r;
+
+  always_ff @(posedge i_clk) begin
+    cancel_last_sort_r <= i_rst_n && i_cancel && i_sort_stage2 && i_node_busy && i_last_round &&
+        i_nodes_left == '0;
+  end
+
+  assign cmr_tb_probe_pkg::screen_cancel_last_sort = cancel_last_sort_r;
 
   // Cancels, with +screen_timing
   bit show = 1'b0;

@@ -13,6 +13,8 @@ module cmr_tb_screen_probe
   logic ctx_r;
   logic aborted_r;
   logic busy;
+  logic abort_new_r;
+  logic busy_r;
 
   assign busy = i_rst_n && !i_ready;
 
@@ -26,9 +28,15 @@ module cmr_tb_screen_probe
     end
   end
 
+  // Flopped, so that a reader in another module sees each value for a whole cycle
+  always_ff @(posedge i_clk) begin
+    abort_new_r <= i_rst_n && busy && i_ctx_aborted[ctx_r] && !aborted_r;
+    busy_r <= !i_ready;
+  end
+
   // Not gated by reset, so that the first cycle of a reset still sees the job
-  assign cmr_tb_probe_pkg::screen_busy = !i_ready;
-  assign cmr_tb_probe_pkg::screen_abort_new = busy && i_ctx_aborted[ctx_r] && !aborted_r;
+  assign cmr_tb_probe_pkg::screen_busy = busy_r;
+  assign cmr_tb_probe_pkg::screen_abort_new = abort_new_r;
 
   // Screen starts, with +screen_timing
   bit show = 1'b0;

@@ -57,19 +57,31 @@ module cmr_tb_verdict_probe
     end
   end
 
-  assign cmr_tb_probe_pkg::screen_reject_queued = i_rst_n && i_verdict_valid &&
-      i_verdict.verdict.reject && !i_verdict.core_res;
-  assign cmr_tb_probe_pkg::screen_reject_in_decode = i_rst_n && i_verdict_valid &&
-      i_verdict.verdict.reject && i_verdict.core_res && !core_before && !same_job;
-  assign cmr_tb_probe_pkg::screen_reject_at_result = i_rst_n && i_verdict.verdict.reject &&
-      same_job;
-  assign cmr_tb_probe_pkg::screen_reject_after_result = i_rst_n && i_verdict_valid &&
-      i_verdict.verdict.reject && core_before;
-  assign cmr_tb_probe_pkg::screen_pass_after_result = i_rst_n && i_verdict_valid &&
-      !i_verdict.verdict.reject && (core_before || same_job);
-  assign cmr_tb_probe_pkg::screen_et_before_verdict = i_rst_n && core_new &&
-      i_core_res.job.screen && i_core_res.early_term && !i_core_res.cancelled &&
-      !verdict_before && !same_job;
+  // The pulses go out one cycle late from flops, so that a reader in another
+  // module sees each for one whole cycle whatever its order at the clock edge
+  logic [5:0] race;
+  logic [5:0] race_r;
+
+  assign race[0] = i_verdict_valid && i_verdict.verdict.reject && !i_verdict.core_res;
+  assign race[1] = i_verdict_valid && i_verdict.verdict.reject && i_verdict.core_res &&
+      !core_before && !same_job;
+  assign race[2] = i_verdict.verdict.reject && same_job;
+  assign race[3] = i_verdict_valid && i_verdict.verdict.reject && core_before;
+  assign race[4] = i_verdict_valid && !i_verdict.verdict.reject && (core_before || same_job);
+  assign race[5] = core_new && i_core_res.job.screen && i_core_res.early_term &&
+      !i_core_res.cancelled && !verdict_before && !same_job;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) race_r <= '0;
+    else race_r <= race;
+  end
+
+  assign cmr_tb_probe_pkg::screen_reject_queued = race_r[0];
+  assign cmr_tb_probe_pkg::screen_reject_in_decode = race_r[1];
+  assign cmr_tb_probe_pkg::screen_reject_at_result = race_r[2];
+  assign cmr_tb_probe_pkg::screen_reject_after_result = race_r[3];
+  assign cmr_tb_probe_pkg::screen_pass_after_result = race_r[4];
+  assign cmr_tb_probe_pkg::screen_et_before_verdict = race_r[5];
 
   // Cycles of verdicts and core results, with +screen_timing, to place the
   // race cases
