@@ -38,15 +38,38 @@ module cmr_tb_screen_cover (
       .o_access_after(access_after_reset)
   );
 
-  assign race[REJECT_QUEUED] = cmr_tb_probe_pkg::screen_reject_queued === 1'b1;
-  assign race[REJECT_IN_DECODE] = cmr_tb_probe_pkg::screen_reject_in_decode === 1'b1;
-  assign race[REJECT_AT_RESULT] = cmr_tb_probe_pkg::screen_reject_at_result === 1'b1;
-  assign race[REJECT_AFTER_RESULT] = cmr_tb_probe_pkg::screen_reject_after_result === 1'b1;
-  assign race[PASS_AFTER_RESULT] = cmr_tb_probe_pkg::screen_pass_after_result === 1'b1;
-  assign race[ET_BEFORE_VERDICT] = cmr_tb_probe_pkg::screen_et_before_verdict === 1'b1;
-  assign race[CANCEL_LAST_SORT] = cmr_tb_probe_pkg::screen_cancel_last_sort === 1'b1;
-  assign race[ABORT_IN_SCREEN] = cmr_tb_probe_pkg::screen_abort_new === 1'b1;
-  assign race[RESET_IN_SCREEN] = access_after_reset[0];
+  // One scalar a race, gathered into the vector by one assignment, because
+  // bit assignments to one vector from several statements are not all
+  // followed by every simulator
+  logic reject_queued;
+  logic reject_in_decode;
+  logic reject_at_result;
+  logic reject_after_result;
+  logic pass_after_result;
+  logic et_before_verdict;
+  logic cancel_last_sort;
+  logic abort_in_screen;
+
+  assign reject_queued = cmr_tb_probe_pkg::screen_reject_queued === 1'b1;
+  assign reject_in_decode = cmr_tb_probe_pkg::screen_reject_in_decode === 1'b1;
+  assign reject_at_result = cmr_tb_probe_pkg::screen_reject_at_result === 1'b1;
+  assign reject_after_result = cmr_tb_probe_pkg::screen_reject_after_result === 1'b1;
+  assign pass_after_result = cmr_tb_probe_pkg::screen_pass_after_result === 1'b1;
+  assign et_before_verdict = cmr_tb_probe_pkg::screen_et_before_verdict === 1'b1;
+  assign cancel_last_sort = cmr_tb_probe_pkg::screen_cancel_last_sort === 1'b1;
+  assign abort_in_screen = cmr_tb_probe_pkg::screen_abort_new === 1'b1;
+
+  assign race = {
+    access_after_reset[0],
+    abort_in_screen,
+    cancel_last_sort,
+    et_before_verdict,
+    pass_after_result,
+    reject_after_result,
+    reject_at_result,
+    reject_in_decode,
+    reject_queued
+  };
 
   cp_screen_reject_queued :
   cover property (@(posedge i_clk) i_rst_n && race[REJECT_QUEUED]);

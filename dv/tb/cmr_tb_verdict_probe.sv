@@ -57,31 +57,44 @@ module cmr_tb_verdict_probe
     end
   end
 
-  // The pulses go out one cycle late from flops, so that a reader in another
-  // module sees each for one whole cycle whatever its order at the clock edge
   logic [5:0] race;
-  logic [5:0] race_r;
 
-  assign race[0] = i_verdict_valid && i_verdict.verdict.reject && !i_verdict.core_res;
-  assign race[1] = i_verdict_valid && i_verdict.verdict.reject && i_verdict.core_res &&
-      !core_before && !same_job;
-  assign race[2] = i_verdict.verdict.reject && same_job;
-  assign race[3] = i_verdict_valid && i_verdict.verdict.reject && core_before;
-  assign race[4] = i_verdict_valid && !i_verdict.verdict.reject && (core_before || same_job);
-  assign race[5] = core_new && i_core_res.job.screen && i_core_res.early_term &&
-      !i_core_res.cancelled && !verdict_before && !same_job;
+  // One assignment for the whole vector: bit assignments from several
+  // statements are not all followed by every simulator
+  assign race = {
+    core_new && i_core_res.job.screen && i_core_res.early_term && !i_core_res.cancelled &&
+        !verdict_before && !same_job,
+    i_verdict_valid && !i_verdict.verdict.reject && (core_before || same_job),
+    i_verdict_valid && i_verdict.verdict.reject && core_before,
+    i_verdict.verdict.reject && same_job,
+    i_verdict_valid && i_verdict.verdict.reject && i_verdict.core_res && !core_before && !same_job,
+    i_verdict_valid && i_verdict.verdict.reject && !i_verdict.core_res
+  };
+
+  // The pulses go out one cycle late from flops of their own, so that a
+  // reader in another module sees each for one whole cycle
+  logic queued_r;
+  logic in_decode_r;
+  logic at_result_r;
+  logic after_result_r;
+  logic pass_after_r;
+  logic et_before_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) race_r <= '0;
-    else race_r <= race;
+    queued_r       <= i_rst_n && race[0];
+    in_decode_r    <= i_rst_n && race[1];
+    at_result_r    <= i_rst_n && race[2];
+    after_result_r <= i_rst_n && race[3];
+    pass_after_r   <= i_rst_n && race[4];
+    et_before_r    <= i_rst_n && race[5];
   end
 
-  assign cmr_tb_probe_pkg::screen_reject_queued = race_r[0];
-  assign cmr_tb_probe_pkg::screen_reject_in_decode = race_r[1];
-  assign cmr_tb_probe_pkg::screen_reject_at_result = race_r[2];
-  assign cmr_tb_probe_pkg::screen_reject_after_result = race_r[3];
-  assign cmr_tb_probe_pkg::screen_pass_after_result = race_r[4];
-  assign cmr_tb_probe_pkg::screen_et_before_verdict = race_r[5];
+  assign cmr_tb_probe_pkg::screen_reject_queued = queued_r;
+  assign cmr_tb_probe_pkg::screen_reject_in_decode = in_decode_r;
+  assign cmr_tb_probe_pkg::screen_reject_at_result = at_result_r;
+  assign cmr_tb_probe_pkg::screen_reject_after_result = after_result_r;
+  assign cmr_tb_probe_pkg::screen_pass_after_result = pass_after_r;
+  assign cmr_tb_probe_pkg::screen_et_before_verdict = et_before_r;
 
   // Cycles of verdicts and core results, with +screen_timing, to place the
   // race cases
