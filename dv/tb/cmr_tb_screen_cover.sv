@@ -18,9 +18,17 @@ module cmr_tb_screen_cover (
   localparam int RESET_IN_SCREEN = 8;
 
   logic [RACES-1:0] race;
-  int unsigned hits[RACES];
 
-  initial for (int r = 0; r < RACES; r++) hits[r] = 0;
+  // Hit counts, one variable a race, read by the testbench at its end
+  int unsigned hits_reject_queued = 0;
+  int unsigned hits_reject_in_decode = 0;
+  int unsigned hits_reject_at_result = 0;
+  int unsigned hits_reject_after_result = 0;
+  int unsigned hits_pass_after_result = 0;
+  int unsigned hits_et_before_verdict = 0;
+  int unsigned hits_cancel_last_sort = 0;
+  int unsigned hits_abort_in_screen = 0;
+  int unsigned hits_reset_in_screen = 0;
 
   // Reset while the screen holds a job, then a setup phase in the first cycle after it
   logic running;
@@ -93,7 +101,15 @@ module cmr_tb_screen_cover (
   // The same conditions counted for the testbench, because not every
   // simulator runs the action of a cover property
   always @(posedge i_clk) begin
-    for (int r = 0; r < RACES; r++) if (race[r] && (i_rst_n || r == RESET_IN_SCREEN)) hits[r]++;
+    if (i_rst_n && reject_queued) hits_reject_queued++;
+    if (i_rst_n && reject_in_decode) hits_reject_in_decode++;
+    if (i_rst_n && reject_at_result) hits_reject_at_result++;
+    if (i_rst_n && reject_after_result) hits_reject_after_result++;
+    if (i_rst_n && pass_after_result) hits_pass_after_result++;
+    if (i_rst_n && et_before_verdict) hits_et_before_verdict++;
+    if (i_rst_n && cancel_last_sort) hits_cancel_last_sort++;
+    if (i_rst_n && abort_in_screen) hits_abort_in_screen++;
+    if (access_after_reset[0]) hits_reset_in_screen++;
   end
 
 endmodule

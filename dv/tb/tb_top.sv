@@ -222,6 +222,8 @@ module tb_top;
   localparam longint unsigned COVER_SCREEN = 64'h1_0000_0000;
   localparam int SCREEN_RACES = 9;
 
+  int unsigned screen_hits[SCREEN_RACES];
+
   string screen_race_name[SCREEN_RACES] = '{
       "reject of a job that the core never starts",
       "reject while the core decodes the job",
@@ -1387,10 +1389,19 @@ module tb_top;
     if ((covers_required & (COVER_UCI_RESET << p)) && uci_cover_points.hits_reset[p] == 0)
       fail({"no reset in ", uci_reset_place[p],
             " of a UCI job with an access in the first cycle after it"});
+    screen_hits[0] = screen_cover_points.hits_reject_queued;
+    screen_hits[1] = screen_cover_points.hits_reject_in_decode;
+    screen_hits[2] = screen_cover_points.hits_reject_at_result;
+    screen_hits[3] = screen_cover_points.hits_reject_after_result;
+    screen_hits[4] = screen_cover_points.hits_pass_after_result;
+    screen_hits[5] = screen_cover_points.hits_et_before_verdict;
+    screen_hits[6] = screen_cover_points.hits_cancel_last_sort;
+    screen_hits[7] = screen_cover_points.hits_abort_in_screen;
+    screen_hits[8] = screen_cover_points.hits_reset_in_screen;
     for (int r = 0; r < SCREEN_RACES; r++) begin
-      if (screen_cover_points.hits[r] != 0)
-        $display("Screen race hit %0d times: %s", screen_cover_points.hits[r], screen_race_name[r]);
-      if ((covers_required & (COVER_SCREEN << r)) && screen_cover_points.hits[r] == 0)
+      if (screen_hits[r] != 0)
+        $display("Screen race hit %0d times: %s", screen_hits[r], screen_race_name[r]);
+      if ((covers_required & (COVER_SCREEN << r)) && screen_hits[r] == 0)
         fail({"no ", screen_race_name[r]});
     end
     check_pairs();
