@@ -1398,12 +1398,12 @@ module tb_top;
     screen_hits[6] = screen_cover_points.hits_cancel_last_sort;
     screen_hits[7] = screen_cover_points.hits_abort_in_screen;
     screen_hits[8] = screen_cover_points.hits_reset_in_screen;
-    for (int r = 0; r < SCREEN_RACES; r++) begin
-      if (screen_hits[r] != 0)
-        $display("Screen race hit %0d times: %s", screen_hits[r], screen_race_name[r]);
-      if ((covers_required & (COVER_SCREEN << r)) && screen_hits[r] == 0)
-        fail({"no ", screen_race_name[r]});
-    end
+    for (int r = 0; r < SCREEN_RACES; r++)
+    if (screen_hits[r] != 0)
+      $display("Screen race hit %0d times: %s", screen_hits[r], screen_race_name[r]);
+    for (int r = 0; r < SCREEN_RACES; r++)
+    if ((covers_required & (COVER_SCREEN << r)) && screen_hits[r] == 0)
+      fail({"no ", screen_race_name[r]});
     check_pairs();
     if (record_log != 0) $fclose(record_log);
     $display("TEST PASSED");
