@@ -667,3 +667,28 @@ Weaknesses
   DEADLINE. The reference model follows the specification, and its test
   ``test_screened_status_reads_as_deadline_in_beat_zero`` states the overlap. A
   code with bit 57 set (5, for example) would keep the two apart.
+* The SC pre-screen's instance cases fail on the STATUS of SCREENED records.
+  The design posts a SCREENED job record with bits 59:57 = 001 (bit 57 set,
+  bits 59:58 clear), where the interface specification (section SC pre-screen)
+  and the reference model give STATUS 4 (100). Every other field of those
+  records, P and M included, matched the model when the cases were run with a
+  copy of the model changed to bit 57 (not committed). The design's code is
+  the kind that the item above proposes, so the specification and the model, or
+  the design, must change. Until then every ``screen_*`` case of ``dv/top`` and
+  ``dv/top_bs`` is listed in ``dv/known_issues.txt``.
+* In ``screen_abort`` the screen's assertion ``a_node_in_list`` ("walk took a
+  node past the list") fires in slot 0, where ABORT comes 250 cycles after the
+  strobe and the screen starts its first two jobs of the aborted context at
+  cycles 478 and 565 and ends both within a few cycles. Every record of the case
+  matched the model in that run (with the model copy above), so the fault is in
+  the walk's state or in the assertion, which the verification did not open.
+* Two races of the screen against the core have not been reached at the
+  instance ports: a reject in the cycle the core first presents the job's
+  result, and a cancel in the second stage of the core's last sort. The screen
+  takes about 90 cycles at N = 128 and 260 to 375 at N = 512 and starts every
+  job no later than the core, while a whole core decode takes at least 134
+  cycles, so only a job whose paths all die early (68 to 110 cycles at N = 128)
+  ends near the verdict. Over the 600 jobs of ``screen_race_sweep`` the closest
+  verdicts came 1 cycle before and 2 cycles after the core's result, and no
+  verdict reached a last sort. The record rule is the same for these races and
+  their neighbours, which the cases do reach.
