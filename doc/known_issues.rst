@@ -687,8 +687,9 @@ Weaknesses
   result, and a cancel in the second stage of the core's last sort. The screen
   takes about 90 cycles at N = 128 and 260 to 375 at N = 512 and starts every
   job no later than the core, while a whole core decode takes at least 134
-  cycles, so only a job whose paths all die early (68 to 110 cycles at N = 128)
-  ends near the verdict. Over the 600 jobs of ``screen_race_sweep`` the closest
-  verdicts came 1 cycle before and 2 cycles after the core's result, and no
+  cycles, so only a job whose paths all die early at N = 128 ends near the
+  verdict. Over the 600 jobs of ``screen_race_sweep`` (early ends from 68 to
+  134 cycles) the closest verdicts came 1 cycle before the core's result (the
+  cancelled result followed one cycle later) and 2 cycles after it, and no
   verdict reached a last sort. The record rule is the same for these races and
   their neighbours, which the cases do reach.

@@ -531,6 +531,72 @@ it exists for is not hit: a block found at every L_max, a full list with four
 PBCH jobs, a PBCH record retired by the deadline or by ABORT, a partly applied
 mask, a slot with both a DCI and a PBCH block found, and a NOT_FOUND record.
 
+SC pre-screen tests of the instance
+-----------------------------------
+
+The screen's instance cases set ``screen`` in a configuration's ``cfg`` and
+the five thresholds in ``screen_thr``, and the model gives every record, the
+SCREENED ones with P and M included. Most of them decode one packet in pairs
+of slots, the screen off and then on, and ``+cycles_pairs=ON:OFF`` makes the
+testbench require that every job decoded in slot ON (a DCI, NO_DCI, PBCH or UCI
+record) carries the CYCLES of the same job in slot OFF. Random soft bits give
+256 P / M of about 11 to 25 at AL 1, 42 to 53 at AL 2 and 65 to 75 at AL 4 to
+16 for A = 40 (30 to 42 at A = 140), and a noiseless codeword gives P = 0, so
+most cases screen at 8, 32, 56, 56 and 56 (AL 1 to 16), which rejects the
+random jobs and passes the codewords.
+
+======================== ============================================================ ==========
+Test                     What it does                                                 Review row
+======================== ============================================================ ==========
+``screen_mixed``         real DCIs and random jobs in one slot, merged pair and two   30
+                         sizes on a candidate, screen off, on, on at 0/0/255/255/0,
+                         off, with CYCLES compared
+``screen_lists``         L = 2, 4, 8 and 16 with early termination off and on, each  30
+                         as a pair of slots, CYCLES compared
+``screen_thresholds``    every threshold at 255 (nothing rejected, CYCLES compared)
+                         and at 0 (only P = 0 passes, zero soft bits included), and
+                         T_16 = 72 and 73 either side of one job's 256 P / M
+``screen_races``         rejects of queued jobs behind a long L = 16 decode, rejects  29, 31
+                         during a decode, early termination on noise and on
+                         codewords with the first CRC bit inverted, whole AL 1
+                         decodes at L = 2, 4 and 8
+``screen_race_sweep``    600 AL 1 jobs at L = 2, 4 and 8, where the core can end      29, 31
+                         before the verdict: rejects and passes after the core's
+                         result
+``screen_abort``         ABORT 250 to 1,700 cycles after the strobe, in the screen
+                         and the core
+``screen_commit_strobe`` SCREEN_EN and thresholds committed in the strobe cycle and
+                         one cycle before it, and written without a commit
+``screen_deadline``      expiry before any rate recovery, and a short deadline
+                         racing a slot of mostly rejected jobs
+``screen_reset``         reset at 420, 520 and 620 cycles with jobs in the screen,
+                         and an access in the first cycle after it
+``screen_pbch``          PBCH jobs decoded at threshold 0, CYCLES compared
+``screen_uci``           UCI jobs decoded at threshold 0 (``dv/top_bs`` only)
+``screen_heavy_l16``     the load-limit slot of ``heavy_l16`` with the screen on,     33
+                         where no job is retired (its own expectation)
+======================== ============================================================ ==========
+
+Probes bound into the result unit (``cmr_tb_verdict_probe``), the screen
+(``cmr_tb_screen_probe``) and the SCL core (``cmr_tb_core_probe``) tell the
+testbench module ``cmr_tb_screen_cover`` which race happened, and a case's
+``covers`` value requires some of them, one bit each from bit 32 on: a reject
+of a job that the core never starts (32), during its decode (33), in the cycle
+the core first presents its result (34), after it (35), a pass after it (36),
+a core result ended by early termination before the verdict (37), a cancel in
+the second stage of the last sort (38), ABORT while the screen holds a job of
+the context (39), and reset while it holds one with an APB setup phase in the
+first cycle after (40). The record is the same whichever came first, so each
+race is checked by the same comparison with the model. ``+screen_timing``
+prints every screen start, verdict, core result and cancel with its cycle,
+which is how the cases were aimed. Bits 34 and 38 are required by no case,
+because no case reaches them yet (see the known issues page).
+
+The cases were run on the integrated instance in the event simulator, with
+the result listed on the known issues page: every record but the STATUS of
+SCREENED records matched the model, CYCLES of every compared pair were equal,
+and ``screen_abort`` also fired the screen's node-walk assertion.
+
 Base-station measurements
 -------------------------
 
