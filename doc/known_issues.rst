@@ -675,7 +675,9 @@ Weaknesses
   copy of the model changed to bit 57 (not committed). The design's code is
   the kind that the item above proposes, so the specification and the model, or
   the design, must change. Until then every ``screen_*`` case of ``dv/top`` and
-  ``dv/top_bs`` is listed in ``dv/known_issues.txt``.
+  ``dv/top_bs`` is listed in ``dv/known_issues.txt``. A listed test's coverage
+  is not merged, so ``make coverage`` also reports the nine ``cp_screen_*``
+  cover points as never hit until then.
 * In ``screen_abort`` the screen's assertion ``a_node_in_list`` ("walk took a
   node past the list") fires in slot 0, where ABORT comes 250 cycles after the
   strobe and the screen starts its first two jobs of the aborted context at
