@@ -181,6 +181,13 @@ module tb_top;
       .i_res_tlast      (res_tlast)
   );
 
+  cmr_tb_screen_cover screen_cover_points (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_psel   (psel),
+      .i_penable(penable)
+  );
+
   cmr_tb_uci_cover uci_cover_points (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -203,13 +210,31 @@ module tb_top;
   longint unsigned watchdog = 400000;
   int unsigned drain = 3000;
   bit verbose = 0;
-  int unsigned covers_required = 0;
+  longint unsigned covers_required = 0;
 
   // Required covers of ABORT and reset in the UCI phases take one bit a phase,
   // upwards from these
   localparam int unsigned COVER_UCI_ABORT = 262144;
   localparam int unsigned COVER_UCI_RESET = 4194304;
   localparam int UCI_PHASES = 4;
+
+  // Required covers of the screen's races take one bit each, upwards from this
+  localparam longint unsigned COVER_SCREEN = 64'h1_0000_0000;
+  localparam int SCREEN_RACES = 9;
+
+  int unsigned screen_hits[SCREEN_RACES];
+
+  string screen_race_name[SCREEN_RACES] = '{
+      "reject of a job that the core never starts",
+      "reject while the core decodes the job",
+      "reject in the cycle the core's result is presented",
+      "reject after the core's result",
+      "pass after the core's result",
+      "core result ended by early termination before the verdict",
+      "cancel in the core's last sort",
+      "ABORT while the screen holds a job of the context",
+      "reset while the screen holds a job, with an access in the first cycle after it"
+  };
 
   string uci_abort_place[UCI_PHASES] = '{
       "in the column pass",
@@ -264,6 +289,7 @@ module tb_top;
   int queue_dci_count[MAX_QUEUES];
   int queue_found_count[MAX_QUEUES];
   int queue_uci_count[MAX_QUEUES];
+  int queue_screened_count[MAX_QUEUES];
   int queue_count = 0;
   longint group_expect[MAX_GROUPS];
   longint group_actual[MAX_GROUPS];
@@ -467,7 +493,7 @@ module tb_top;
         "gaps": idle_percent = int'(value);
         "watchdog": watchdog = value;
         "drain": drain = int'(value);
-        "covers": covers_required = int'(value);
+        "covers": covers_required = value;
         "disagreements":
         fail($sformatf("the model disagrees with %0d outcomes that the scenario states (see gen.log)",
                        value));
@@ -511,6 +537,7 @@ module tb_top;
         queue_dci_count[q]   = 0;
         queue_found_count[q] = 0;
         queue_uci_count[q]   = 0;
+        queue_screened_count[q] = 0;
         queue_count++;
         for (int r = 0; r < n; r++) begin
           int hash;
@@ -631,7 +658,8 @@ module tb_top;
       if (bit_index >= 35) return "reserved";
       if (bit_index >= 32) return "PBCHS";
       if (bit_index >= 16) return "DROPPED";
-      if (bit_index >= 6) return "reserved";
+      if (bit_index >= 12) return "reserved";
+      if (bit_index >= 6) return "SCREENED";
       return "UCIS";
     end
     if (kind == 4 && beat == 0) begin
@@ -735,9 +763,16 @@ module tb_top;
     return 0;
   endfunction
 
-  // Record STATUS: three bits in a UCI record (4 is RANGE), two in the others
-  function automatic int status_of(input logic [63:0] beat0);
-    return beat0[63:60] == 4'd4 ? int'(beat0[59:57]) : int'(beat0[59:58]);
+  // Record STATUS: three bits in a UCI record (4 is RANGE), two in the others.
+  // A SCREENED job record (4 in bits 59:57) has the bits of DEADLINE in beat 0,
+  // so it is told apart by beat 1, where its METRIC holds P, at least 1, and a
+  // DEADLINE record has 0. A job record with bit 57 set is counted as SCREENED
+  // too, and its STATUS is then checked against the model with every other field.
+  function automatic int status_of(input logic [63:0] beat0, input logic [63:0] beat1);
+    if (beat0[63:60] == 4'd4) return int'(beat0[59:57]);
+    if (beat0[63:60] == 4'd1 && beat0[57]) return 4;
+    if (beat0[63:60] == 4'd1 && beat0[59:57] == 3'd4 && beat1[35:16] != '0) return 4;
+    return int'(beat0[59:58]);
   endfunction
 
   // Every record as received, for the comparison of the two builds
@@ -748,6 +783,85 @@ module tb_top;
     $fwrite(record_log, "%0d", received_beats);
     for (int b = 0; b < received_beats; b++) $fwrite(record_log, " %016h", received[b]);
     $fwrite(record_log, "\n");
+  endtask
+
+  // CYCLES of decoded job records, for +cycles_pairs=ON:OFF[,ON:OFF...]: every
+  // decoded DCI, PBCH or UCI record of slot ON (screen on) must carry the
+  // CYCLES of the same job's record in slot OFF (the same packet with the
+  // screen off)
+  localparam int MAX_PAIRS = 64;
+
+  int cycles_of[longint];
+  int pair_on[MAX_PAIRS];
+  int pair_off[MAX_PAIRS];
+  int pair_count = 0;
+
+  function automatic longint cycles_key(input int slot, input int job);
+    return (longint'(slot) << 8) | longint'(job);
+  endfunction
+
+  function automatic void note_cycles(input logic [63:0] beat0, input logic [63:0] beat1);
+    if (status_of(beat0, beat1) <= 1)
+      cycles_of[cycles_key(int'(beat0[55:40]), int'(beat0[23:18]))] = int'(beat1[15:0]);
+  endfunction
+
+  task automatic read_pairs();
+    string text;
+    string number;
+    int on;
+    on = -1;
+    if (!$value$plusargs("cycles_pairs=%s", text)) return;
+    number = "";
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == "," || text[i] == ":") begin
+        if (number == "") fail({"+cycles_pairs: cannot parse ", text});
+        if (on < 0) begin
+          on = number.atoi();
+          if (i == text.len() || text[i] != ":") fail({"+cycles_pairs: cannot parse ", text});
+        end else begin
+          if (pair_count == MAX_PAIRS) fail("+cycles_pairs: too many pairs");
+          pair_on[pair_count] = on;
+          pair_off[pair_count] = number.atoi();
+          pair_count++;
+          on = -1;
+        end
+        number = "";
+      end else begin
+        number = {number, text.substr(i, i)};
+      end
+    end
+  endtask
+
+  task automatic check_pairs();
+    for (int p = 0; p < pair_count; p++) begin
+      int compared;
+      compared = 0;
+      for (int job = 0; job < 64; job++) begin
+        longint on_key;
+        longint off_key;
+        on_key  = cycles_key(pair_on[p], job);
+        off_key = cycles_key(pair_off[p], job);
+        if (!cycles_of.exists(on_key)) continue;
+        if (!cycles_of.exists(off_key))
+          fail($sformatf("slot %0d job %0d was decoded with the screen on, but not in slot %0d",
+                         pair_on[p], job, pair_off[p]));
+        if (cycles_of[on_key] != cycles_of[off_key])
+          fail($sformatf(
+               "slot %0d job %0d took %0d cycles with the screen on, %0d in slot %0d with it off",
+               pair_on[p],
+               job,
+               cycles_of[on_key],
+               cycles_of[off_key],
+               pair_off[p]
+               ));
+        compared++;
+      end
+      if (compared == 0)
+        fail($sformatf("slot %0d has no decoded job to compare with slot %0d", pair_on[p],
+                       pair_off[p]));
+      $display("Slot %0d: CYCLES of %0d passed jobs equal those of slot %0d", pair_on[p],
+               compared, pair_off[p]);
+    end
   endtask
 
   // A retired job record matches the first alternative (DEADLINE or ABORTED)
@@ -819,17 +933,19 @@ module tb_top;
     // A RANGE record's ABORTED form is its second alternative and any other job's
     // can be its first, so the order rule reads the status received
     if (record_flags[record] & FLAG_JOB) begin
-      if (as_alt > 0 && status_of(beat0) == 2 && queue_alt2_seen[chosen])
+      if (as_alt > 0 && status_of(beat0, beat1) == 2 && queue_alt2_seen[chosen])
         fail("a DEADLINE record follows an ABORTED one of the same slot");
-      if (as_alt > 0 && status_of(beat0) == 3) queue_alt2_seen[chosen] = 1;
+      if (as_alt > 0 && status_of(beat0, beat1) == 3) queue_alt2_seen[chosen] = 1;
       if (as_alt > 0) queue_alt_seen[chosen] = 1;
       else if (queue_alt_seen[chosen] && record_alt_beats[record] + record_alt2_beats[record] > 0)
         fail("a decoded job record follows a retired one of the same slot");
-      queue_status_count[chosen][status_of(beat0)]++;
-      if (beat0[63:60] == 4'd1 && status_of(beat0) == 0) queue_dci_count[chosen]++;
-      if (beat0[63:60] == 4'd3 && status_of(beat0) == 0) queue_found_count[chosen]++;
-      if (beat0[63:60] == 4'd4 && status_of(beat0) == 0) queue_uci_count[chosen]++;
-      if (status_of(beat0) <= 1 && beat1[15:0] == 0) fail("CYCLES is 0 in a decoded job record");
+      queue_status_count[chosen][status_of(beat0, beat1)]++;
+      if (beat0[63:60] == 4'd1 && status_of(beat0, beat1) == 0) queue_dci_count[chosen]++;
+      if (beat0[63:60] == 4'd3 && status_of(beat0, beat1) == 0) queue_found_count[chosen]++;
+      if (beat0[63:60] == 4'd4 && status_of(beat0, beat1) == 0) queue_uci_count[chosen]++;
+      if (beat0[63:60] == 4'd1 && status_of(beat0, beat1) == 4) queue_screened_count[chosen]++;
+      if (beat0[63:60] != 4'd2) note_cycles(beat0, beat1);
+      if (status_of(beat0, beat1) <= 1 && beat1[15:0] == 0) fail("CYCLES is 0 in a decoded job record");
     end
     if ((record_flags[record] & FLAG_SUMMARY) && !beat0[57]) begin
       if (beat0[23:18] != queue_status_count[chosen][0] + queue_status_count[chosen][1]
@@ -838,15 +954,17 @@ module tb_top;
           beat0[17:12] != queue_dci_count[chosen] ||
           beat0[11:6] != queue_status_count[chosen][2] ||
           beat0[5:0] != queue_status_count[chosen][3] ||
-          beat1[34:32] != queue_found_count[chosen] || beat1[5:0] != queue_uci_count[chosen])
+          beat1[34:32] != queue_found_count[chosen] || beat1[5:0] != queue_uci_count[chosen] ||
+          beat1[11:6] != queue_screened_count[chosen])
         fail($sformatf(
-             "summary counts %0d/%0d/%0d/%0d/%0d/%0d differ from the job records received",
+             "summary counts %0d/%0d/%0d/%0d/%0d/%0d/%0d differ from the job records received",
              beat0[23:18],
              beat0[17:12],
              beat0[11:6],
              beat0[5:0],
              beat1[34:32],
-             beat1[5:0]
+             beat1[5:0],
+             beat1[11:6]
              ));
     end
     if (record_group[record] >= 0) begin
@@ -1158,6 +1276,7 @@ module tb_top;
     end
     verbose = $test$plusargs("verbose");
     load_params();
+    read_pairs();
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     load_expected();
@@ -1270,6 +1389,22 @@ module tb_top;
     if ((covers_required & (COVER_UCI_RESET << p)) && uci_cover_points.hits_reset[p] == 0)
       fail({"no reset in ", uci_reset_place[p],
             " of a UCI job with an access in the first cycle after it"});
+    screen_hits[0] = screen_cover_points.hits_reject_queued;
+    screen_hits[1] = screen_cover_points.hits_reject_in_decode;
+    screen_hits[2] = screen_cover_points.hits_reject_at_result;
+    screen_hits[3] = screen_cover_points.hits_reject_after_result;
+    screen_hits[4] = screen_cover_points.hits_pass_after_result;
+    screen_hits[5] = screen_cover_points.hits_et_before_verdict;
+    screen_hits[6] = screen_cover_points.hits_cancel_last_sort;
+    screen_hits[7] = screen_cover_points.hits_abort_in_screen;
+    screen_hits[8] = screen_cover_points.hits_reset_in_screen;
+    for (int r = 0; r < SCREEN_RACES; r++)
+    if (screen_hits[r] != 0)
+      $display("Screen race hit %0d times: %s", screen_hits[r], screen_race_name[r]);
+    for (int r = 0; r < SCREEN_RACES; r++)
+    if ((covers_required & (COVER_SCREEN << r)) && screen_hits[r] == 0)
+      fail({"no ", screen_race_name[r]});
+    check_pairs();
     if (record_log != 0) $fclose(record_log);
     $display("TEST PASSED");
     $finish;
