@@ -57,6 +57,8 @@ DEADLINE_GUARD = 0x044
 CYCLES_PER_MS = 0x048
 CINIT0 = 0x050
 CINIT1 = 0x054
+SCREEN_THR0 = 0x058
+SCREEN_THR1 = 0x05C
 DCI_SIZE0 = 0x060
 RNTI0 = 0x080
 DESC0 = 0x100
@@ -89,14 +91,15 @@ ERR_MASK = 0xF
 LIST_CODES = {1: 2, 2: 4, 3: 8, 4: 16}
 
 ID_VALUE = 0x434D5253
-VERSION_VALUE = 0x00010003
+VERSION_VALUE = 0x00010004
 # CAPS of the phone build, which the model is, and of the base-station build
-CAPS_VALUE = 0
-CAPS_VALUE_BS = 0x00002001
+CAPS_VALUE = 0x00000002
+CAPS_VALUE_BS = 0x00002003
 
 # Writable bits of every shadow register
-BANK_FIELDS = {CFG: 0x137, DEADLINE_GUARD: 0xFFFF, CYCLES_PER_MS: 0xFFFFF,
+BANK_FIELDS = {CFG: 0x1137, DEADLINE_GUARD: 0xFFFF, CYCLES_PER_MS: 0xFFFFF,
                CINIT0: 0x7FFFFFFF, CINIT1: 0x7FFFFFFF}
+BANK_FIELDS.update({SCREEN_THR0: 0xFFFFFFFF, SCREEN_THR1: 0xFF})
 BANK_FIELDS.update({DCI_SIZE0 + 4 * i: 0xFF for i in range(NUM_SIZE)})
 BANK_FIELDS.update({RNTI0 + 4 * i: 0xFFFF for i in range(NUM_RNTI)})
 BANK_FIELDS.update({DESC0 + 4 * i: 0xFF0F77F7 for i in range(NUM_DESC)})
@@ -105,6 +108,8 @@ BANK_FIELDS.update({PBCH_DESC0 + 4 * i: 0x77F1 for i in range(NUM_PBCH)})
 
 BANK_RESET = {address: 0 for address in BANK_FIELDS}
 BANK_RESET.update({CFG: 0x3, DEADLINE_GUARD: 0x800, CYCLES_PER_MS: 0x61A80})
+# Default screen thresholds, 255 at every aggregation level
+BANK_RESET.update({SCREEN_THR0: 0xFFFFFFFF, SCREEN_THR1: 0xFF})
 
 # UCI descriptors: LO holds VALID and START, HI holds E and A
 UCI_FIELDS = {}

@@ -113,11 +113,11 @@ def test_list_field():
         assert slots.legal_value(slots.CFG, code | 0x130)
         bank = slots.Bank()
         bank.write(slots.CFG, code | 0xFFFFFFF8)
-        assert bank.image[slots.CFG] == code | 0x130 and bank.list_size == size
+        assert bank.image[slots.CFG] == code | 0x1130 and bank.list_size == size
     for code in (0, 5, 6, 7):
         assert not slots.legal_value(slots.CFG, code)
         assert not slots.legal_value(slots.CFG, code | 0x138)
-    assert slots.BANK_RESET[slots.CFG] == 0x3 and slots.BANK_FIELDS[slots.CFG] == 0x137
+    assert slots.BANK_RESET[slots.CFG] == 0x3 and slots.BANK_FIELDS[slots.CFG] == 0x1137
 
 
 def test_list_refusal_leaves_shadow():
@@ -186,7 +186,7 @@ def test_pbch_register_fields():
     bank.write(slots.PBCH_CFG, 0xFFFFFFFF)
     assert bank.image[slots.PBCH_CFG] == 0x303FF
     assert 0x1CC not in slots.BANK_FIELDS and slots.PBCHS in slots.READ_ONLY
-    assert slots.STATUS_REGS[slots.VERSION] == 0x00010003
+    assert slots.STATUS_REGS[slots.VERSION] == 0x00010004
 
 
 def test_pbch_jobs_follow_pdcch_in_descriptor_order():
