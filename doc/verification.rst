@@ -1756,7 +1756,7 @@ in the file, the row is taken only at its own line number and is reported as
 ``LINE-AMBIGUOUS`` (not killed) anywhere else, so such a row must get its new
 line number whenever its file changes above it.
 
-The table holds 73 rows, numbered 1 to 74 without 22. Row 22 put ``-=`` for
+The table holds 72 rows, numbered 1 to 74 without 21 and 22. Row 22 put ``-=`` for
 ``+=`` on the sum of positive LLR magnitudes of the node unit
 (``else beat_sum1[q] += ...``). It was dropped when the timing change of that
 unit split the sum into two half-beat sums, although the line that now does
@@ -1765,6 +1765,13 @@ was drawn in its place. We do not know whether row 22 survived before it was
 dropped. Its fault is back on the new line as row 56 (row 55 was already
 taken), and row 31 stays. ``scripts/mutants.py run --id 56`` killed row 56
 with the test ``k64`` in both of two runs.
+
+Row 21 (``llr_rel_r <= !llr_rel_r``, the LLR release pointer of the
+sequencer) was dropped when the sequencer took one busy flag per reader of
+each buffer pair for the SC pre-screen, because its line is gone. The release
+now goes to the oldest pair whose core reader is set, a different rule with
+no line of the old text, so no row takes its place yet, and the table holds
+72 rows until the next draw.
 
 Rows 1 to 30 were drawn first. Rows 32 to 43 were drawn for the broadcast
 channel path with ``scripts/mutants.py draw --count 12 --seed pbch

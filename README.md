@@ -115,7 +115,7 @@ build), `make elab` (the synthesis lint of the whole design in both builds),
 `make coverage` (line, branch and cover-point coverage of those Verilator
 runs), `make perf-bs-event` (the UCI targets of `dv/perf_bs` in the event
 simulator), `make formal` (the SymbiYosys proofs of `formal/`) and `make
-mutants` (every row of the mutant table, 73 rows). It runs `lint`, `elab` and
+mutants` (every row of the mutant table, 72 rows). It runs `lint`, `elab` and
 `formal` beside the others. `.ci/run` installs the packages and calls `make
 ci`.
 
