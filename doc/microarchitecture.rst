@@ -678,7 +678,7 @@ Port                Dir  Width                Meaning
                                               ``glob.screen_thr[job.al]`` of ``job.ctx``
 ``i_ctx_aborted``   in   2                    abort flag of each context
 ``o_llr_buf``       out  1                    buffer read, ``job.buf_sel``
-``o_llr_addr``      out  4 x 6               word addresses, registered
+``o_llr_addr``      out  4 x 6                word addresses, registered
 ``i_llr_data``      in   4 x 8 x llr_t        words read, combinational from the address
 ``i_conf``          in   2 x scr_conf_t       M of each buffer
 ``i_nodes``         in   2 x 64 x node_t      node lists of both table sets
@@ -757,8 +757,17 @@ Synthesis
 
 Synthesis of the screen alone (``make synth TOP=cmr_screen
 SYNTH_F=rtl/screen/screen.f SYNTH_THREADS=2``) meets 2.5 ns with a netlist
-worst slack of +79.2 ps and no failing endpoint, and an estimate slack of
-+160 ps: 24,808 cells, 5,676 registers and 3,523 um\ :sup:`2`. That is
+worst slack of +317.5 ps and no failing endpoint, and an estimate slack of
++235 ps: 24,782 cells, 5,676 registers and 3,522.5 um\ :sup:`2`. That is
 10.9% of the 226,690 cells of the SCL core in the release table of the
-synthesis page. The worst path runs from the leaf stage register through the
-fold and the beta read into the g operand register.
+synthesis page, against the limit of 15%. The worst path runs from the leaf
+stage register through the fold and the beta read into the g operand
+register.
+
+Note that P cannot reach its saturation in a real job. Every position of a
+node adds at most 127 to P, so P stays at or below 127 N = 65,024. The
+saturating add is kept because the decoding specification defines P that way,
+and no test reaches it. It is the one branch of the screen that its own suite
+leaves uncovered: in Verilator (``make test-verilator SUITES=dv/unit/screen``,
+then ``make coverage SUITES=dv/unit/screen``) the suite covers 203 of 203 lines
+and 149 of 150 branches of ``rtl/screen/``.
