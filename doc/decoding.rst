@@ -394,8 +394,8 @@ For example, a rate-0 leaf on ``alpha = -9`` adds 9, and a parity node of four
 positions on ``alpha = (5, -3, 7, 2)`` has ``gamma = 1`` and ``m_0 = 2``, so
 it inverts its last bit and adds 2.
 
-The thresholds after reset are provisional (255 at every level) until the
-threshold rule below has been run. For each aggregation level the default is
+The thresholds after reset are 32, 52, 72, 76 and 77 for AL 1, 2, 4, 8 and
+16, as the following rule gives them. For each aggregation level the default is
 the smallest T under which at most 0.02% of valid A = 40 codewords that the
 bit-exact L = 8 model decodes, at the SNR where the floating-point L = 8
 baseline has a block error rate near 1e-2 at that level, are rejected,

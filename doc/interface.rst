@@ -408,8 +408,8 @@ Address Register         Access Reset       Fields
 0x048   CYCLES_PER_MS    RW     0x00061A80  bits 19:0, clock cycles per millisecond
 0x050   CINIT0           RW     0           bits 30:0, scrambling c_init of seed 0
 0x054   CINIT1           RW     0           bits 30:0, scrambling c_init of seed 1
-0x058   SCREEN_THR0      RW     0xFFFFFFFF  screen thresholds of AL 1 to 8 (see SC pre-screen)
-0x05C   SCREEN_THR1      RW     0x000000FF  screen threshold of AL 16 (see SC pre-screen)
+0x058   SCREEN_THR0      RW     0x4C483420  screen thresholds of AL 1 to 8 (see SC pre-screen)
+0x05C   SCREEN_THR1      RW     0x0000004D  screen threshold of AL 16 (see SC pre-screen)
 0x060   DCI_SIZE0..3     RW     0           bits 7:0 payload size A (0 = unused),
                                             at 0x060 + 4i
 0x080   RNTI0..7         RW     0           bits 15:0, at 0x080 + 4i

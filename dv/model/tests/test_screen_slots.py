@@ -112,9 +112,9 @@ def test_register_values():
     assert slots.BANK_FIELDS[slots.CFG] == 0x1137
     assert slots.BANK_FIELDS[slots.SCREEN_THR0] == 0xFFFFFFFF
     assert slots.BANK_FIELDS[slots.SCREEN_THR1] == 0xFF
-    assert slots.SCREEN_THR_RESET == [255] * 5
-    assert slots.BANK_RESET[slots.SCREEN_THR0] == 0xFFFFFFFF
-    assert slots.BANK_RESET[slots.SCREEN_THR1] == 0xFF
+    assert slots.SCREEN_THR_RESET == [32, 52, 72, 76, 77]
+    assert slots.BANK_RESET[slots.SCREEN_THR0] == 0x4C483420
+    assert slots.BANK_RESET[slots.SCREEN_THR1] == 0x4D
     assert slots.BANK_RESET[slots.CFG] == 0x3
     assert slots.status_regs(False)[slots.VERSION] == 0x00010004
     assert slots.status_regs(False)[slots.CAPS] == 0x00000002
@@ -141,7 +141,7 @@ def test_reset_thresholds_follow_the_package():
 
 def test_threshold_fields():
     bank = slots.Bank()
-    assert bank.screen_en == 0 and bank.screen_thr == [255] * 5
+    assert bank.screen_en == 0 and bank.screen_thr == slots.SCREEN_THR_RESET
     bank.write(slots.CFG, 0xFFFFFFFB)
     assert bank.image[slots.CFG] == 0x1133 and bank.screen_en == 1
     bank.write(slots.SCREEN_THR0, 0x08040201)
@@ -161,7 +161,7 @@ def test_screen_fields_are_refused_while_commit_pending():
     assert model.apb_write(FAR, slots.CTRL, slots.CTRL_COMMIT) == 0
     assert model.apb_write(FAR, slots.SCREEN_THR0, 0x01020304) == 1
     assert model.apb_write(FAR, slots.CFG, 0x1003) == 1
-    assert model.shadow.image[slots.SCREEN_THR0] == 0xFFFFFFFF
+    assert model.shadow.image[slots.SCREEN_THR0] == slots.BANK_RESET[slots.SCREEN_THR0]
     assert model.shadow.screen_en == 0
 
 
@@ -173,7 +173,7 @@ def test_case_configuration_writes():
     assert writes[slots.CFG] == 0x1003
     assert writes[slots.SCREEN_THR0] == 0x281E140A and writes[slots.SCREEN_THR1] == 50
     writes = dict(topvec.config_writes({"screen_thr": {"8": 7, "16": "0x11"}}))
-    assert writes[slots.SCREEN_THR0] == 0x07FFFFFF and writes[slots.SCREEN_THR1] == 0x11
+    assert writes[slots.SCREEN_THR0] == 0x07483420 and writes[slots.SCREEN_THR1] == 0x11
     writes = dict(topvec.config_writes({"screen_thr": 0}))
     assert writes[slots.SCREEN_THR0] == 0 and writes[slots.SCREEN_THR1] == 0
     writes = topvec.config_writes({"cfg": {"list": 8}})
@@ -324,7 +324,7 @@ def test_scenario_with_the_screen_on():
         writer.run()
         writers.append(writer)
     off, on = ([r for s in w.model.queues for r in w.model.slot_records(s)] for w in writers)
-    assert any("W -1 -2 058 141414ff" in line for line in writers[1].apb)
+    assert any("W -1 -2 058 14141420" in line for line in writers[1].apb)
     assert any(line.startswith("W -1 -2 040 00001103") for line in writers[1].apb)
     screened = 0
     for record_off, record_on in zip(off[:-1], on[:-1]):
