@@ -82,7 +82,10 @@ module cmr_screen_walk
   logic step_last;
   logic leaf;
 
-  assign take = (state_r == WALK_FIRST) || ((state_r == WALK_WAIT) && i_beta_next && !last_node_r);
+  // No node is taken in a flush cycle. A job of an aborted context can reach
+  // its first node with an empty list, because the constructor dropped it.
+  assign take = !i_flush &&
+      ((state_r == WALK_FIRST) || ((state_r == WALK_WAIT) && i_beta_next && !last_node_r));
   assign issue = take || (state_r == WALK_RUN);
   assign top_stage = SCR_STAGE_W'(n_log_r) - SCR_STAGE_W'(1);
   assign first_stage = (node_next_r.start == '0) ? top_stage : scr_turn_stage(node_next_r.start);
