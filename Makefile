@@ -30,7 +30,7 @@ UNIT_SUITES := dv/unit/ram dv/unit/regs dv/unit/sched dv/unit/softbit dv/unit/ra
 TOP_SUITES := dv/top dv/top_bs dv/perf
 SUITES := $(UNIT_SUITES) $(TOP_SUITES)
 
-.PHONY: bler perf-full perf-bs perf-bs-event formal formal-full all ci ci-static ci-sim release release-static release-sim lint lint-verilator lint-slang test test-full test-plan test-model test-event test-verilator coverage compare-builds elab mutants mutants-full mutants-draw clean
+.PHONY: screen-thresholds screen-model bler perf-full perf-bs perf-bs-event formal formal-full all ci ci-static ci-sim release release-static release-sim lint lint-verilator lint-slang test test-full test-plan test-model test-event test-verilator coverage compare-builds elab mutants mutants-full mutants-draw clean
 
 RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build-root $(TEST_ROOT) $(addprefix --suite ,$(SUITES))
 
@@ -165,6 +165,15 @@ mutants-full:
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
+
+# The SC pre-screen on the model: the default thresholds by their rule, then
+# the noise-only rejection and the screen-on error-rate points
+screen-thresholds:
+	$(PYTHON) dv/model/screen_thresholds.py thresholds --processes $(JOBS)
+
+screen-model:
+	$(PYTHON) dv/model/screen_thresholds.py noise --processes $(JOBS); noise=$$?; \
+	$(PYTHON) dv/model/screen_thresholds.py bler --processes $(JOBS) && [ $$noise -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)

@@ -381,3 +381,80 @@ expansion bound and the slot budget were recomputed and hold.
        the base-station build with no UCI descriptor (records and CYCLES of
        the phone build); perf_bs: uci_latency (A = 153, E = 576 and the other
        codes as descriptor 0 and 31 of 32 VALID descriptors)
+
+SC pre-screen
+-------------
+
+The plan for the SC pre-screen was reviewed in the same way by one reviewer
+working concrete cases through it (ordinary decodes, races between the screen
+and the core, budgets). Rows without a proof or RTL measurement yet say so,
+and the known-issues page lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 29
+     - Screen on, L = 8, early termination on, idle instance, a noise-only
+       A = 40 job in buffer A. Every path dies near cycle 390 and the core's
+       end releases A, so rate recovery refills A with job k + 2 while the
+       screen still walks job k. A reject also freed A while the cancelled
+       core was still flushing, and the table set before extraction.
+     - high
+     - Each buffer pair keeps one busy flag per reader (screen, core, result
+       unit) and is refilled only when all are clear.
+     - sched: the ``screen_*`` tests and the sequencer's assertions on
+       refill; top: screen_races (early termination before the verdict).
+       The proof asked for is not written yet
+   * - 30
+     - Idle instance. The core and the screen take the same filled job in the
+       same cycle and both read the channel LLR buffer, which serves one read
+       address a cycle, so either the core waits and its CYCLES change, or
+       the screen's budget absorbs the core's reads. The code tables gain the
+       same second reader.
+     - medium
+     - The LLR buffers give the screen a read port of its own (32 LLRs a
+       cycle), and the screen reads the constructor's tables through its own
+       multiplexers. The core never waits for the screen.
+     - rate: screen_port; screen: budget and budget_sweep (at most 373
+       cycles at N = 512); top: screen_mixed and screen_lists (CYCLES of
+       passed jobs equal to those with the screen off)
+   * - 31
+     - Noise-only slot with the screen on. The core starts nearly every job
+       and the reject cancels it, while the result unit waited for a core
+       result that a cancelled job never has, so the first reject stalled the
+       record stream.
+     - medium
+     - The core returns a cancel token in place of its result, and the
+       result unit posts SCREENED once the verdict and, where the core
+       started the job, its result or cancel token are known.
+     - scl: cancel and cancel_backpressure; result: the ``screen_*`` tests;
+       top: screen_races and screen_race_sweep. The noise-only slot figure
+       is not measured yet
+   * - 32
+     - Baseline near 1e-2 on 5,000 realizations. A screen-off instance at
+       1.22 times plus the five decodable blocks that a 0.1 % false-rejection
+       rule admits on average fails the 1.3 times target in about 7 % of
+       draws.
+     - medium
+     - The default thresholds allow at most 0.02 % rejections of codewords
+       that the bit-exact L = 8 model decodes, on at least 50,000 training
+       codewords per level, and the screen-off ratio is reported beside the
+       screen-on one.
+     - ``make screen-thresholds`` (the rule's run, seeds named in the
+       generator) and ``make screen-model`` (the screen-on points on the
+       model). ``make bler`` has no screen-on points yet
+   * - 33
+     - L = 16, numerology 3, 36 mostly noise PDCCH jobs of A = 140 and four
+       PBCH jobs. With the screen on, rejects free the core early and the PBCH
+       jobs, retired at the deadline with it off, post real results.
+     - low
+     - The record identity holds for jobs that start under both settings, and
+       deadline-load tests give one expectation for each SCREEN_EN value.
+     - top: heavy_l16 (screen off) and screen_heavy_l16 (screen on), each
+       against its own expectation

@@ -59,6 +59,20 @@ Missed targets
 Not built or not proved
 -----------------------
 
+* The SC pre-screen is built and integrated, and its sign-off is partial.
+  Not yet done: the RTL measurements of its targets (noise-only slot within
+  20,000 cycles, noise rejection and the screen-on error-rate points through
+  ``make bler``, the latency targets with the screen on, the 450-cycle
+  budget at the instance), the full reconfiguration stress with SCREEN_EN and
+  the thresholds changed, the proofs that every job yields exactly one record,
+  that a rejected job never yields a DCI or enters the core after its verdict
+  and that a buffer or table set is never refilled while a reader holds it,
+  mutant rows drawn over the new lines, ``make synth`` of both builds at
+  2.5 ns with the screen, and ``make pnr`` of both builds. Only the screen's
+  unit (``make synth TOP=cmr_screen``) and rate recovery were synthesized.
+* A SCREENED record is a NO_DCI record with bit 57 set. Software that does not
+  read bit 57 takes it for NO_DCI, with M and P in the RNTI and METRIC fields,
+  which are 0 in an ordinary NO_DCI record.
 * The layout step of the release 1.2 instance ran in two parts. The kernel
   stopped its clock tree stage for want of memory (10.4 GB in that process,
   beside the unit layouts and simulations on the same machine), and the flow
@@ -170,14 +184,6 @@ Not built or not proved
 Weaknesses
 ----------
 
-* The SCREENED status code is read from an unclear sentence. The interface
-  specification widens the job record's STATUS to bits 59:57 with SCREENED 4
-  and bit 57 at 0 in every other record. Read as a three-bit number, 4 in
-  bits 59:57 is bits 59:58 = 2, the code of DEADLINE. The result unit and its
-  unit tests take bit 57 as the field's upper bit, so a SCREENED record has
-  bit 57 set and bits 59:58 at 0, which keeps the other records' bits and
-  tells SCREENED from DEADLINE. Software that reads bits 59:58 only sees such
-  a record as DCI without payload. The specification should state the bits.
 * The result unit relies on the sequencer for two orders that it cannot check
   alone: every screened decode token gets exactly one verdict, and the verdict
   of a job that the core never starts comes before the core result of any
@@ -685,33 +691,6 @@ Weaknesses
   show input hold failing by about the ideal latency. No step repairs hold
   there. The whole instance has not been laid out under this form, and its
   figures on the layout page are from the virtual clock.
-* A SCREENED job record carries STATUS 4 in bits 59:57, as the interface
-  specification (section SC pre-screen) gives it, while every other job record
-  keeps its two-bit code in bits 59:58 with bit 57 clear. STATUS 4 has the bit
-  pattern of DEADLINE (2 in bits 59:58), so beat 0 of a SCREENED record is that
-  of a DEADLINE record of the same job. Only beat 1 tells them apart, because a
-  rejected job always has P of 1 or more in METRIC, where a DEADLINE record has
-  0. Software that reads STATUS from bits 59:58 alone takes a SCREENED record for
-  DEADLINE. The reference model follows the specification, and its test
-  ``test_screened_status_reads_as_deadline_in_beat_zero`` states the overlap. A
-  code with bit 57 set (5, for example) would keep the two apart.
-* The SC pre-screen's instance cases fail on the STATUS of SCREENED records.
-  The design posts a SCREENED job record with bits 59:57 = 001 (bit 57 set,
-  bits 59:58 clear), where the interface specification (section SC pre-screen)
-  and the reference model give STATUS 4 (100). Every other field of those
-  records, P and M included, matched the model when the cases were run with a
-  copy of the model changed to bit 57 (not committed). The design's code is
-  the kind that the item above proposes, so the specification and the model, or
-  the design, must change. Until then every ``screen_*`` case of ``dv/top`` and
-  ``dv/top_bs`` is listed in ``dv/known_issues.txt``. A listed test's coverage
-  is not merged, so ``make coverage`` also reports the nine ``cp_screen_*``
-  cover points as never hit until then.
-* In ``screen_abort`` the screen's assertion ``a_node_in_list`` ("walk took a
-  node past the list") fires in slot 0, where ABORT comes 250 cycles after the
-  strobe and the screen starts its first two jobs of the aborted context at
-  cycles 478 and 565 and ends both within a few cycles. Every record of the case
-  matched the model in that run (with the model copy above), so the fault is in
-  the walk's state or in the assertion, which the verification did not open.
 * Two races of the screen against the core have not been reached at the
   instance ports: a reject in the cycle the core first presents the job's
   result, and a cancel in the second stage of the core's last sort. The screen

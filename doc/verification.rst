@@ -1275,7 +1275,7 @@ as the error-rate realizations do.
 Threshold rule
 ~~~~~~~~~~~~~~
 
-``screen_thresholds.py thresholds`` (proposed as ``make screen-thresholds``)
+``screen_thresholds.py thresholds`` (``make screen-thresholds``)
 draws each training codeword as ``make bler`` draws a realization: a random
 A = 40 payload, the RNTI 0x4601, c_init 0, QPSK over AWGN at the level's
 point, and soft bits at the DCI scale. The bit-exact L = 8 model decodes it
@@ -1328,7 +1328,7 @@ The registers holding these are SCREEN_THR0 = 0x4C483420 and SCREEN_THR1 =
 Noise-only rejection
 ~~~~~~~~~~~~~~~~~~~~
 
-``screen_thresholds.py noise`` (proposed with the next run as ``make
+``screen_thresholds.py noise`` (with the next run, ``make
 screen-model``) screens 10,000 noise-only A = 40 jobs per level. Their soft
 bits are AWGN alone at the noise power of the level's point, quantized as in
 ``perf.py`` (``noise_soft``), and pass through the model's rate recovery, so
