@@ -8,8 +8,10 @@ decoding on every job, and posts the DCIs it finds on a 64-bit result stream
 with backpressure. It also decodes the broadcast channel (PBCH) of its cell,
 and its base-station build decodes uplink control information (UCI).
 
-This is release 1.3 (VERSION 0x00010003), which adds the base-station build.
-Release 1.2 added list size 16 and release 1.1 the broadcast channel path.
+Release 1.3 added the base-station build, release 1.2 list size 16 and release
+1.1 the broadcast channel path. The SC pre-screen of the next release is built
+and integrated, and VERSION reads 0x00010004, but its targets are not yet
+measured on the RTL and its sign-off is not done (see the known issues).
 The specification is in `doc/`, starting with the interface
 (`doc/interface.rst`), and software uses the register header `sw/cmr_regs.h`.
 The known-issues page (`doc/known_issues.rst`) lists the missed targets, the
@@ -61,6 +63,10 @@ steps that are not built or not proved, and every known weakness.
 - Base-station build (`UCI_EN` = 1): UCI with CRC6 or CRC11 and parity-check
   bits, the triangular channel deinterleaver, and an absolute metric for DTX
   decisions. The phone build (`UCI_EN` = 0) does not build it.
+- SC pre-screen in both builds (off after reset): a single-path SC decode of
+  each DCI job beside the SCL core that rejects the job when its SC metric is
+  too large for its confidence sum (256 P > T M), cancels the core's decode of
+  a rejected job, and posts a SCREENED record with P and M.
 
 ## Running
 
@@ -149,3 +155,9 @@ test`. The other figures, the unit budgets and the earlier runs are in
 | UCI error rate, A = 12 / 19 / 40 | 1.04 / 1.06 / 0.96 times | at most 1.3 times | `make bler` |
 | Phone build against release 1.2 | the DCI and PBCH cases pass against the model's records, CYCLES included; the wider job token and node kind add flops; no comparison with release 1.2's own records is recorded | no UCI logic, every record and cycle count of release 1.2 | `make test` (`dv/top`) |
 | Reconfiguration on the base-station build | passed, 4,428 and 4,428 records, 1,542 and 1,582 of them UCI | none lost, duplicated or under the wrong generation | `make perf-full` |
+| Screen decode, N = 512 DCI jobs, A = 40 / 140 at AL 4, 8 and 16 | 259 / 373 cycles at most, at the unit | at most 450 | `make test` (`dv/unit/screen` budget, budget_sweep) |
+| Screen cells against the SCL core's | 24,782 cells, 10.9 % of the core's 226,690, +317.5 ps at 2.5 ns | under 15 % | `make synth TOP=cmr_screen SYNTH_F=rtl/screen/screen.f` |
+| Screen off: records and cycle counts of release 1.3 | the cases of `dv/top` and `dv/top_bs` pass against the model's records, CYCLES included | every record and cycle count of release 1.3 | `make test` (`dv/top`, `dv/top_bs`) |
+| Noise-only rejection at the default thresholds, AL 8 / 16 | 0.99 % / 0.59 % on the model, **missed**; not measured on the RTL | at least 90 % | `make screen-model` |
+| Error rate with the screen on, AL 8 / 16 | 1.09 / 1.05 times on the model (screen off 1.07 / 1.05); not measured on the RTL | at most 1.3 times | `make screen-model` |
+| Default thresholds by their rule | 32, 52, 72, 76, 77 for AL 1 to 16, on at least 50,000 decoded training codewords per level | the rule of the decoding specification | `make screen-thresholds` |
