@@ -36,12 +36,19 @@ constructor.
    merged RNTI mask, read from the job list in that cycle. The core reads the
    channel LLR buffer ``buf_sel`` and the code tables ``buf_sel``.
 3. The core pulses ``o_llr_release`` once it will no longer read the channel LLR
-   buffer of its job. The sequencer then marks that LLR buffer free.
+   buffer of its job. The sequencer then clears the core's busy flag of that
+   buffer pair.
 4. The core presents ``core_res_t`` on ``o_res_valid``/``i_res_ready``. The
    result unit takes it in one cycle. It then reads the constructor's ``pi``
    table of the job's buffer to place the payload bits, and pulses
-   ``o_cc_release`` when done. The sequencer then marks the code-table buffer
-   free.
+   ``o_cc_release`` when done. The sequencer then clears the result unit's
+   busy flag of the pair.
+
+A buffer pair is prepared again only when the busy flags of all its readers
+are clear: the screen's (until its verdict, or never set for an exempt job),
+the core's (until its LLR release, its cancellation, or the drop of a job it
+never started) and the result unit's. The scheduler page (section Screen and
+verdicts) gives the rules.
 
 A job of an aborted context still passes every step, so the token accounting
 stays simple. The core ends such a job within a few cycles with ``aborted`` set,
@@ -221,8 +228,11 @@ Channel LLR buffers
 Rate recovery owns two buffers of 512 internal LLRs, as 64 words of eight LLRs.
 Word w holds LLRs 8w to 8w+7 of the mother codeword in natural (deinterleaved)
 order, lane j in element j. The core reads two words per cycle through
-``i_llr_buf``, ``i_llr_addr0`` and ``i_llr_addr1``. The read data is
-combinational from flops, and the core registers it.
+``i_llr_buf``, ``i_llr_addr0`` and ``i_llr_addr1``, and the screen four words
+per cycle through its own port (``i_scr_llr_buf``, ``i_scr_llr_addr``). The
+read data is combinational from flops, and each reader registers it. Rate
+recovery also keeps the confidence sum M of each buffer (``o_conf``), final
+when the job's ``o_done`` is pulsed (see the rate recovery page).
 
 Code tables
 -----------
