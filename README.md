@@ -130,7 +130,7 @@ test`. The other figures, the unit budgets and the earlier runs are in
 | Line / branch coverage over `rtl/` | 94.9% / 97.1% (`.ci/run` of commit b1b167a) | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan | 205 of 205 hit (`.ci/run` of commit b1b167a); the 8 UCI phase points added since (213 in all) hit by the tests of `dv/top_bs` that CI runs | all | `make coverage` (`SUITES=dv/top_bs` for the 8) |
 | Formal proofs | 34 of 34 tasks passed (`make release`, commit ede1f71) | all pass | `make formal-full` |
-| Mutants | 68 killed, 3 proved equivalent (rows 3, 27, 41), 2 waived (rows 44, 48, whose tests ran and did not kill them) of 73, none surviving | at most 2 waived, none surviving | `make mutants-full JOBS=3` (commit fc25df7, 27 minutes) |
+| Mutants | 68 killed, 3 proved equivalent (rows 3, 27, 41), 2 waived (rows 44, 48, whose tests ran and did not kill them) of 73, none surviving; row 21 has since left the table, its line gone with the screen's sequencer, and no row is drawn over the screen's lines yet | at most 2 waived, none surviving | `make mutants-full JOBS=3` (commit fc25df7, 27 minutes) |
 | CI time | 93.7 minutes pinned to two CPUs (commit 90bf477), **above** the aim | about half an hour | `.ci/run` (`make ci`) |
 | Synthesis at 2.5 ns, slow corner, phone / base-station build | +9.3 / +82.9 ps netlist worst slack, 785,696 / 834,418 cells | no negative slack | `make synth` (`SYNTH_PARAMS=UCI_EN=1`) |
 | Layout sign-off, phone build | whole instance in one run: +428.2 ps WC setup, +48.2 ps WC hold, +695.2 ps BC setup, +8.5 ps BC hold, 0 DRC violations, every net routed, 881,263 cells and 90 macros; netlist tests passed; 13 changed units and the glue met every check and were proved in earlier block runs (the soft-bit buffer keeps its release 1.2 run) | every net routed, no DRC violation, no negative slack at WC and BC, each routed netlist proved | `make pnr PNR_TOPS=cmr_top` (commit fc25df7), unit figures from `make pnr` block runs |
