@@ -33,8 +33,8 @@ module tb_regs;
 
   // SC pre-screen: CFG.SCREEN_EN and the thresholds after reset
   localparam logic [31:0] CFG_SCREEN_EN = 32'h0000_1000;
-  localparam logic [31:0] THR0_RESET = 32'hFFFF_FFFF;
-  localparam logic [31:0] THR1_RESET = 32'h0000_00FF;
+  localparam logic [31:0] THR0_RESET = 32'h4C48_3420;
+  localparam logic [31:0] THR1_RESET = 32'h0000_004D;
   localparam logic [31:0] UCI_LO_MASK = 32'h0FFF_0001;
   localparam logic [31:0] UCI_HI_MASK = 32'h07FF_3FFF;
 
