@@ -701,4 +701,6 @@ Weaknesses
   134 cycles) the closest verdicts came 1 cycle before the core's result (the
   cancelled result followed one cycle later) and 2 cycles after it, and no
   verdict reached a last sort. The record rule is the same for these races and
-  their neighbours, which the cases do reach.
+  their neighbours, which the cases do reach. Their two cover points of the instance testbench
+  (``cp_screen_reject_at_result`` and ``cp_screen_cancel_last_sort``) are
+  counted but are not among the test plan's cover points, for that reason.
