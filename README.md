@@ -127,8 +127,8 @@ test`. The other figures, the unit budgets and the earlier runs are in
 | Lint, both builds | passed (`.ci/run` of commit 90bf477) | Verilator -Wall and slang clean, every waiver with a reason | `make lint` |
 | Elaboration, both builds | passed (`.ci/run` of commit 90bf477) | no unintended latch, combinational loop, undriven or multiply driven net | `make elab` |
 | Tests | 852 of 852 suite tests and 136 model tests passed (`make release`, commit ede1f71) | all pass | `make test-full` |
-| Line / branch coverage over `rtl/` | 94.9% / 97.1% (`.ci/run` of commit b1b167a) | at least 90% / 90% | `make coverage` |
-| Cover points of the test plan | 205 of 205 hit (`.ci/run` of commit b1b167a); the 8 UCI phase points added since (213 in all) hit by the tests of `dv/top_bs` that CI runs | all | `make coverage` (`SUITES=dv/top_bs` for the 8) |
+| Line / branch coverage over `rtl/` | 95.4% / 97.8% | at least 90% / 90% | `make coverage` (on commit 03d168b, the Verilator runs of its CI run) |
+| Cover points of the test plan | 245 of 245 hit, the 8 UCI phase points and 32 of the pre-screen among them (two races of the screen are counted outside the plan, see the known issues) | all | `make coverage` (on commit 03d168b, the Verilator runs of its CI run) |
 | Formal proofs | 34 of 34 tasks passed (`make release`, commit ede1f71) | all pass | `make formal-full` |
 | Mutants | 68 killed, 3 proved equivalent (rows 3, 27, 41), 2 waived (rows 44, 48, whose tests ran and did not kill them) of 73, none surviving; row 21 has since left the table, its line gone with the screen's sequencer, and no row is drawn over the screen's lines yet | at most 2 waived, none surviving | `make mutants-full JOBS=3` (commit fc25df7, 27 minutes) |
 | CI time | 93.7 minutes pinned to two CPUs (commit 90bf477), **above** the aim | about half an hour | `.ci/run` (`make ci`) |
