@@ -323,7 +323,9 @@ that is missing or cannot be read is a failure too.
 ================================= ============================================
 Check                             Rule
 ================================= ============================================
-setup and hold, WC and BC         worst slack of every corner and check >= 0
+setup and hold, WC and BC         no endpoint with negative slack at either
+                                  corner, counted at -0.0001 ps, and a worst
+                                  slack of 0 or more
 port delays                       every used port has a minimum and a maximum
                                   delay
 slew, capacitance, fan-out        no violation

@@ -214,11 +214,17 @@ def main():
                 slack = figures.get("slack", {}).get((corner, kind), "missing")
                 if slack == "missing":
                     check.miss(top, f"no {kind} slack at {corner}")
-                elif slack is None:
+                    continue
+                if slack is None:
                     check.miss(top, f"no timed {kind} path at {corner}")
-                elif slack < 0:
-                    failing = figures["failing"].get((corner, kind), "?")
-                    check.miss(top, f"{kind} slack {slack:.1f} ps at {corner}, {failing} ends")
+                    continue
+                # The failing count is taken at -0.0001 ps, so it also catches a
+                # slack that rounds to zero in the report.
+                failing = figures["failing"].get((corner, kind))
+                if failing is None:
+                    check.miss(top, f"no failing {kind} count at {corner}")
+                elif slack < 0 or failing > 0:
+                    check.miss(top, f"{kind} slack {slack:.3f} ps at {corner}, {failing} ends")
         for key in ("cell_area", "macro_area", "core_area", "utilization", "cells", "macros", "routed_nets", "unrouted_nets",
                     "untimed_ports", "slew_violations", "cap_violations", "fanout_violations"):
             if key not in figures:

@@ -18,7 +18,7 @@ foreach corner $::env(CORNERS) {
       puts $out "slack $corner $check none"
       continue
     }
-    set worst [sta::format_time [[lindex $paths 0] slack] 1]
+    set worst [sta::format_time [[lindex $paths 0] slack] 3]
     puts $out "slack $corner $check $worst"
     set failing [find_timing_paths -path_delay $delay -corner $corner \
       -slack_max -0.0001 -group_path_count 100000]
