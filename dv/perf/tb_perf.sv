@@ -34,7 +34,6 @@ module tb_perf;
   int item_count = 0;
   bit dump_records = 0;
   bit keep_runs = 0;
-  bit strict_targets = 0;
   int dump_file = 0;
 
   string folder;
@@ -151,7 +150,6 @@ module tb_perf;
   initial begin
     if (!$value$plusargs("build=%s", folder)) folder = "build/top";
     if (!$value$plusargs("case=%s", test_case)) test_case = "";
-    strict_targets = $test$plusargs("strict_targets");
     run_count[0] = 0;
     run_count[1] = 0;
     load_items();
@@ -245,6 +243,7 @@ module tb_perf;
 
   // Figures
 
+  // A negative limit marks a figure that is only reported
   function automatic void judge(input string name, input real value, input real limit, input bit whole);
     if (whole) $display("FIGURE %s %0d", name, longint'(value));
     else $display("FIGURE %s %.3f", name, value);
@@ -252,7 +251,7 @@ module tb_perf;
       if (whole) $display("TARGET MISSED %s: %0d, target at most %0d", name, longint'(value),
                           longint'(limit));
       else $display("TARGET MISSED %s: %.3f, target at most %.3f", name, value, limit);
-      if (strict_targets) $display("TEST FAILED: target of %s missed", name);
+      $display("TEST FAILED: target of %s missed", name);
     end
   endfunction
 
