@@ -16,7 +16,8 @@ Missed targets
   decode cycles with early termination on are 0.940 of those with it off
   (0.942 at AL 8, 0.938 at AL 16), against a target of at most 0.60. Measured
   by ``make test`` (``dv/perf``, test ``et_noise``, which ``make test-full``
-  runs now). The records are identical
+  runs now). The test fails on this figure and is listed as an expected
+  failure. The records are identical
   in both modes except CYCLES. The reference model shows the same: of 144 such
   jobs only 3 lose every path at the first CRC node, and 103 lose their last
   path at the parity node that holds CRC rows 2 to 7, near the end of the

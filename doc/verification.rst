@@ -606,10 +606,9 @@ Base-station measurements
 measurement testbench of ``dv/perf`` with ``+define+CMR_TB_UCI_EN`` and its own
 generator, ``dv/model/perf_bs.py``, which writes the scenarios through the
 slot model, so every record is compared with the model's, every field but
-CYCLES. The model gives no cycle count for a UCI record. Every test runs with
-``+strict_targets``, which makes a missed target fail the test, where
-``dv/perf`` only reports it. All slots are at L = 8 with early termination
-off unless the test says otherwise.
+CYCLES. The model gives no cycle count for a UCI record. A missed target
+fails the test, as in ``dv/perf``. All slots are at L = 8 with early
+termination off unless the test says otherwise.
 
 ================== ==========================================================
 Test               What it measures
@@ -1019,10 +1018,12 @@ Measured figures
 
 The README gives one figure per target. The tables below hold the rest of
 what the measurement tests printed, each with the make target and the test
-that measured it. The budgets of rate recovery and the code constructor are
-measured on their own pages, the PBCH and UCI decode cycles of the SCL core
-on the microarchitecture page, and the early-termination ratios on noise on
-the known-issues page, so they are not repeated here.
+that measured it. A measurement test prints every figure as a ``FIGURE`` line
+and fails when a figure is above its target. A figure without a target (shown
+as reported) is only printed. The budgets of rate recovery and the code
+constructor are measured on their own pages, the PBCH and UCI decode cycles of
+the SCL core on the microarchitecture page, and the early-termination ratios
+on noise on the known-issues page, so they are not repeated here.
 
 ``make test`` measured the figures of ``dv/perf``. The figures of
 ``slot_l16``, ``et_noise`` and ``et_noise_l16`` were measured while ``make
@@ -2454,10 +2455,10 @@ The reasons are these:
   16 and a PBCH block, so every landing still checks that the base-station
   build without VALID UCI descriptors gives the phone build's records, CYCLES
   included, against the expected files of the model.
-* No cover point is hit only by ``dv/perf``, so CI runs its eight short cases
+* No cover point is hit only by ``dv/perf``, so CI runs eight of its cases
   in the event simulator and saves the Verilator build of ``tb_perf``. The
-  five long cases are the slot time and the early-termination check at list
-  size 16, the early-termination ratio on noise at list size 8, the
+  five cases left out are the slot time and the early-termination check at
+  list size 16, the early-termination ratio on noise at list size 8, the
   error-rate subset and the reconfiguration stress. ``make bler`` and ``make
   perf-full`` run longer forms of the last two.
 * In ``dv/unit/scl`` every test runs once in CI. The two longest cases run in
