@@ -71,9 +71,11 @@ While ``i_rst_n`` is low every output is quiet: ``o_pready``, ``o_pslverr``,
 ``o_sb_tready``, ``o_res_tvalid`` and ``o_irq`` are 0 and no transfer is taken on
 any port. No state survives a reset. Registers return to the reset values of the
 register map, the generation and slot sequence number restart at 0, queued jobs
-and records are lost, and the soft-bit banks are treated as empty. A soft-bit
-beat that is on hold (see Soft-bit input) when reset comes is lost, neither
-written nor counted.
+and records are lost, and the soft-bit banks are treated as empty. A record
+being transferred is cut without its ``TLAST``, so the result sink must be
+reset with the instance and drop a partial record. A soft-bit beat that is on
+hold (see Soft-bit input) when reset comes is lost, neither written nor
+counted.
 
 ``o_pready`` is a register. It is 0 during reset, in the first cycle after it
 and in the wait state of every read, which is the cycle after the read's setup
@@ -138,13 +140,15 @@ Further rules:
 A slot's written length is frozen at its ``TLAST`` or at the first event above
 that ends it. Soft bits past the written length read as zero, so a short slot
 never decodes stale data. Discarded beats are always accepted. Each discarded
-beat is counted exactly once: in the overrun entry when the latest strobe
+beat is counted exactly once. Its event (ERR_STATUS.BEATS_DROPPED,
+IRQ_STATUS.ERROR and the BEATS_DROPPED count) is the cycle after its transfer
+(see Read timing). It is counted in the overrun entry when the latest strobe
 dropped its slot, and otherwise in the dropped-beat count of the next slot
-summary to be presented for posting. A beat discarded while a summary is
-already presented and waits for room in the result FIFO is counted in the
-following summary. A beat discarded for a dropped slot in or
-after the cycle in which the context holding its overrun entry is released is
-counted in the dropped-beat count of the next slot summary.
+summary to be presented for posting. A beat discarded while a summary is already presented and waits
+for room in the result FIFO is counted in the following summary. A beat
+discarded for a dropped slot in or after the cycle in which the context holding
+its overrun entry is released is counted in the dropped-beat count of the next
+slot summary.
 
 ``o_sb_tready`` is driven from flops only and never depends on the beat that is
 offered. After the first strobe it is 1, so a packet moves at one beat per
@@ -202,7 +206,9 @@ The instance has two slot contexts, A and B. A slot occupies a context from its
 strobe until its summary (and the overrun entry that follows it, if any) has
 entered the result FIFO. Slots are opened alternately in A and B, starting with
 A after reset. The context is free from the cycle after the one in which it was
-released.
+released. Summaries are posted, and contexts released, in the order in which
+the slots opened. An empty slot's summary, for example, waits for that of a
+heavy slot opened before it.
 
 A strobe opens a slot when the context it needs is free and no expansion is
 running. Otherwise the slot is dropped, any pending commit stays pending, and
@@ -241,7 +247,8 @@ order. A pair is skipped and counted when:
 * K = A + 24 exceeds E = 108 x AL, or
 * the slot already has 40 - P jobs, where P is the number of PBCH descriptors
   of the active bank with VALID set (see Broadcast channel). UCI jobs count
-  among the slot's jobs.
+  among the slot's jobs. A pair that merges into an existing job (see below)
+  takes no entry and is not skipped for the job limit.
 
 A pair whose first CCE, aggregation level, payload size A and scrambling
 ``c_init`` value equal those of an existing job of the slot merges into it: its
@@ -340,18 +347,23 @@ ABORT in a strobe cycle                         the contexts busy before the str
                                                 aborted, the slot opened by it is not
 ABORT and deadline expiry in one cycle          the jobs are ABORTED
 ABORT as a record enters the FIFO               that record is posted unaborted
-ABORT with no context busy                      ABORT_DONE is raised in the next cycle
+ABORT with no context busy                      the ABORT_DONE event is the cycle after the
+                                                write's access phase, so the IRQ_STATUS
+                                                bit (and ``o_irq``, if enabled) is 1 from
+                                                the second cycle after it
 ABORT after DEADLINE retirements of the slot    DEADLINE records already posted stay,
 began                                           and every record of the slot that enters
                                                 the FIFO later is ABORTED, retired by the
                                                 deadline or not
 =============================================== ============================================
 
-ABORT_BUSY reads 1 from the ABORT write until every context aborted by it has
-been released, and then the ABORT_DONE interrupt is raised. An aborted slot's
-summary, and so ABORT_DONE, waits until the slot's packet has ended (TLAST or
-the next strobe). No job of an aborted context starts in the cycle of the ABORT
-write.
+ABORT_BUSY reads 1 from an ABORT write until every context aborted so far has
+been released, and ABORT_DONE is raised when it clears. For example, when
+ABORT is written while slot X holds a context and again after slot Y has
+opened, the release of X raises nothing and that of Y raises ABORT_DONE. A
+slot's summary waits until the slot's packet has ended (``TLAST`` or the next
+strobe), so an aborted slot's ABORT_DONE does too. No job of an aborted context
+starts in the cycle of the ABORT write.
 
 Registers
 ---------
@@ -383,7 +395,12 @@ Address Register         Access Reset       Fields
 0x008   CTRL             WO     0           bit 0 COMMIT, bit 1 CANCEL, bit 2 ABORT (write 1)
 0x00C   STATUS           RO     0           bit 0 COMMIT_PENDING, bit 1 ABORT_BUSY,
                                             bit 2 CTX_A_BUSY, bit 3 CTX_B_BUSY,
-                                            bits 31:16 GENERATION (active)
+                                            bits 31:16 GENERATION (active). A busy
+                                            bit is 1 while its context holds a slot,
+                                            from the slot's strobe until the context's
+                                            release (see Slots and contexts), so a 0
+                                            means that the context is free for the
+                                            next strobe that needs it.
 0x010   IRQ_STATUS       W1C    0           bit 0 SUMMARY, bit 1 DCI, bit 2 COMMIT,
                                             bit 3 ABORT_DONE, bit 4 ERROR, bit 5 PBCH,
                                             bit 6 UCI (reserved in the phone build)
@@ -398,7 +415,11 @@ Address Register         Access Reset       Fields
 0x02C   DCIS             RO     0           count of DCI records posted
 0x030   BEATS_DROPPED    RO     0           count of discarded soft-bit beats
 0x034   PAIRS_SKIPPED    RO     0           count of skipped pairs
-0x038   DEADLINE_JOBS    RO     0           count of jobs retired by the deadline
+0x038   DEADLINE_JOBS    RO     0           count of DEADLINE retirements, made in job
+                                            order as the pipeline reaches each job.
+                                            After an ABORT the rest of the slot is
+                                            retired ABORTED, and a job counted here
+                                            can still be posted ABORTED.
 0x03C   PBCHS            RO     0           count of PBCH records with status FOUND posted
 0x040   CFG              RW     0x00000003  bits 2:0 LIST (1 = 2, 2 = 4, 3 = 8, 4 = 16 paths),
                                             bits 5:4 MU (0 to 3 for 15 to 120 kHz),
@@ -466,7 +487,7 @@ DCI         a job record with status DCI enters the FIFO
 PBCH        a PBCH record with status FOUND enters the FIFO
 UCI         a UCI record with status FOUND enters the FIFO (base-station build)
 COMMIT      a commit is applied
-ABORT_DONE  every context aborted by an ABORT has been released
+ABORT_DONE  ABORT_BUSY clears (see Abort)
 ERROR       any ERR_STATUS bit is set by an event
 =========== ===============================================================
 
@@ -615,7 +636,10 @@ Bits   Field    Meaning
 55:52  RIDX     RNTI index of a DCI, 15 otherwise
 51:36  RNTI     RNTI value of a DCI, 0 otherwise
 35:16  METRIC   path metric of a DCI (saturating), 0 otherwise
-15:0   CYCLES   decode cycles (saturating), 0 for DEADLINE and ABORTED
+15:0   CYCLES   decode cycles from the job's start in the core to
+                its result (saturating), 0 for DEADLINE, ABORTED
+                and SCREENED. They depend only on the job (code,
+                soft bits, list size and early termination).
 ====== ======== ==================================================
 
 A DCI record has ceil(A/64) further beats holding the payload in transmission
@@ -690,7 +714,7 @@ Bits   Field         Meaning
 63:48  BEATS         discarded soft-bit beats (saturating)
 47:38  SKIPPED       skipped pairs
 34:32  PBCHS         PBCH records with status FOUND
-31:16  DROPPED       dropped slots (OVERRUN only)
+31:16  DROPPED       dropped slots (OVERRUN only, saturating)
 5:0    UCIS          UCI records with status FOUND
 ====== ============= =============================================
 
@@ -805,11 +829,10 @@ more SS/PBCH blocks than four, and the host chooses which to decode.
 
 Jobs. Expansion appends a PBCH job for each descriptor with VALID set, in
 descriptor order, after the PDCCH jobs of the second pass, and reserves their
-list entries from its start: a PDCCH pair is skipped when the slot already has
-40 - P jobs, where P is the number of valid PBCH descriptors, so a PBCH job is
-never skipped. PBCH jobs are never merged with PDCCH pairs. They follow the same
-rules as every job for order, deadline, abort, records and summaries, and yield
-one PBCH record each.
+list entries from its start (see the job limit of 40 - P in Expansion), so a
+PBCH job is never skipped. PBCH jobs are never merged with PDCCH pairs. They
+follow the same rules as every job for order, deadline, abort, records and
+summaries, and yield one PBCH record each.
 
 Descrambling. The job's soft bits are descrambled with the sequence of TS 38.211
 section 5.2.1 with c_init = N_ID, starting at c(864 v), where v is the
@@ -860,8 +883,8 @@ PBCH_KMASK lacks a_25 or a_26                   only unscrambled known bits are 
 V with bit 2 set while LMAX is 0 (L_max 4)      bit 2 is ignored, the record's V has it
                                                 cleared
 PBCH descriptor CCE above 88                    PSLVERR, no effect
-full job list                                   PDCCH pairs are skipped, every valid PBCH
-                                                descriptor yields a job
+full job list                                   PDCCH pairs that need a new job are skipped,
+                                                every valid PBCH descriptor yields a job
 PBCH block overlapping a candidate's CCEs       both jobs decode from the same soft bits
 deadline expiry or ABORT before a PBCH job      PBCH record with status DEADLINE or
 starts                                          ABORTED, beat 2 zero
@@ -1071,8 +1094,8 @@ or any other out-of-range value
 two VALID descriptors with the same fields      two jobs and two records
 UCI overlapping CORESET candidates or a PBCH    every job decodes from the same soft bits
 block
-full job list                                   PDCCH pairs are skipped, every VALID UCI
-                                                descriptor yields a job
+full job list                                   PDCCH pairs that need a new job are skipped,
+                                                every VALID UCI descriptor yields a job
 deadline expiry before a UCI job starts         UCI record with status DEADLINE, two beats
 deadline expiry before a RANGE job's record     RANGE record, the deadline does not apply
 is posted
