@@ -382,8 +382,8 @@ one, is ABORTED even if the deadline expires in the same cycle. Jobs already
 prepared keep flowing, and the core and result unit end them early.
 
 ``o_abort_busy`` rises in the cycle after the request and falls once every
-context marked by it has been released, with one ``abort_done`` event in that
-cycle. With no context busy, the event comes in the cycle after the request.
+context marked by this or an earlier request has been released, with one
+``abort_done`` event in that cycle. With no context busy, the event comes in the cycle after the request.
 An aborted slot still waits for its packet to end before its summary.
 
 Dropped slots
