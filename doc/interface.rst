@@ -144,11 +144,11 @@ beat is counted exactly once. Its event (ERR_STATUS.BEATS_DROPPED,
 IRQ_STATUS.ERROR and the BEATS_DROPPED count) is the cycle after its transfer
 (see Read timing). It is counted in the overrun entry when the latest strobe
 dropped its slot, and otherwise in the dropped-beat count of the next slot
-summary to be presented for posting. A beat discarded while a summary is already presented and waits
-for room in the result FIFO is counted in the following summary. A beat
-discarded for a dropped slot in or after the cycle in which the context holding
-its overrun entry is released is counted in the dropped-beat count of the next
-slot summary.
+summary to be presented for posting. A beat discarded while a summary is
+already presented and waits for room in the result FIFO is counted in the
+following summary. A beat discarded for a dropped slot in or after the cycle in
+which the context holding its overrun entry is released is counted in the
+dropped-beat count of the next slot summary.
 
 ``o_sb_tready`` is driven from flops only and never depends on the beat that is
 offered. After the first strobe it is 1, so a packet moves at one beat per
