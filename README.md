@@ -114,14 +114,16 @@ There is one row per target of the requirements and of the later-work plans
 of the make target named with it. DCI and PBCH jobs are at N = 512, and decode
 and slot figures are with early termination off. `make test` runs `dv/perf`
 but for its long cases, which `make test-full` runs since they left `make
-test`. The other figures, the unit budgets and the earlier runs are in
+test`. A `dv/perf` or `dv/perf_bs` test fails when a figure misses its target,
+and a missed target's test is listed as an expected failure in
+`dv/known_issues.txt`. The other figures, the unit budgets and the earlier runs are in
 `doc/verification.rst`, `doc/synthesis.rst` and `doc/layout.rst`.
 
 | Target | Measured | Required | Measured by |
 |---|---|---|---|
 | Latency, L = 8, last soft bit to the record's last beat | 866 cycles at most (A = 140, job first in a full slot) | at most 1,000 | `make test` (`dv/perf` latency) |
 | Slot of 40 jobs, L = 8 | 29,919 cycles | at most 45,000 | `make test` (`dv/perf` slot) |
-| Early termination on noise-only jobs, mean cycles on / off | 0.940, **missed**; records identical | at most 0.60, bit-identical | `make test`, now `make test-full` (`dv/perf` et_noise) |
+| Early termination on noise-only jobs, mean cycles on / off | 0.940, **missed** (the test fails as listed); records identical | at most 0.60, bit-identical | `make test-full` (`dv/perf` et_noise) |
 | Error rate, L = 8, A = 40, AL 8 / 16 | 1.07 / 1.05 times the baseline | at most 1.3 times | `make bler` |
 | Reconfiguration, 200 commits and 20 aborts under traffic | passed, 4,426 and 4,402 records checked | none lost, duplicated or under the wrong generation | `make perf-full` |
 | Lint, both builds | passed (`.ci/run` of commit 90bf477) | Verilator -Wall and slang clean, every waiver with a reason | `make lint` |
@@ -144,7 +146,7 @@ test`. The other figures, the unit budgets and the earlier runs are in
 | Latency at L = 16 | 1,270 cycles at most (A = 140) | at most 1,500 | `make test` (`dv/perf` latency_l16) |
 | Slot at L = 16, A = 40 / A = 140 | 29,743 / 45,551 cycles | at most 45,000 at A = 40, A = 140 reported | `make test`, now `make test-full` (`dv/perf` slot_l16) |
 | Error rate at L = 16, AL 8 / 16 | 1.02 / 1.06 times the L = 16 baseline | at most 1.3 times | `make bler` |
-| Early termination at L = 16 | records identical, cycle ratio 0.947 | identical, ratio reported | `make test`, now `make test-full` (`dv/perf` et_noise_l16) |
+| Early termination at L = 16 | records identical, cycle ratio 0.947 | identical, ratio reported | `make test-full` (`dv/perf` et_noise_l16) |
 | L of 8 or less against release 1.1 | SCL cycle counts identical on all 172 jobs of release 1.1, and the L = 8 rows above | release 1.1's targets and records | `make test` (`dv/unit/scl`) |
 | Reconfiguration over list sizes 2, 4, 8 and 16 | all 12 switches followed by a decoded record over the two halves | every switch | `make perf-full` |
 | UCI latency, L = 8 | 1,664 of 2,024 cycles (A = 53, E = 8,192), 935 of 1,072 (A = 153, E = 576) | at most 1,000 + ceil(E/8) | `make perf-bs` (`dv/perf_bs` uci_latency) |
