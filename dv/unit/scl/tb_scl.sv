@@ -649,8 +649,10 @@ module tb_scl;
     core_res_t r;
     int waited;
     string path;
+    int over_budget;
 
     releases = 0;
+    over_budget = 0;
     cycle = 0;
     abort_armed = 1'b0;
     abort_at = 0;
@@ -781,9 +783,13 @@ module tb_scl;
       if (c.budget != 0) begin
         $display("BUDGET test=%s case=%0d K=%0d L=%0d pbch=%0d cycles=%0d budget=%0d", test_name,
                  index, c.k, list_size(list_code_e'(c.list_code)), c.pbch, r.cycles, c.budget);
-        if (r.cycles > CYC_W'(c.budget))
-          fail($sformatf("%s case %0d: %0d cycles, budget %0d", test_name, index, r.cycles, c.budget
-               ));
+        // A job over its budget fails the test after the last case, so that
+        // every later job is still checked and measured
+        if (r.cycles > CYC_W'(c.budget)) begin
+          $display("OVER_BUDGET test=%s case=%0d cycles=%0d budget=%0d", test_name, index,
+                   r.cycles, c.budget);
+          over_budget++;
+        end
       end
       if (c.ref_cycles >= 0 && int'(r.cycles) != c.ref_cycles)
         fail($sformatf(
@@ -833,6 +839,8 @@ module tb_scl;
     end
     $fclose(fd);
     repeat (5) @(posedge clk);
+    if (over_budget > 0)
+      fail($sformatf("%s: %0d of %0d cases over budget", test_name, over_budget, cases));
     $display("TEST PASSED: %s, %0d cases", test_name, cases);
     $finish;
   end
