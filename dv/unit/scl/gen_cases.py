@@ -906,6 +906,15 @@ def uci_specs():
                                              (53, 320, None), (53, 320, 0.0), (53, 500, -1.0),
                                              (153, 576, None), (153, 576, 1.0),
                                              (153, 400, 2.0)]]
+    # Shortened CRC11 codes of N = 512 with the longest decodes: 55 nodes at
+    # (150, 351), (151, 351), (144, 345) and (152, 353), 53 at (148, 345)
+    tests["uci_budget_short"] = [dict(a=a, e=e, snr=snr, list_size=ls, budget=True,
+                                      must_find=snr is None)
+                                 for a, e, snr, ls in [(150, 351, None, 8), (151, 351, 1.0, 8),
+                                                       (144, 345, None, 8), (152, 353, 0.5, 8),
+                                                       (148, 345, None, 8), (153, 359, 2.0, 8),
+                                                       (150, 351, 1.0, 4), (153, 359, None, 4),
+                                                       (151, 351, None, 2)]]
     tests["uci_noise"] = [dict(a=a, e=e, noise_only=True, list_size=ls)
                           for a, e, ls in [(12, 600, 8), (19, 120, 8), (40, 96, 8), (53, 320, 8),
                                            (153, 576, 8), (12, 32, 8), (12, 600, 2),
