@@ -776,8 +776,11 @@ The base-station build needs a larger guard once UCI descriptors are in use,
 because a UCI job whose rate recovery begins just before the deadline still
 has to be staged, decoded and posted. For E = 8,192 the channel interleaver
 has T = 128 rows, so rate recovery takes about E/4 + 2T = 2,304 cycles, and the
-decode at N = 512 takes up to 800 cycles (1,400 at L = 16). We add both to the
-phone build's guard (5,152 and 6,776 cycles) and round up to a multiple of 256.
+decode at N = 512 has the budget of 800 cycles (1,400 at L = 16). We add both to
+the phone build's guard (5,152 and 6,776 cycles) and round up to a multiple of
+256. Shortened CRC11 codes with K near 164 take up to 831 cycles at L = 8, above
+the budget (see Known issues), and 2,304 + 831 + 2,048 = 5,183 still rounds up
+to the same guard.
 The DEADLINE_GUARD values are then:
 
 ====== ============ ==================================

@@ -57,6 +57,25 @@ Missed targets
   block errors of 5,000 at AL 8 and 16 against the baseline's 55 and 58, so
   no threshold meets both screen targets at these points.
 
+* UCI decode budget of shortened CRC11 codes. At N = 512, L = 8 and early
+  termination off, shortened CRC11 codes with K near 164 take up to 831 core
+  cycles against the decode budget of 800 of the interface specification
+  (section List size). Measured by ``make test`` (``dv/unit/scl``, test
+  ``uci_budget_short``, which fails as listed in ``dv/known_issues.txt``):
+  831 at (A, E) = (150, 351) and (151, 351), 821 at (144, 345) and (152, 353),
+  823 at (153, 359), 801 at (148, 345), and 743 and 655 at L = 4 and 2, within
+  the budget. Their node lists are longer: (150, 351) has 55 nodes (18 rate-0,
+  15 rate-1, 11 repetition and 11 parity), against at most 50 for a DCI code
+  and for the unshortened K = 164 codes of ``uci_budget`` (758 to 790 cycles).
+  A scan of every in-range CRC11 code of N = 512 with a cycle rule fitted to
+  the core's counts (exact on the 113 DCI jobs of release 1.1, the PBCH jobs
+  and 78 UCI jobs measured through the unit testbench, and not part of the
+  model) puts 125 codes over 800, all shortened, with A from 136 to 153 and E
+  from 319 to 359, and none above 831. The UCI latency bound of 1,000 +
+  ceil(E/8) and the base-station DEADLINE_GUARD of 5,376 still hold for them.
+  Meeting the budget needs a shorter schedule per node in the core, which
+  would change the CYCLES that the DCI and PBCH jobs keep from release 1.1.
+
 Not built or not proved
 -----------------------
 

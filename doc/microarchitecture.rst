@@ -619,7 +619,9 @@ and the partial sums that g reads at stage n are still zero from the job start.
 At L = 8 with early termination off, ``make test`` (``dv/unit/scl``, test
 ``uci_budget``) measures 227 to 314 core cycles for PC codes of N = 128 and 256
 (A = 12 to 19), against 450. CRC11 codes at N = 512 take 498 cycles at K = 64
-(budget 650) and 758 to 790 at K = 164 (budget 800).
+(budget 650) and 758 to 790 at K = 164 (budget 800). Shortened codes with K
+near 164 have up to 55 nodes against at most 50 for a DCI code, and take up to
+831 cycles (``uci_budget_short``), which misses the budget.
 
 Close tokens and events
 ~~~~~~~~~~~~~~~~~~~~~~~

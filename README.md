@@ -152,7 +152,7 @@ and a missed target's test is listed as an expected failure in
 | UCI latency, L = 8 | 1,664 of 2,024 cycles (A = 53, E = 8,192), 935 of 1,072 (A = 153, E = 576) | at most 1,000 + ceil(E/8) | `make perf-bs` (`dv/perf_bs` uci_latency) |
 | UCI rate recovery, last soft bit to the row pass's end (read at the unit's done, which follows it) | 1,156 of 1,184 cycles at E = 8,192, least slack 7 cycles | at most ceil(E/8) + T + 32 | `make perf-bs` (`dv/perf_bs` uci_latency, uci_slot) |
 | Code constructor, UCI job | 83 to 113 cycles | at most 120 | `make test` (`dv/unit/code` uci_cycles) |
-| SCL core, UCI, L = 8: PC codes / CRC11 at K = 64 / K = 164 | 314 / 498 / 790 cycles at most | at most 450 / 650 / 800 | `make test` (`dv/unit/scl` uci_budget) |
+| SCL core, UCI, L = 8: PC codes / CRC11 at K = 64 / K = 164 | 314 / 498 / 790 cycles at most; shortened CRC11 codes near K = 164 up to 831, **missed** (the test fails as listed) | at most 450 / 650 / 800 | `make test` (`dv/unit/scl` uci_budget, uci_budget_short) |
 | Slot of 32 UCIs, A = 53, E = 320 | 14,825 cycles (one UCI of E = 8,192: 1,666) | at most 45,000 | `make perf-bs` (`dv/perf_bs` uci_slot) |
 | UCI error rate, A = 12 / 19 / 40 | 1.04 / 1.06 / 0.96 times | at most 1.3 times | `make bler` |
 | Phone build against release 1.2 | the DCI and PBCH cases pass against the model's records, CYCLES included; the wider job token and node kind add flops; no comparison with release 1.2's own records is recorded | no UCI logic, every record and cycle count of release 1.2 | `make test` (`dv/top`) |
