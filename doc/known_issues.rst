@@ -73,8 +73,9 @@ Missed targets
   model) puts 125 codes over 800, all shortened, with A from 136 to 153 and E
   from 319 to 359, and none above 831. The UCI latency bound of 1,000 +
   ceil(E/8) and the base-station DEADLINE_GUARD of 5,376 still hold for them.
-  Meeting the budget needs a shorter schedule per node in the core, which
-  would change the CYCLES that the DCI and PBCH jobs keep from release 1.1.
+  No change to the core was made for it. A shorter schedule per node would
+  change the CYCLES that DCI and PBCH jobs keep from release 1.1 unless it
+  applied to UCI jobs only.
 
 Not built or not proved
 -----------------------
