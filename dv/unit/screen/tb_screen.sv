@@ -116,6 +116,7 @@ module tb_screen;
   int seed;
   int fd;
   int reset_at;
+  int reset_cycles;
   int gap_max;
   logic other_abort_noise;
 
@@ -282,6 +283,7 @@ module tb_screen;
     if (!$value$plusargs("test=%s", test_name)) fail("no +test given");
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
     if (!$value$plusargs("gap=%d", gap_max)) gap_max = 4;
     job_noise = $test$plusargs("job_noise");
     other_abort_noise = $test$plusargs("other_abort");
@@ -305,8 +307,9 @@ module tb_screen;
       if (reset_at > 0) begin
         start_job(index, buffer, c[buffer]);
         repeat (reset_at) step();
+        if (ready !== 1'b0) fail("screen idle when the reset came");
         rst_n = 1'b0;
-        repeat (3) step();
+        repeat (reset_cycles) step();
         rst_n = 1'b1;
         verdicts = 0;
         jobs_done = 0;
