@@ -2329,6 +2329,24 @@ module tb_sched;
     strobe();
   endtask
 
+  // Reset for one cycle in mid-expansion, then a strobe in the first cycle
+  // after it and a whole slot
+  task automatic run_reset_expansion(int offset);
+    commit(0);
+    tick(3);
+    strobe();
+    tick(offset - 1);
+    rst_n <= 1'b0;
+    tick(1);
+    model_reset();
+    rst_n <= 1'b1;
+    strobe();
+    tick(1);
+    check(n_opened == 1 && sl_ctx[0] == 0 && sl_gen[0] == 0, "first strobe after reset");
+    tick(200);
+    wait_idle();
+  endtask
+
   // Screen tests: traffic with the screen on, with commits and, when asked,
   // aborts, then a strobe that ends the last packet
   task automatic run_screen();
@@ -2514,6 +2532,11 @@ module tb_sched;
       end
       "random": run_random();
       "reset": run_reset();
+      "reset_expansion": begin
+        int offset;
+        if (!$value$plusargs("reset_at=%d", offset)) offset = 2;
+        run_reset_expansion(offset);
+      end
       "exp_edge": run_exp_edge();
       default: fail({"unknown mode ", mode});
     endcase
