@@ -117,6 +117,7 @@ module tb_screen;
   int fd;
   int reset_at;
   int reset_cycles;
+  logic reset_on_edge;
   int gap_max;
   logic other_abort_noise;
 
@@ -287,6 +288,7 @@ module tb_screen;
     if (!$value$plusargs("gap=%d", gap_max)) gap_max = 4;
     job_noise = $test$plusargs("job_noise");
     other_abort_noise = $test$plusargs("other_abort");
+    reset_on_edge = $test$plusargs("reset_on_edge");
 
     path = $sformatf("%s/screen_%s.txt", build, test_name);
     fd = $fopen(path, "r");
@@ -309,9 +311,16 @@ module tb_screen;
         repeat (reset_at) step();
         if (ready !== 1'b0) fail("screen idle when the reset came");
         rst_n = 1'b0;
-        repeat (reset_cycles) step();
-        rst_n = 1'b1;
-        verdicts = 0;
+        // A synchronous driver releases the reset at the clock edge itself
+        if (reset_on_edge) begin
+          repeat (reset_cycles) @(posedge clk);
+          rst_n <= 1'b1;
+          #1;
+        end else begin
+          repeat (reset_cycles) step();
+          rst_n = 1'b1;
+        end
+        verdicts  = 0;
         jobs_done = 0;
         if (ready !== 1'b1 || verdict_valid !== 1'b0)
           fail("screen busy in the first cycle after reset");
