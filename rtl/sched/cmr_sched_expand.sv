@@ -744,7 +744,9 @@ module cmr_sched_expand
   end
 
   a_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $fell(
       running_r
   ) |-> (chk_run_r == 2 * DESC_LEN + chk_uci_r) && (chk_uci_r <= UCI_GROUPS))
   else $error("expansion did not take 96 + G cycles");

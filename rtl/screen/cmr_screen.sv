@@ -252,7 +252,11 @@ module cmr_screen
   else $error("screen job without its verdict");
 
   a_verdict_ends_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_verdict_valid == $fell(busy_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_verdict_valid == $fell(
+      busy_r
+  ))
   else $error("verdict without the end of a job");
 
   a_verdict_pulse :
