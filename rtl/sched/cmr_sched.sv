@@ -264,7 +264,7 @@ module cmr_sched
 
   a_close_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_close_valid && !i_close_ready |=> o_close_valid)
+    i_rst_n && o_close_valid && !i_close_ready |=> o_close_valid)
   else $error("close valid dropped without ready");
 `endif
 

@@ -113,7 +113,7 @@ module cmr_sched_close_queue
 
   a_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(
+    i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
       o_token
   ))
   else $error("close token changed while waiting");

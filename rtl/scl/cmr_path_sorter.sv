@@ -340,7 +340,7 @@ module cmr_path_sorter
 
   // Fixed two-cycle latency
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |=> o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && s1_valid_r |=> o_valid);
   a_no_spurious :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(s1_valid_r));
 

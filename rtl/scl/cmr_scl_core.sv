@@ -484,7 +484,7 @@ module cmr_scl_core
 `ifndef SYNTHESIS
   a_result_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_res_valid && !i_res_ready) |=> (o_res_valid && $stable(
+      i_rst_n && o_res_valid && !i_res_ready |=> (o_res_valid && $stable(
       o_res
   )));
   a_sorter_in_node :

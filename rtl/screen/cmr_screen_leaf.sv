@@ -367,7 +367,8 @@ module cmr_screen_leaf
 
   // The metric only grows within a job
   a_p_grows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) add5_r && !i_clear |=> (p_r >= $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && add5_r && !i_clear |=> (p_r >= $past(
       p_r
   )))
   else $error("screen metric decreased");

@@ -210,7 +210,7 @@ module cmr_screen_walk
   // The walk only goes down between the beats of a node
   a_steps_go_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && !take && !step_last && !i_flush |=> issue && (o_beat.stage == $past(
+      i_rst_n && issue && !take && !step_last && !i_flush |=> issue && (o_beat.stage == $past(
       o_beat.stage
   )))
   else $error("beats of one step were split");
