@@ -562,6 +562,12 @@ banks whose UCI jobs come first. The runs fail unless a UCI job starts the
 core before its expansion has ended, a RANGE token is closed, or a UCI job is
 retired with DEADLINE or ABORTED, as each requires.
 
+The tests ``reset_exp_2``, ``reset_exp_48`` and ``reset_exp_96`` hold the
+reset low for a single cycle 2, 48 or 96 cycles after a strobe, while the slot
+is expanded. They strobe again in the first cycle after the reset and run the
+new slot to its summary. ``uci_reset_exp_2`` and ``uci_reset_exp_48`` do the
+same in the base-station build with UCI jobs.
+
 Every test that does not use UCI runs the phone build and the base-station
 build side by side on the same inputs with an empty UCI table and fails on
 any difference in their outputs, the tokens compared only where they are
