@@ -116,6 +116,8 @@ module tb_screen;
   int seed;
   int fd;
   int reset_at;
+  int reset_cycles;
+  logic reset_on_edge;
   int gap_max;
   logic other_abort_noise;
 
@@ -282,9 +284,11 @@ module tb_screen;
     if (!$value$plusargs("test=%s", test_name)) fail("no +test given");
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
     if (!$value$plusargs("gap=%d", gap_max)) gap_max = 4;
     job_noise = $test$plusargs("job_noise");
     other_abort_noise = $test$plusargs("other_abort");
+    reset_on_edge = $test$plusargs("reset_on_edge");
 
     path = $sformatf("%s/screen_%s.txt", build, test_name);
     fd = $fopen(path, "r");
@@ -305,10 +309,18 @@ module tb_screen;
       if (reset_at > 0) begin
         start_job(index, buffer, c[buffer]);
         repeat (reset_at) step();
+        if (ready !== 1'b0) fail("screen idle when the reset came");
         rst_n = 1'b0;
-        repeat (3) step();
-        rst_n = 1'b1;
-        verdicts = 0;
+        // A synchronous driver releases the reset at the clock edge itself
+        if (reset_on_edge) begin
+          repeat (reset_cycles) @(posedge clk);
+          rst_n <= 1'b1;
+          #1;
+        end else begin
+          repeat (reset_cycles) step();
+          rst_n = 1'b1;
+        end
+        verdicts  = 0;
         jobs_done = 0;
         if (ready !== 1'b1 || verdict_valid !== 1'b0)
           fail("screen busy in the first cycle after reset");
