@@ -145,8 +145,8 @@ Not built or not proved
   fixed, and ``make perf-bs`` then passed 8 of 8 in both simulators.
   ``make mutants-full`` did not run in it and ran alone later (see the
   verification page). The runs left out: the event-simulator pass of ``dv/top`` and of the UCI cases of
-  ``dv/top_bs``, 66 of the 71 phone cases of ``dv/top_bs`` (five stay in CI in
-  Verilator), the Verilator pass of ``dv/perf`` and its five long cases
+  ``dv/top_bs``, 66 of the 77 phone cases of ``dv/top_bs`` (eleven stay in CI
+  in Verilator), the Verilator pass of ``dv/perf`` and its five long cases
   (``reconfig``, ``et_noise``, ``et_noise_l16``, ``slot_l16`` and
   ``bler_subset``), one of the two passes of every ``dv/unit/scl`` test, the
   phone-build proof tasks ``generation/phone``, ``progress_core``,

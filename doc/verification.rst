@@ -427,6 +427,45 @@ runs the same case and also requires that a core result presented while its
 context's abort flag has been set for at least one cycle carries the core's own
 aborted flag, which the ports cannot show.
 
+One-cycle resets of the instance
+--------------------------------
+
+The specification sets no minimum length for ``i_rst_n``, so a reset that is
+low for one cycle, with its clock edge, is legal at any time. The cases below
+hold it low for exactly one cycle at points timed from the latest strobe, on
+the same player as the same-cycle tests. After every reset a read has its setup
+phase in the first cycle after it and sees reset values, the configuration is
+written again, and the next slot decodes and is compared with the model. A
+packet still streaming when the reset comes is held after the beats that the
+jobs of interest need, and its rest arrives after the reset, to be discarded
+and counted after the next strobe, so that the model knows every beat taken.
+The decode points use the slot of ``abort_finish``, whose job timing that case
+lists. Every case runs in both builds, and CI runs them in Verilator.
+
+======================= ==========================================================
+Test                    Reset points (cycles after the strobe)
+======================= ==========================================================
+``reset_one_expansion`` expansion of a slot with one candidate: 2, 1 and 96
+``reset_one_screen``    four AL 8 jobs screened at the reset thresholds on random
+                        soft bits: 150 (rate recovery of job 0), 250 and 350
+                        (screen of job 0), 424 (its verdict) and 450 (screen of
+                        job 1)
+``reset_one_decode``    120 (mid-packet), 150 (rate recovery of job 0), 400 (SCL
+                        decode of job 0), 653 (its last sort), 800 (SCL decode of
+                        job 1)
+``reset_one_result``    with random backpressure: 670 (record of job 0 enters the
+                        result FIFO), 676 (it leaves on the stream), 1,008
+                        (summary enters the FIFO), 1,100 (sink held off since the
+                        strobe, the whole slot waiting in the FIFO)
+``reset_one_control``   1 (after a COMMIT in the strobe cycle), 501 (after a
+                        COMMIT in mid-decode), 401 and 403 (after an ABORT in mid-
+                        decode), 656 (after an ABORT in the last sort)
+``reset_one_edges``     a strobe and a read setup phase in the first cycle after
+                        a reset at 400, two resets one cycle apart at 500, and a
+                        reset in the cycle after a strobe dropped 50 cycles into
+                        an expansion
+======================= ==========================================================
+
 Broadcast channel measurements
 ------------------------------
 
@@ -2401,10 +2440,12 @@ Run                             ``make ci``                      ``make release`
 ``dv/top``                      Verilator only                   both simulators
 The 15 UCI cases of             Verilator only                   both simulators
 ``dv/top_bs``
-The 71 cases of ``dv/top_bs``   five of them in Verilator:       all, in both simulators
+The 77 cases of ``dv/top_bs``   eleven of them in Verilator:     all, in both simulators
 that ``dv/top`` also runs       ``merge_short``, ``abort``,
                                 ``deadline_boundary``,
                                 ``l16_winners``, ``pbch_basic``
+                                and the six one-cycle reset
+                                cases
 ``dv/perf``                     eight cases in the event         all 13 cases in both
                                 simulator, not ``reconfig``,     simulators
                                 ``et_noise``, ``et_noise_l16``,
@@ -2454,6 +2495,8 @@ The reasons are these:
   16 and a PBCH block, so every landing still checks that the base-station
   build without VALID UCI descriptors gives the phone build's records, CYCLES
   included, against the expected files of the model.
+  The six one-cycle reset cases also run there, so that CI puts every
+  one-cycle reset point to both builds.
 * No cover point is hit only by ``dv/perf``, so CI runs its eight short cases
   in the event simulator and saves the Verilator build of ``tb_perf``. The
   five long cases are the slot time and the early-termination check at list
