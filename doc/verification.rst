@@ -440,7 +440,9 @@ packet still streaming when the reset comes is held after the beats that the
 jobs of interest need, and its rest arrives after the reset, to be discarded
 and counted after the next strobe, so that the model knows every beat taken.
 The decode points use the slot of ``abort_finish``, whose job timing that case
-lists. Every case runs in both builds, and CI runs them in Verilator.
+lists, and the screen points the screen's timing that ``+screen_timing``
+printed once for the slot of ``reset_one_screen``. Every case runs in both
+builds, and CI runs them in Verilator.
 
 ======================= ==========================================================
 Test                    Reset points (cycles after the strobe)
@@ -454,8 +456,8 @@ Test                    Reset points (cycles after the strobe)
                         decode of job 0), 653 (its last sort), 800 (SCL decode of
                         job 1)
 ``reset_one_result``    with random backpressure: 670 (record of job 0 enters the
-                        result FIFO), 676 (it leaves on the stream), 1,008
-                        (summary enters the FIFO), 1,100 (sink held off since the
+                        result FIFO), 676 (six cycles later), 1,008 (summary
+                        after the record of job 1), 1,100 (sink held off since the
                         strobe, the whole slot waiting in the FIFO)
 ``reset_one_control``   1 (after a COMMIT in the strobe cycle), 501 (after a
                         COMMIT in mid-decode), 401 and 403 (after an ABORT in mid-
