@@ -842,6 +842,9 @@ class Writer:
             if blocked:
                 raise ValueError(f"slot {latest.seq}: the strobe waits for its queue, but job "
                                  f"{blocked[0].index} is incomplete and waits for that strobe")
+            # The summary's SHORT flag is known only at TLAST or at the next strobe
+            raise ValueError(f"slot {latest.seq}: the strobe waits for its queue, but the "
+                             "packet has not ended and the summary waits for that strobe")
         self.model.release(waited)
         return count
 

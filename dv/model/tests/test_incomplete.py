@@ -146,6 +146,29 @@ def test_slot_ended_short_by_the_next_strobe():
     assert fields[4]["PBCHS"] == 1
 
 
+def test_strobe_cannot_wait_for_a_summary_it_decides():
+    # A slot with no job and no packet is flagged short only by the next strobe
+    from cmrmodel import topvec
+
+    def scenario(last):
+        events = [{"strobe": {"gap": 300}}]
+        if last:
+            events.append({"packet": {"cces": 1}, "at": 2})
+        events += [{"strobe": {"gap": 300, "wait": "all", "delay": 10}},
+                   {"packet": {"cces": 1}, "at": 2}]
+        return {"seed": 1, "events": events}
+
+    try:
+        topvec.Writer("blocked", scenario(False)).run()
+    except ValueError as error:
+        assert "the summary waits for that strobe" in str(error)
+    else:
+        raise AssertionError("a strobe that waits for a summary it decides was accepted")
+    writer = topvec.Writer("ended", scenario(True))
+    writer.run()
+    assert [slot.short for slot in writer.model.queues] == [False, False]
+
+
 def test_retired_records_carry_no_incomplete():
     # ABORT during expansion of a slot that never gets a packet
     model = _model(descs=[(0, 0)], pbch_descs=[(0, 0)])
