@@ -254,7 +254,9 @@ module cmr_sched_sva
   else $error("strobe accepted during expansion");
 
   s_expansion_generation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_expanding && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_expanding && $past(
       i_expanding
   ) |-> $stable(
       i_generation

@@ -336,7 +336,11 @@ module cmr_code_constructor
   // The CRC table clears its initial syndrome when it starts, so the PBCH value
   // from the known bits must be loaded after that start, in the same job.
   property p_init_after_table_start;
-    @(posedge i_clk) disable iff (!i_rst_n) init_load |-> $past(
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && $past(
+        i_rst_n, 2
+    ) && init_load |-> $past(
         scan_start, 2
     ) && !scan_start;
   endproperty

@@ -220,7 +220,11 @@ module cmr_rate_llr_buf
                                   -acc_old[lane] : acc_old[lane])});
   end
   a_accumulate_read_early :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_valid |-> $past(i_next_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_acc_valid |-> $past(
+      i_next_valid
+  ));
   a_early_read_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_acc_valid |-> &(early_read_ok | ~i_acc_en));
