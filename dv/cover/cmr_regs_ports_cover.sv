@@ -76,11 +76,15 @@ module cmr_regs_ports_cover #(
   cp_read_held_through_reset :
   cover property (@(posedge i_clk) i_rst_n && after_reset && i_psel && i_penable && !i_pwrite);
   cp_read_after_read :
-  cover property (@(posedge i_clk) i_rst_n && i_psel && !i_penable && !i_pwrite && $past(
+  cover property (@(posedge i_clk) i_rst_n && $past(
+      i_rst_n
+  ) && i_psel && !i_penable && !i_pwrite && $past(
       access_read
   ));
   cp_read_after_w1c :
-  cover property (@(posedge i_clk) setup_read && i_is_global && (i_word == W_IRQ_STATUS) && $past(
+  cover property (@(posedge i_clk) $past(
+      i_rst_n
+  ) && setup_read && i_is_global && (i_word == W_IRQ_STATUS) && $past(
       i_write_ok && i_is_global && (i_word == W_IRQ_STATUS)
   ));
 
@@ -92,23 +96,29 @@ module cmr_regs_ports_cover #(
   cp_shadow_setup_kept_pending :
   cover property (@(posedge i_clk) setup_shadow_write && i_slot_strobe && i_pending && !i_apply);
   cp_shadow_setup_after_commit :
-  cover property (@(posedge i_clk) setup_shadow_write && $past(i_commit_write));
+  cover property (@(posedge i_clk) $past(i_rst_n) && setup_shadow_write && $past(i_commit_write));
   cp_shadow_setup_after_cancel :
-  cover property (@(posedge i_clk) setup_shadow_write && $past(i_cancel_write));
+  cover property (@(posedge i_clk) $past(i_rst_n) && setup_shadow_write && $past(i_cancel_write));
   cp_shadow_setup_after_apply :
-  cover property (@(posedge i_clk) setup_shadow_write && $past(i_apply));
+  cover property (@(posedge i_clk) $past(i_rst_n) && setup_shadow_write && $past(i_apply));
   cp_commit_before_apply :
-  cover property (@(posedge i_clk) i_apply && $past(i_commit_write && i_pending));
+  cover property (@(posedge i_clk) i_rst_n && $past(
+      i_rst_n
+  ) && i_apply && $past(
+      i_commit_write && i_pending
+  ));
   cp_commit_setup_at_apply :
-  cover property (@(posedge i_clk) i_commit_write && $past(i_apply));
+  cover property (@(posedge i_clk) $past(i_rst_n) && i_commit_write && $past(i_apply));
   cp_cancel_before_strobe :
-  cover property (@(posedge i_clk) i_slot_strobe && !i_pending && $past(
+  cover property (@(posedge i_clk) i_rst_n && $past(
+      i_rst_n
+  ) && i_slot_strobe && !i_pending && $past(
       i_cancel_write && i_pending
   ));
   cp_cancel_setup_at_apply :
-  cover property (@(posedge i_clk) i_cancel_write && $past(i_apply));
+  cover property (@(posedge i_clk) $past(i_rst_n) && i_cancel_write && $past(i_apply));
   cp_setup_after_error :
-  cover property (@(posedge i_clk) i_capture && !i_penable && $past(i_error));
+  cover property (@(posedge i_clk) $past(i_rst_n) && i_capture && !i_penable && $past(i_error));
   cp_write_setup_after_reset :
   cover property (@(posedge i_clk) i_rst_n && after_reset && i_psel && !i_penable && i_pwrite);
   cp_write_held_through_reset :
