@@ -245,6 +245,16 @@ module cmr_tb_cover (
       dci_per_slot[done_slot]   = 0;
       found_per_slot[done_slot] = 0;
     end
+
+    // Slot numbers start again from 0 after a reset, so the counts of the
+    // slots that it cut off are dropped
+    if (!i_rst_n) begin
+      for (int t = 0; t < SLOTS_KEPT; t++) begin
+        pbch_per_slot[t]  = 0;
+        dci_per_slot[t]   = 0;
+        found_per_slot[t] = 0;
+      end
+    end
   end
 
   // UCI records and summaries, which only the base-station build posts
