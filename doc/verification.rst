@@ -594,7 +594,7 @@ Test                     What it does                                           
 ``screen_mixed``         real DCIs and random jobs in one slot, merged pair and two   30
                          sizes on a candidate, screen off, on, on at 0/0/255/255/0,
                          off, with CYCLES compared
-``screen_lists``         L = 2, 4, 8 and 16 with early termination off and on, each  30
+``screen_lists``         L = 2, 4, 8 and 16 with early termination off and on, each   30
                          as a pair of slots, CYCLES compared
 ``screen_thresholds``    every threshold at 255 (nothing rejected, CYCLES compared)
                          and at 0 (only P = 0 passes, zero soft bits included), and
