@@ -271,7 +271,7 @@ is the constructor's (PC class masks). Every bit of the mask lies below the
 leaf, so it is already decided. The leaf then
 
 1. computes ``alpha`` of its position by the f and g rules,
-2. adds the penalty of deciding v(q) on ``alpha`` (|alpha| when ``hd(alpha)``
+2. adds the penalty of deciding v(q) on ``alpha`` (``|alpha|`` when ``hd(alpha)``
    differs from v(q), else 0) to the stored metric of every occupied slot,
    saturating at 4,095,
 3. writes v(q) into the slot's partial sums.
