@@ -48,6 +48,17 @@ in the event simulator or in Verilator. A test passes when the simulator exits
 with 0 and the log holds ``TEST PASSED`` and no ``TEST FAILED``. Every
 testbench has a cycle watchdog that fails the test.
 
+A reset may last one cycle, and ``disable iff (!i_rst_n)`` only switches a
+property off in the reset cycles themselves. A property that looks back from
+its first cycle (``$past``, ``$fell``, ``$rose``, ``$stable`` or a checker
+register compared with design state) would then compare a value from before
+the reset edge with one after it. Such a property takes ``$past(i_rst_n)`` into
+its antecedent, one term for each cycle it looks back, and a ``|=>`` property
+takes ``i_rst_n``, because the event simulator judges ``disable iff`` on the
+current value of a reset that a testbench releases at the clock edge. The
+one-cycle reset cases of ``dv/top``, ``dv/top_bs``, ``dv/unit/sched`` and
+``dv/unit/screen`` exercise this.
+
 The event simulator runs the ``dut`` module in two states, so a read past the
 top of a vector gives 0 there, where the standard gives x. A test can name its
 own random-start module with ``dut=MODULE`` right after the test name.
