@@ -249,7 +249,9 @@ bind cmr_scl_core cmr_scl_cover u_scl_cover (
     .i_sort_stage2   (u_sorter.s1_valid_r),
     .i_cancel        (i_cancel && !o_ready && !o_res_valid),
     .i_cancel_seen   (u_ctrl.cancel_r),
-    .i_draining      (u_ctrl.state_r == u_ctrl.S_DRAIN),
+    // S_DRAIN by its code, because Verilator's multi-threaded build stopped
+    // with an internal error on the enum item named through the instance
+    .i_draining      (u_ctrl.state_r == 3'd4),
     .i_res_cancelled (o_res.cancelled),
     .i_res_valid     (o_res_valid),
     .i_res_aborted   (o_res.aborted),
