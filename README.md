@@ -129,11 +129,11 @@ and a missed target's test is listed as an expected failure in
 | Lint, both builds | passed (`.ci/run` of commit 90bf477) | Verilator -Wall and slang clean, every waiver with a reason | `make lint` |
 | Elaboration, both builds | passed (`.ci/run` of commit 90bf477) | no unintended latch, combinational loop, undriven or multiply driven net | `make elab` |
 | Tests | 852 of 852 suite tests and 136 model tests passed (`make release`, commit ede1f71) | all pass | `make test-full` |
-| Line / branch coverage over `rtl/` | 95.4% / 97.8% | at least 90% / 90% | `make coverage` (on commit 03d168b, the Verilator runs of its CI run) |
-| Cover points of the test plan | 245 of 245 hit, the 8 UCI phase points and 32 of the pre-screen among them (two races of the screen are counted outside the plan, see the known issues) | all | `make coverage` (on commit 03d168b, the Verilator runs of its CI run) |
+| Line / branch coverage over `rtl/` | 95.4% / 97.8% | at least 90% / 90% | `make coverage` (on commit eb67021, the Verilator runs of its CI run) |
+| Cover points of the test plan | 245 of 245 hit, the 8 UCI phase points and 32 of the pre-screen among them (two races of the screen are counted outside the plan, see the known issues) | all | `make coverage` (on commit eb67021, the Verilator runs of its CI run) |
 | Formal proofs | 34 of 34 tasks passed (`make release`, commit ede1f71) | all pass | `make formal-full` |
 | Mutants | 68 killed, 3 proved equivalent (rows 3, 27, 41), 2 waived (rows 44, 48, whose tests ran and did not kill them) of 73, none surviving; row 21 has since left the table, its line gone with the screen's sequencer, and no row is drawn over the screen's lines yet | at most 2 waived, none surviving | `make mutants-full JOBS=3` (commit fc25df7, 27 minutes) |
-| CI time | 25.9 minutes on eight cores with an empty HOME (commit 03d168b: 641 suite tests, 184 model tests, 27 proofs, coverage, 72 mutant rows); 93.7 minutes pinned to two CPUs (commit 90bf477, before the pre-screen), **above** the aim | about half an hour, and well inside 120 min on two CPUs | `.ci/run` (`make ci`) |
+| CI time | 32.3 minutes on eight cores with an empty HOME (commit eb67021: 670 suite tests, 185 model tests, 27 proofs, coverage, 72 mutant rows); 93.7 minutes pinned to two CPUs (commit 90bf477, before the pre-screen and the one-cycle reset cases, not measured since), **above** the aim | about half an hour, and well inside 120 min on two CPUs | `.ci/run` (`make ci`) |
 | Synthesis at 2.5 ns, slow corner, phone / base-station build | +9.3 / +82.9 ps netlist worst slack, 785,696 / 834,418 cells | no negative slack | `make synth` (`SYNTH_PARAMS=UCI_EN=1`) |
 | Layout sign-off, phone build | whole instance in one run: +428.2 ps WC setup, +48.2 ps WC hold, +695.2 ps BC setup, +8.5 ps BC hold, 0 DRC violations, every net routed, 881,263 cells and 90 macros; netlist tests passed; 13 changed units and the glue met every check and were proved in earlier block runs (the soft-bit buffer keeps its release 1.2 run) | every net routed, no DRC violation, no negative slack at WC and BC, each routed netlist proved | `make pnr PNR_TOPS=cmr_top` (commit fc25df7), unit figures from `make pnr` block runs |
 | Layout sign-off, base-station build | whole instance +462.0 ps WC setup, +4.7 ps BC hold, no DRC violation; 8 units and the glue met every check and were proved; netlist tests passed; from block runs on two RTL states | as for the phone build | `make pnr PNR_PARAMS=UCI_EN=1` (block runs and `pnr-check`) |
