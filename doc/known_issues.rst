@@ -39,7 +39,9 @@ Missed targets
   (93.7 minutes), inside the limit of 120 minutes but well above the aim of
   half an hour. Its proof lane took 2,683 CPU seconds (``tracker_spacing`` in
   138 s). CI reaches this only by leaving the runs listed below to ``make
-  release``.
+  release``. CI has grown since (the pre-screen's tests and the one-cycle
+  reset cases, 32.3 minutes on eight cores at commit eb67021 against 25.9
+  before), and it has not been timed on two CPUs again.
 
 * Early termination at L = 16. On noise-only jobs the cycle ratio is 0.947
   (``make test``, ``dv/perf``, test ``et_noise_l16``, which ``make test-full``
