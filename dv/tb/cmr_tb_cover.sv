@@ -150,12 +150,15 @@ module cmr_tb_cover (
   int unsigned hits_incomplete_job = 0;
   int unsigned hits_incomplete_dci = 0;
 
-  initial
+  function automatic void clear_slot_counts();
     for (int t = 0; t < SLOTS_KEPT; t++) begin
       pbch_per_slot[t]  = 0;
       dci_per_slot[t]   = 0;
       found_per_slot[t] = 0;
     end
+  endfunction
+
+  initial clear_slot_counts();
 
   always @(posedge i_clk) begin
     record_done <= 1'b0;
@@ -248,13 +251,7 @@ module cmr_tb_cover (
 
     // Slot numbers start again from 0 after a reset, so the counts of the
     // slots that it cut off are dropped
-    if (!i_rst_n) begin
-      for (int t = 0; t < SLOTS_KEPT; t++) begin
-        pbch_per_slot[t]  = 0;
-        dci_per_slot[t]   = 0;
-        found_per_slot[t] = 0;
-      end
-    end
+    if (!i_rst_n) clear_slot_counts();
   end
 
   // UCI records and summaries, which only the base-station build posts
