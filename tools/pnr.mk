@@ -2,6 +2,21 @@
 
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
+# Builds that a plain "make pnr" signs off, each in a build folder of its own:
+# the phone build with every block, and the base-station build with the
+# blocks that UCI_EN changes. A unit without UCI_EN is the same in both builds,
+# so its phone run stands for both. "make pnr PNR_BUILDS=base_station" runs one.
+PNR_BUILDS ?= phone base_station
+PNR_PARAMS_phone :=
+PNR_PARAMS_base_station := UCI_EN=1
+PNR_UCI_UNITS ?= cmr_sched cmr_result cmr_rate_recovery cmr_code_constructor cmr_regs \
+	cmr_scl_ctrl cmr_scl_llr_mem cmr_scl_node
+PNR_TOPS_phone = $(PNR_TIMING_TOPS) $(PNR_UNITS)
+PNR_TOPS_base_station = $(PNR_TIMING_TOPS) $(PNR_UCI_UNITS)
+# Blocks of one build that run side by side (make -j), each with PNR_CORES
+# threads
+PNR_JOBS ?= 2
+
 # Top parameters as NAME=VALUE words, e.g. PNR_PARAMS=UCI_EN=1 for the
 # base-station build, which then has a build folder of its own
 # (build/pnr_UCI_EN1)
@@ -21,10 +36,16 @@ PNR_TIMING_TOPS ?= cmr_top
 PNR_SCL_UNITS ?= cmr_scl_ctrl cmr_scl_llr_mem cmr_scl_psum cmr_scl_pe_array cmr_scl_node \
 	cmr_path_sorter cmr_scl_info cmr_crc_tracker
 PNR_UNITS ?= cmr_sched cmr_result cmr_rate_recovery cmr_code_constructor cmr_regs cmr_softbit_buf \
-	$(PNR_SCL_UNITS)
+	cmr_screen $(PNR_SCL_UNITS)
 PNR_TOPS ?= $(PNR_TIMING_TOPS) $(PNR_UNITS)
-PNR_GLUE ?= $(if $(filter $(PNR_SCL_UNITS),$(PNR_TOPS)),cmr_scl_core)
+# The glue of the instance (the wires between its units and the OR of their
+# event lines) is proved in the same way, with its eight units as boxes,
+# whenever the instance is laid out.
+PNR_GLUE ?= $(if $(filter $(PNR_TIMING_TOPS),$(PNR_TOPS)),cmr_top) \
+	$(if $(filter $(PNR_SCL_UNITS),$(PNR_TOPS)),cmr_scl_core)
 PNR_BOXES_cmr_scl_core := $(PNR_SCL_UNITS)
+PNR_BOXES_cmr_top := cmr_regs cmr_sched cmr_softbit_buf cmr_rate_recovery cmr_code_constructor \
+	cmr_screen cmr_scl_core cmr_result
 
 PNR_F_cmr_top := rtl/top/top.f
 PNR_F_cmr_scl_core := rtl/scl/scl.f
@@ -34,6 +55,7 @@ PNR_F_cmr_sched := rtl/sched/sched.f
 PNR_F_cmr_result := rtl/result/result.f
 PNR_F_cmr_regs := rtl/regs/regs.f
 PNR_F_cmr_softbit_buf := rtl/top/top.f
+PNR_F_cmr_screen := rtl/top/top.f
 $(foreach unit,$(PNR_SCL_UNITS),$(eval PNR_F_$(unit) := rtl/scl/scl.f))
 
 # Steps of each block: the timing layouts have no proof
@@ -53,13 +75,21 @@ PNR_GATE_TIMEOUT ?= 1200
 # The base-station build has testbenches of its own that read its netlist
 PNR_GATE_DIR ?= $(if $(filter UCI_EN=1,$(PNR_PARAMS)),dv/gate_bs,dv/gate)
 
-.PHONY: pnr pnr-blocks pnr-gate pnr-check $(addprefix pnr-block-,$(PNR_TOPS)) \
+.PHONY: pnr pnr-one pnr-blocks pnr-gate pnr-check $(addprefix pnr-block-,$(PNR_TOPS)) \
 	$(addprefix pnr-glue-,$(PNR_GLUE))
 
-# Every block runs to the end even if an earlier one failed, so that the
-# check sees them all. The check fails on any miss.
+# Each build runs to its end even if the other failed, and pnr fails if the
+# check of either found a miss
 pnr:
-	-$(MAKE) -k pnr-blocks
+	@status=0; \
+	$(foreach build,$(PNR_BUILDS),$(MAKE) pnr-one PNR_PARAMS='$(PNR_PARAMS_$(build))' \
+	  PNR_TOPS='$(PNR_TOPS_$(build))' || status=1;) \
+	exit $$status
+
+# One build. Every block runs to the end even if an earlier one failed, so
+# that the check sees them all. The check fails on any miss.
+pnr-one:
+	-$(MAKE) -k -j $(PNR_JOBS) pnr-blocks
 	-$(MAKE) pnr-gate
 	$(MAKE) pnr-check
 
@@ -76,7 +106,7 @@ $(addprefix pnr-block-,$(PNR_TOPS)): pnr-block-%:
 
 $(addprefix pnr-glue-,$(PNR_GLUE)): pnr-glue-%:
 	@test -n "$(PNR_BOXES_$*)" || { echo "pnr: no units to box in $*"; exit 1; }
-	$(call PNR_ENV,$*) SYNTH_BLACKBOX='$(PNR_BOXES_$*)' \
+	$(call PNR_ENV,$*) SYNTH_BLACKBOX='$(PNR_BOXES_$*)' BLOCK_NAME=$*_glue \
 	  bash tools/pnr.sh $* $(PNR_F_$*) synth synth-equivalence
 
 # The synthesized instance in the simulator: one top-level test, and reset from

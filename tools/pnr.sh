@@ -32,12 +32,16 @@ eq_reset_cycles=${EQ_RESET_CYCLES:-}
 # build). PNR_BUILD is then a folder of that build's own.
 read -r -a params <<<"${PNR_PARAMS:-}"
 
-synth_dir=$build/synth/$top
+# A block's folders and step record carry its name, which is the top's name
+# unless BLOCK_NAME gives another (the glue of a top that is also laid out
+# whole)
+name=${BLOCK_NAME:-$top}
+synth_dir=$build/synth/$name
 work=$build/layout
 results=$work/results/asap7/$top/base
 reports=$work/reports/asap7/$top/base
 logs=$work/logs/asap7/$top/base
-times=$build/$top.times
+times=$build/$name.times
 
 fail() {
   echo "pnr: $*" >&2
@@ -92,23 +96,34 @@ run_boxed_synth() {
   local lefs="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
   command -v "$gatesyn" >/dev/null || fail "$gatesyn not found"
 
-  # Sources, one a line. Our macro models are left out, as in the full
-  # synthesis, and their Liberty views read instead.
-  local sources=() macro_libs=() line path name
-  while IFS= read -r line || [[ -n "$line" ]]; do
-    line=${line%%//*}
-    line=${line%%#*}
-    read -r path _ <<<"$line" || true
-    [[ -n "${path:-}" ]] || continue
-    [[ $path != -* ]] || fail "$file_list: option not handled: $line"
-    [[ -f "$path" ]] || fail "$file_list: missing source $path"
-    name=$(basename "$path" .sv)
-    if [[ -f "$lib_dir/$name.lib" ]]; then
-      macro_libs+=("$lib_dir/$name.lib")
-    else
-      sources+=("$root/$path")
-    fi
-  done <"$file_list"
+  # Sources, one a line, with nested -f lists counted from the current folder.
+  # Our macro models are left out, as in the full synthesis, and their
+  # Liberty views read instead.
+  local sources=() macro_libs=()
+  read_list() {
+    local list=$1 line path option module
+    while IFS= read -r line || [[ -n "$line" ]]; do
+      line=${line%%//*}
+      line=${line%%#*}
+      read -r option path _ <<<"$line" || true
+      [[ -n "${option:-}" ]] || continue
+      if [[ $option == -f ]]; then
+        [[ -f "${path:-}" ]] || fail "$list: missing list ${path:-}"
+        read_list "$path"
+        continue
+      fi
+      [[ $option != -* ]] || fail "$list: option not handled: $line"
+      path=$option
+      [[ -f "$path" ]] || fail "$list: missing source $path"
+      module=$(basename "$path" .sv)
+      if [[ -f "$lib_dir/$module.lib" ]]; then
+        [[ " ${macro_libs[*]} " == *" $lib_dir/$module.lib "* ]] || macro_libs+=("$lib_dir/$module.lib")
+      else
+        [[ " ${sources[*]} " == *" $root/$path "* ]] || sources+=("$root/$path")
+      fi
+    done <"$list"
+  }
+  read_list "$file_list"
 
   rm -rf "$synth_dir"
   mkdir -p "$synth_dir"
@@ -200,9 +215,13 @@ run_layout() {
   mkdir -p "$results"
   cp "$netlist" "$results/1_2_yosys.v"
   cp "$sdc" "$results/1_2_yosys.sdc"
+  # The flow's make runs on its own: a job server or variables of ours passed
+  # down by "make -j pnr" would make it start a stage before the one that
+  # writes its inputs
   (
     cd "$work"
-    make -f "$FLOW_HOME/Makefile" \
+    env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES \
+      make -f "$FLOW_HOME/Makefile" \
       DESIGN_CONFIG="$config" \
       DESIGN_NAME="$top" \
       PNR_BUILD="$build" \
@@ -356,7 +375,7 @@ run_equivalence() {
 run_synth_equivalence() {
   local netlist=$synth_dir/$top.v
   [[ -s "$netlist" ]] || fail "no netlist $netlist: run the synth step first"
-  prove "$netlist" "$build/eq-synth/$top"
+  prove "$netlist" "$build/eq-synth/$name"
 }
 
 # File list of the synthesized netlist with the platform's cell models and our

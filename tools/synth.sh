@@ -245,3 +245,15 @@ done
 } >"$out/summary.txt"
 
 cat "$out/summary.txt"
+
+# With SYNTH_CHECK=1 (make synth) the netlist must meet the clock: a negative
+# worst slack, a failing endpoint or a clock out of reach fails the run. The
+# layout step of make pnr reads its own timing and leaves this off.
+if [[ ${SYNTH_CHECK:-0} == 1 ]]; then
+  miss=
+  awk -v w="$worst" 'BEGIN { exit !(w + 0 < 0) }' && miss+=" worst slack $worst ps;"
+  [[ $failing_ends == 0 ]] || miss+=" $failing_ends failing endpoints;"
+  [[ $out_of_reach == no ]] || miss+=" clock out of reach (FLOW-042);"
+  [[ -z "$miss" ]] || fail "$top (${params[*]:-default build}) misses the clock:$miss see $out/summary.txt"
+  echo "synth: $top (${params[*]:-default build}) meets the clock, worst slack $worst ps"
+fi
