@@ -268,15 +268,18 @@ def main():
 
     # Glue between the units of a block, proved on its synthesis netlist with
     # the units as boxes. It is laid out only within the instance.
+    # Its folders and step record are named <top>_glue, apart from a layout of
+    # the same top.
     for top in args.glue:
-        times = read_times(os.path.join(args.build, f"{top}.times"), check, top, STEPS["glue"])
-        proof = read_equivalence(os.path.join(args.build, "eq-synth", top),
-                                 os.path.join(args.build, "synth", top, f"{top}.v"), check, top)
+        name = f"{top}_glue"
+        times = read_times(os.path.join(args.build, f"{name}.times"), check, top, STEPS["glue"])
+        proof = read_equivalence(os.path.join(args.build, "eq-synth", name),
+                                 os.path.join(args.build, "synth", name, f"{top}.v"), check, top)
         eq = "proved (synthesis netlist)" if proof["proved"] else unproved(proof)
         if "synth-equivalence" in times:
             times["equivalence"] = times.pop("synth-equivalence")
         rows.append({
-            "top": top, "kind": "glue", "slack": {f"{c} {k}": None for c in CORNERS for k in CHECKS},
+            "top": f"{top} glue", "kind": "glue", "slack": {f"{c} {k}": None for c in CORNERS for k in CHECKS},
             "failing": {}, "area": None, "macros": None, "unused_ports": [], "constant_ports": [],
             "utilization": None, "cells": None, "drc": None, "unrouted": None, "equivalence": eq,
             "claim": proof.get("claim"), "times": {step: value[0] for step, value in times.items()},

@@ -54,11 +54,11 @@ export MACRO_PLACE_HALO ?= 2 2
 
 # Unit settings
 # A unit alone can have more ports than its die has places for pins, because
-# its buses to the neighbours are wide. The result unit (about 5,000 ports)
-# and the SCL PE array (about 1,600 on a die of some 44 um) put pins on every
-# track. The code constructor (about 17,800) and the CRC tracker (about 5,800
+# its buses to the neighbours are wide. The result unit (about 5,000 ports),
+# the SC pre-screen (about 4,200 on a die of some 92 um) and the SCL PE array
+# (about 1,600 on a die of some 44 um) put pins on every track. The code constructor (about 17,800) and the CRC tracker (about 5,800
 # on some 69 um) put them on every track of two layers in each direction.
-PINS_EVERY_TRACK = cmr_result cmr_scl_pe_array
+PINS_EVERY_TRACK = cmr_result cmr_screen cmr_scl_pe_array
 PINS_TWO_LAYERS = cmr_code_constructor cmr_crc_tracker
 ifneq ($(filter $(PINS_EVERY_TRACK) $(PINS_TWO_LAYERS),$(DESIGN_NAME)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
