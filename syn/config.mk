@@ -68,19 +68,21 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
-# Registered outputs needed hold delay at BC while the port budgets counted
-# every port from the slow corner's insertion delay, where our own clock tree
-# is quicker. These settings date from then and the signed-off runs used them. In the
-# node unit, the partial sums and the scheduler a few of them met hold after
-# global route by a hair and missed it after detailed route by up to 10 ps, so
-# their repair aims 20 ps further. The SCL controller, the SCL information bits
+# Registered outputs need hold delay at BC, because a unit's own clock tree
+# reaches its registers sooner there than the 275 ps at which its outputs are
+# captured. The flow repairs hold after global route, on wires estimated from
+# the global routes, and the sign-off times the extracted wires. At BC the
+# estimate puts the tree some 20 ps later than the extraction does (in the
+# soft-bit buffer 211.9 ps against 189.5 ps at the register of o_disc_drop),
+# and an output loses all of that, while a path between two registers of the
+# tree loses little. So a unit whose outputs met hold by a few ps after global
+# route can miss it after detailed route, and its repair aims further. In the
+# node unit, the partial sums, the scheduler and the SCL controller 20 ps was
+# enough. The SCL controller, the SCL information bits
 # and the register block need more hold buffers than the flow's repair may add
 # (a fifth of the instances), so they get a pass of their own after the clock
-# tree and a core with room for them. With 16 path slots the controller still
-# missed hold at BC by 0.3 ps on one output after that pass, so its repair
-# aims 20 ps further too, as does that of the soft-bit buffer, which missed by
-# 11.1 ps on one output.
-ifneq ($(filter cmr_scl_node cmr_scl_psum cmr_sched cmr_scl_ctrl cmr_softbit_buf,$(DESIGN_NAME)),)
+# tree and a core with room for them.
+ifneq ($(filter cmr_scl_node cmr_scl_psum cmr_sched cmr_scl_ctrl,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 20
 endif
 ifneq ($(filter cmr_scl_ctrl cmr_scl_info cmr_regs,$(DESIGN_NAME)),)
@@ -98,10 +100,12 @@ endif
 # short between two output pins on M7 at the die edge, so it takes a larger
 # die, with about as many pins per track as it had then. On that die its
 # registered outputs met hold after global route with 20 ps to spare and
-# missed it at BC after detailed route by up to 8.4 ps, so its repair aims
-# 50 ps further.
+# missed it at BC after detailed route by up to 8.4 ps. The soft-bit buffer
+# missed by 6.3 ps on o_disc_drop with 20 ps. Both repairs aim 50 ps further.
 ifeq ($(DESIGN_NAME),cmr_code_constructor)
 export CORE_UTILIZATION = 30
+endif
+ifneq ($(filter cmr_code_constructor cmr_softbit_buf,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 50
 endif
 
