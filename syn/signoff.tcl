@@ -69,7 +69,8 @@ foreach port [concat [all_inputs] [all_outputs]] {
   set name [get_full_name $port]
   set direction [get_property $port direction]
   set net [[$block findBTerm $name] getNet]
-  if { $net == "NULL" || [llength [$net getITerms]] == 0 } {
+  # A port wired straight to another port has a path, so it is timed
+  if { $net == "NULL" || ([llength [$net getITerms]] == 0 && [llength [$net getBTerms]] < 2) } {
     puts $out "unused_port $name"
     continue
   }
@@ -152,6 +153,15 @@ foreach net [$block getNets] {
 }
 puts $out "routed_nets $routed"
 puts $out "unrouted_nets $unrouted"
+
+# Opens in the wiring
+# A net that has a wire can still be open. The router's own check of the
+# wiring is not an OpenROAD command, so the flow gives it as a script that
+# writes a "wiring_faults" line to $out. Without it the line is missing and
+# the sign-off check fails.
+if { [info exists ::env(SIGNOFF_WIRING_TCL)] && $::env(SIGNOFF_WIRING_TCL) != "" } {
+  source $::env(SIGNOFF_WIRING_TCL)
+}
 close $out
 
 # Design rules of the final layout, fill cells included
