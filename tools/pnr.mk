@@ -112,11 +112,11 @@ $(addprefix pnr-glue-,$(PNR_GLUE)): pnr-glue-%:
 # The synthesized instance in the simulator: one top-level test, and reset from
 # unknown state. The instance is synthesized here if no block run did it.
 pnr-gate:
+	rm -rf $(PNR_BUILD)/tests
 	test -s $(PNR_BUILD)/synth/cmr_top/cmr_top.v || \
 	  SYNTH_THREADS=$(PNR_SYNTH_THREADS) GATESYN=$(GATESYN) PNR_BUILD=$(PNR_BUILD) \
 	  PNR_PARAMS='$(PNR_PARAMS)' bash tools/pnr.sh cmr_top rtl/top/top.f synth
 	PNR_BUILD=$(PNR_BUILD) bash tools/pnr.sh cmr_top rtl/top/top.f gate
-	rm -rf $(PNR_BUILD)/tests
 	CMR_SIM_RUN='$(PNR_GATE_SIM_RUN)' $(PYTHON) scripts/run_tests.py --sim event --jobs 2 \
 	  --timeout $(PNR_GATE_TIMEOUT) --build-root $(PNR_BUILD)/tests \
 	  --suite $(PNR_GATE_DIR)/netlist_top --only $(PNR_GATE_TEST)

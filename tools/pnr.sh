@@ -221,6 +221,7 @@ run_layout() {
   (
     cd "$work"
     env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES \
+      SIGNOFF_WIRING_TCL="$root/tools/signoff_wiring.tcl" \
       make -f "$FLOW_HOME/Makefile" \
       DESIGN_CONFIG="$config" \
       DESIGN_NAME="$top" \

@@ -251,7 +251,9 @@ cat "$out/summary.txt"
 # layout step of make pnr reads its own timing and leaves this off.
 if [[ ${SYNTH_CHECK:-0} == 1 ]]; then
   miss=
+  [[ $worst =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || miss+=" worst slack not a number ($worst);"
   awk -v w="$worst" 'BEGIN { exit !(w + 0 < 0) }' && miss+=" worst slack $worst ps;"
+  grep -q 'the clock of 2500 ps ' <<<"$flow_note" || miss+=" the clock is not 2500 ps: $flow_note;"
   [[ $failing_ends == 0 ]] || miss+=" $failing_ends failing endpoints;"
   [[ $out_of_reach == no ]] || miss+=" clock out of reach (FLOW-042);"
   [[ -z "$miss" ]] || fail "$top (${params[*]:-default build}) misses the clock:$miss see $out/summary.txt"
