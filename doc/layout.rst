@@ -23,29 +23,31 @@ its vectors with the reference model. Then::
 
     make pnr
 
-lays out the whole instance and every unit alone, all from the same
-``syn/config.mk`` and ``syn/cmr_top.sdc``. The base-station build is signed
-off with the top parameter in ``PNR_PARAMS`` and its own list of blocks::
-
-    make pnr PNR_PARAMS=UCI_EN=1 PNR_TOPS="cmr_top cmr_sched cmr_result \
-        cmr_rate_recovery cmr_code_constructor cmr_regs cmr_scl_ctrl \
-        cmr_scl_llr_mem cmr_scl_node"
-
-Every block named there takes ``UCI_EN`` = 1, and the SCL glue follows as
-usual. The other units have no ``UCI_EN`` and are the same in both builds, so
-the phone build's runs stand for them. That run writes to
-``build/pnr_UCI_EN1/`` rather than ``build/pnr/``, and its netlist tests are
-those of ``dv/gate_bs``, which drive the base-station instance. The two kinds of run sign off
-different things:
+signs off both builds, one after the other, all from the same
+``syn/config.mk`` and ``syn/cmr_top.sdc``. The phone build lays out the whole
+instance and every unit alone and writes to ``build/pnr/``. The base-station
+build lays out its whole instance and the units that take ``UCI_EN``
+(``PNR_UCI_UNITS``: the scheduler, the result unit, rate recovery, the code
+constructor, the register block, the SCL controller, the LLR memory and the
+node unit) with ``UCI_EN`` = 1 and writes to ``build/pnr_UCI_EN1/``. The
+other units have no ``UCI_EN`` and are the same in both builds, so the phone
+build's runs stand for them. Its netlist tests are those of ``dv/gate_bs``,
+which drive the base-station instance. Each build ends in its own check, and
+``make pnr`` fails if either check finds a miss. One build alone is ``make
+pnr PNR_BUILDS=phone`` or ``make pnr PNR_BUILDS=base_station``. Within a
+build two blocks run at a time (``PNR_JOBS``), each with four threads. The
+kinds of run sign off different things:
 
 ======================================== ================== ======================================
 Block                                    Laid out           Equivalence
 ======================================== ================== ======================================
 ``cmr_top``                              whole              none, a timing layout
+``cmr_top`` glue                         within the         synthesis netlist proved, with the
+                                         instance only      eight units as black boxes
 ``cmr_sched``, ``cmr_result``,           alone              routed netlist proved against the
 ``cmr_rate_recovery``,                                      unit's RTL
 ``cmr_code_constructor``, ``cmr_regs``,
-``cmr_softbit_buf``
+``cmr_softbit_buf``, ``cmr_screen``
 ``cmr_scl_ctrl``, ``cmr_scl_llr_mem``,   alone              routed netlist proved against the
 ``cmr_scl_psum``, ``cmr_scl_pe_array``,                     sub-unit's RTL
 ``cmr_scl_node``, ``cmr_path_sorter``,
@@ -66,20 +68,27 @@ either (see the results below). What the core adds between its sub-units
 (job capture, the PE operand and result registers, path state and the result
 record, about 15,000 cells) is proved on its synthesis netlist, with the
 sub-units left as black boxes in both the netlist and the reference and
-compared at their pins.
+compared at their pins. The instance's own glue (the wires between its eight
+units and the OR of their event lines) is proved in the same way, so every
+line of the RTL is in some proof.
 
 The blocks can be chosen with make variables:
 
 ======================== ========================================================
 Variable                 Meaning
 ======================== ========================================================
-``PNR_TOPS``             blocks to lay out, by default ``PNR_TIMING_TOPS`` and
-                         ``PNR_UNITS``
+``PNR_BUILDS``           builds that ``make pnr`` signs off (``phone
+                         base_station``)
+``PNR_TOPS``             blocks of ``make pnr-one``, by default
+                         ``PNR_TIMING_TOPS`` and ``PNR_UNITS``
 ``PNR_TIMING_TOPS``      timing layouts without a proof (``cmr_top``)
 ``PNR_UNITS``            units laid out alone and proved, the SCL sub-units
                          (``PNR_SCL_UNITS``) among them
-``PNR_GLUE``             glue proved on its synthesis netlist, ``cmr_scl_core``
-                         whenever an SCL sub-unit is in ``PNR_TOPS``
+``PNR_UCI_UNITS``        units that the base-station build lays out
+``PNR_GLUE``             glue proved on its synthesis netlist, ``cmr_top``
+                         whenever the instance is in ``PNR_TOPS`` and
+                         ``cmr_scl_core`` whenever an SCL sub-unit is
+``PNR_JOBS``             blocks of one build laid out at a time (2)
 ``PNR_CORES``            threads of layout and of the proof (4)
 ``PNR_SYNTH_THREADS``    threads of synthesis (4)
 ``PNR_EQ_BUDGET_S``      wall-time budget of each proof in seconds (3,600)
@@ -92,12 +101,16 @@ Variable                 Meaning
                          build, which then writes to ``build/pnr_UCI_EN1/``)
 ======================== ========================================================
 
-One unit alone is ``make pnr-block-<top>``, the glue ``make pnr-glue-cmr_scl_core``,
-and ``make pnr-gate`` and ``make pnr-check`` run the netlist tests and the
-check. A unit run gives every port of the unit the instance's port budgets,
+One build with a list of its own is ``make pnr-one PNR_PARAMS=... PNR_TOPS=...``,
+one unit alone ``make pnr-block-<top>``, a glue ``make pnr-glue-<top>``, and
+``make pnr-gate`` and ``make pnr-check`` run the netlist tests and the
+check. The check fails a block that left a step record in the build folder
+but is not among those it reads, so a partial run is checked with the same
+``PNR_TOPS``. A unit run gives every port of the unit the instance's port budgets,
 which is stricter than the instance for paths that are internal there.
 
-Everything goes to ``build/pnr/``, which is never committed:
+The phone build writes to ``build/pnr/`` and the base-station build to
+``build/pnr_UCI_EN1/``, neither of which is committed. Each holds:
 
 ========================================== ====================================================
 Folder or file                             Contents
@@ -112,7 +125,10 @@ Folder or file                             Contents
 ``eq/<top>/``                              the proof of the routed netlist: job, log and
                                            ``result`` (exit status, hash of the netlist
                                            proved, compare points and the claim)
-``eq-synth/<top>/``                        the same for a synthesis netlist (the glue)
+``synth/<top>_glue/``                      a glue's synthesis netlist with its units as
+                                           boxes, its reports and its reference
+``eq-synth/<top>_glue/``                   the proof of that netlist
+``<top>_glue.times``                       the glue's steps
 ``tests/``                                 the logs of the netlist testbenches
 ``<top>.times``                            wall time and exit status of each step
 ``signoff.json``                           the figures of the last check
@@ -326,23 +342,40 @@ Check                             Rule
 setup and hold, WC and BC         no endpoint with negative slack at either
                                   corner, counted at -0.0001 ps, and a worst
                                   slack of 0 or more
-port delays                       every used port has a minimum and a maximum
-                                  delay
+constraints                       the layout started from ``syn/cmr_top.sdc``
+                                  and the netlist of the block's own
+                                  synthesis (matched by SHA-256), and the
+                                  final constraints of the flow have every
+                                  clock at 2,500 ps, ``i_clk`` propagated, no
+                                  exception (false or multicycle path, path
+                                  delay, disabled arc, case analysis or clock
+                                  groups) and a minimum and a maximum delay
+                                  on every data port of the routed netlist
+port delays                       every used port has a path for its minimum
+                                  and its maximum delay
 slew, capacitance, fan-out        no violation
 routing                           every signal net with two or more pins has
-                                  wires
+                                  wires, and the router's own check of the
+                                  wiring finds no open
 design rules                      no violation after routing and none in the
                                   final layout
 GDS                               the merged GDS exists
 equivalence                       the routed netlist of every unit and
                                   sub-unit laid out alone, and the synthesis
-                                  netlist of the SCL glue, is proved equal to
-                                  its RTL: the checker exited with 0 on that
-                                  very netlist (its SHA-256 is matched). A
-                                  difference, no answer within the budget, a
-                                  refused input or a stale proof all fail
-netlist tests                     both pass
-every step                        ran and exited with 0
+                                  netlists of the two glues, are proved equal
+                                  to their RTL: the checker exited with 0 on
+                                  that very netlist (its SHA-256 is matched),
+                                  against the reference written by the same
+                                  synthesis, and its report says equivalent
+                                  and compared every compare point and at
+                                  least one output. A difference, no answer
+                                  within the budget, a refused input or a
+                                  stale proof all fail
+netlist tests                     both pass, with no failed check or
+                                  simulator error in their logs and no time-out,
+                                  and neither log is older than the netlist
+every step                        ran and exited with 0, and every block
+                                  that ran in the build folder is checked
 ================================= ============================================
 
 The whole instance is checked by every rule but equivalence. The check prints
