@@ -236,6 +236,12 @@ run_layout() {
   local status=${PIPESTATUS[0]}
   [[ $status -eq 0 ]] || return "$status"
   [[ -s "$results/6_final.v" ]] || fail "no routed netlist $results/6_final.v"
+
+  # The databases of the stages before the last, some 40 GB for the whole
+  # instance, would fill the disk before a run of both builds ends. The final
+  # layout, its netlist, constraints, parasitics and GDS, the reports and the
+  # logs stay.
+  rm -f "$results"/[1-5]_*.odb "$results"/6_1_*.odb "$results/6_1_merged.gds" "$results/route.guide"
 }
 
 # Equivalence of a netlist and the RTL: prove NETLIST FOLDER. The checker
