@@ -3,13 +3,17 @@
 // Checks, bound into the sorter. The logic of each stage is checked within its
 // cycle, in every state, against the expected values computed from the same
 // stage inputs: stage 1 from the sorter's inputs, stage 2 from the stage-1
-// registers. The pipeline task assumes both and checks the stage-1 registers
-// and the outputs against the expected values registered beside them. Chained,
-// the checks give the survivors two cycles after the inputs as the selection
-// below computes them from those inputs. Checked within one cycle, the solver
-// compares two circuits over the same signals, which keeps 32 candidates
-// within its reach. At the package widths the normalization of stage 2 is a
-// lemma of its own task, which the stage-2 task then assumes.
+// registers. Stage 2 selects the best metric with the best mark that stage 1
+// registers in two halves, so its check assumes the AND of the halves to be
+// the mark that the registered compare matrix gives. The pipeline task
+// assumes both stages, stage 2 only where that holds, and checks the stage-1
+// registers, the mark among them, and the outputs against the expected values
+// registered beside them. Chained, the checks give the survivors two cycles
+// after the inputs as the selection below computes them from those inputs.
+// Checked within one cycle, the solver compares two circuits over the same
+// signals, which keeps 32 candidates within its reach. At the package widths
+// the normalization of stage 2 is a lemma of its own task, which the stage-2
+// task then assumes.
 module cmr_sorter_formal_check
   import cmr_pkg::*;
 #(
@@ -31,11 +35,13 @@ module cmr_sorter_formal_check
     input logic       [2*LMAX-1:0]                i_s1_compete_nxt,
     input logic       [2*LMAX-1:0][    SUM_W-1:0] i_s1_cmet_nxt,
     input logic       [2*LMAX-1:0][   2*LMAX-1:0] i_s1_ahead_nxt,
+    input logic       [       1:0][   2*LMAX-1:0] i_s1_best_nxt,
     input logic                                   i_s1_valid,
     input logic       [  LMAX-1:0]                i_s1_slot_ok,
     input logic       [2*LMAX-1:0]                i_s1_compete,
     input logic       [2*LMAX-1:0][    SUM_W-1:0] i_s1_cmet,
     input logic       [2*LMAX-1:0][   2*LMAX-1:0] i_s1_ahead,
+    input logic       [       1:0][   2*LMAX-1:0] i_s1_best,
     input logic       [  LMAX-1:0][   SLOT_W-1:0] i_s1_tag,
     // Stage 2 logic and output registers
     input logic       [  LMAX-1:0]                i_surv_valid_nxt,
@@ -58,11 +64,13 @@ module cmr_sorter_formal_check
   // Stage 1: slots inside the list size, competing candidates, their metrics
   // and the order on (metric, candidate index). The order is taken on the
   // sums of the sorter once they are checked against the sums here. No
-  // candidate beats itself.
+  // candidate beats itself. Half h of the leading mark holds the competing
+  // candidates that none of candidates 16h to 16h + 15 beats.
   logic [LMAX-1:0] slot_ok;
   logic [NUM_CAND-1:0] compete;
   logic [NUM_CAND-1:0][SUM_W-1:0] cand_metric;
   logic [NUM_CAND-1:0][NUM_CAND-1:0] beats;
+  logic [1:0][NUM_CAND-1:0] leading;
 
   always_comb begin
     for (int s = 0; s < LMAX; s++) begin
@@ -76,6 +84,13 @@ module cmr_sorter_formal_check
       for (int c = 0; c < NUM_CAND; c++) begin
         beats[j][c] = i_s1_compete_nxt[j] && ((i_s1_cmet_nxt[j] < i_s1_cmet_nxt[c]) ||
                                               ((i_s1_cmet_nxt[j] == i_s1_cmet_nxt[c]) && (j < c)));
+      end
+    end
+    for (int c = 0; c < NUM_CAND; c++) begin
+      leading[0][c] = compete[c];
+      leading[1][c] = compete[c];
+      for (int j = 0; j < NUM_CAND; j++) begin
+        if (beats[j][c]) leading[j/LMAX][c] = 1'b0;
       end
     end
   end
@@ -145,6 +160,7 @@ module cmr_sorter_formal_check
   logic [NUM_CAND-1:0] compete_r;
   logic [NUM_CAND-1:0][SUM_W-1:0] cand_metric_r;
   logic [NUM_CAND-1:0][NUM_CAND-1:0] beats_r;
+  logic [1:0][NUM_CAND-1:0] leading_r;
   logic [LMAX-1:0][SLOT_W-1:0] tag_r;
   logic out_valid_r;
   logic [LMAX-1:0] expect_valid_r;
@@ -166,6 +182,7 @@ module cmr_sorter_formal_check
       compete_r <= compete;
       cand_metric_r <= cand_metric;
       beats_r <= beats;
+      leading_r <= leading;
       tag_r <= i_tag;
     end
     if (i_s1_valid) begin
@@ -185,11 +202,13 @@ module cmr_sorter_formal_check
       assert (i_s1_compete_nxt == compete);
       assert (i_s1_cmet_nxt == cand_metric);
       assert (i_s1_ahead_nxt == beats);
+      assert (i_s1_best_nxt == leading);
 `elsif SORTER_CHECK_PIPELINE
       assume (i_s1_slot_ok_nxt == slot_ok);
       assume (i_s1_compete_nxt == compete);
       assume (i_s1_cmet_nxt == cand_metric);
       assume (i_s1_ahead_nxt == beats);
+      assume (i_s1_best_nxt == leading);
 `endif
 `ifdef SORTER_CHECK_NORM
       assert (i_norm == expect_norm);
@@ -197,17 +216,20 @@ module cmr_sorter_formal_check
       assume (i_norm == expect_norm);
 `endif
 `ifdef SORTER_CHECK_STAGE2
+      assume ((i_s1_best[0] & i_s1_best[1]) == unbeaten);
       assert (i_surv_valid_nxt == expect_valid);
       assert (i_surv_cand_nxt == expect_cand);
       assert (i_surv_metric_nxt == expect_metric);
       assert (i_surv_tag_nxt == expect_tag);
       assert (i_best_nxt == best);
 `elsif SORTER_CHECK_PIPELINE
-      assume (i_surv_valid_nxt == expect_valid);
-      assume (i_surv_cand_nxt == expect_cand);
-      assume (i_surv_metric_nxt == expect_metric);
-      assume (i_surv_tag_nxt == expect_tag);
-      assume (i_best_nxt == best);
+      if ((i_s1_best[0] & i_s1_best[1]) == unbeaten) begin
+        assume (i_surv_valid_nxt == expect_valid);
+        assume (i_surv_cand_nxt == expect_cand);
+        assume (i_surv_metric_nxt == expect_metric);
+        assume (i_surv_tag_nxt == expect_tag);
+        assume (i_best_nxt == best);
+      end
 `endif
     end
   end
@@ -222,6 +244,7 @@ module cmr_sorter_formal_check
         assert (i_s1_compete == compete_r);
         assert (i_s1_cmet == cand_metric_r);
         assert (i_s1_ahead == beats_r);
+        assert (i_s1_best == leading_r);
         assert (i_s1_tag == tag_r);
       end
       assert (i_out_valid == out_valid_r);
@@ -315,11 +338,13 @@ bind cmr_path_sorter cmr_sorter_formal_check #(
     .i_s1_compete_nxt (s1_compete_nxt),
     .i_s1_cmet_nxt    (s1_cmet_nxt),
     .i_s1_ahead_nxt   (s1_ahead_nxt),
+    .i_s1_best_nxt    (s1_best_nxt),
     .i_s1_valid       (s1_valid_r),
     .i_s1_slot_ok     (s1_slot_ok_r),
     .i_s1_compete     (s1_compete_r),
     .i_s1_cmet        (s1_cmet_r),
     .i_s1_ahead       (s1_ahead_r),
+    .i_s1_best        (s1_best_r),
     .i_s1_tag         (s1_tag_r),
     .i_surv_valid_nxt (surv_valid_nxt),
     .i_surv_cand_nxt  (surv_cand_nxt),

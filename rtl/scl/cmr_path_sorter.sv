@@ -1,9 +1,10 @@
 // Path sorter: picks L survivors out of 2L candidates on (metric, candidate index).
 // Stage 1 adds each penalty to its parent metric, compares every pair of
-// candidates, keeping which of each pair goes first. Stage 2 counts the candidates ahead of
-// each one to get its rank and places rank r in survivor slot r. In parallel with the
-// count it takes the best candidate straight from the compare matrix and subtracts
-// its metric from every candidate, so that stored metrics stay within 12 bits. Each slot
+// candidates, keeping which of each pair goes first, and marks the best candidate,
+// the competing one that nothing goes before, in two halves. Stage 2 counts the
+// candidates ahead of each one to get its rank and places rank r in survivor slot r.
+// In parallel with the count it selects the best metric with the registered mark and
+// subtracts it from every candidate, so that stored metrics stay within 12 bits. Each slot
 // also brings a tag, which its survivors carry out beside their candidate index,
 // and survivor r's candidate also leaves as a one-hot word, the compaction's own
 // select, so that the next round can pick the survivor's penalty without a decode.
@@ -29,7 +30,7 @@ module cmr_path_sorter
     output logic       [  LMAX-1:0][   CAND_W-1:0] o_surv_cand,
     output logic       [  LMAX-1:0][ METRIC_W-1:0] o_surv_metric,
     output logic       [  LMAX-1:0][   SLOT_W-1:0] o_surv_tag,
-    output logic       [  LMAX-1:0][ 2*LMAX-1:0] o_surv_take,
+    output logic       [  LMAX-1:0][   2*LMAX-1:0] o_surv_take,
     output logic       [ SUM_W-1:0]                o_best_metric
 );
 
@@ -76,12 +77,14 @@ module cmr_path_sorter
   logic [NUM_CAND-1:0][NUM_CAND-1:0] s1_le_nxt;
   logic [LMAX-1:0] s1_slot_ok_nxt;
   logic [NUM_CAND-1:0][NUM_CAND-1:0] s1_ahead_nxt;
+  logic [1:0][NUM_CAND-1:0] s1_best_nxt;
 
   logic s1_valid_r;
   logic [NUM_CAND-1:0] s1_compete_r;
   cmet_t [NUM_CAND-1:0] s1_cmet_r;
   logic [LMAX-1:0] s1_slot_ok_r;
   logic [NUM_CAND-1:0][NUM_CAND-1:0] s1_ahead_r;
+  logic [1:0][NUM_CAND-1:0] s1_best_r;
   logic [LMAX-1:0][SLOT_W-1:0] s1_tag_r;
 
   // Stage 2: ranks, compaction and normalization
@@ -89,8 +92,8 @@ module cmr_path_sorter
   logic [NUM_CAND-1:0][RANK_W-1:0] rank;
   logic [NUM_CAND-1:0] is_best;
   cmet_t best;
-  logic [HI_W:0] best_hi;
-  logic [HI_W:0] best_hi_next;
+  logic [HI_W-1:0] best_hi;
+  logic [NUM_CAND-1:0][HI_W:0] cand_hi_less;
   cmet_t [NUM_CAND-1:0] low_sum;
   logic [NUM_CAND-1:0][METRIC_W:0] low_diff;
   logic [NUM_CAND-1:0] in_range;
@@ -149,6 +152,22 @@ module cmr_path_sorter
     end
   end
 
+  // Best candidate: competing, and no candidate goes before it. Half h of the
+  // mark looks at candidates 16h to 16h + 15 only, and stage 2 ANDs the two
+  // halves, because one 31-input reduction behind the compare became the
+  // longest path of stage 1.
+  always_comb begin
+    for (int c = 0; c < NUM_CAND; c++) begin
+      s1_best_nxt[0][c] = s1_compete_nxt[c];
+      s1_best_nxt[1][c] = s1_compete_nxt[c];
+      for (int j = 0; j < NUM_CAND; j++) begin
+        if (s1_ahead_nxt[j][c]) begin
+          s1_best_nxt[j/LMAX][c] = 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
@@ -163,6 +182,7 @@ module cmr_path_sorter
       s1_cmet_r <= s1_cmet_nxt;
       s1_slot_ok_r <= s1_slot_ok_nxt;
       s1_ahead_r <= s1_ahead_nxt;
+      s1_best_r <= s1_best_nxt;
       s1_tag_r <= i_tag;
     end
   end
@@ -182,15 +202,8 @@ module cmr_path_sorter
   // Best candidate metric
   always_comb begin
     best = '0;
-    for (int j = 0; j < NUM_CAND; j++) begin
-      is_best[j] = s1_compete_r[j];
-      for (int c = 0; c < NUM_CAND; c++) begin
-        if (ahead[c][j]) begin
-          is_best[j] = 1'b0;
-        end
-      end
-    end
     for (int c = 0; c < NUM_CAND; c++) begin
+      is_best[c] = s1_best_r[0][c] && s1_best_r[1][c];
       best = best | (is_best[c] ? s1_cmet_r[c] : '0);
     end
   end
@@ -202,15 +215,19 @@ module cmr_path_sorter
   // carry chain out of the path behind the best metric. The low subtraction
   // goes through the prefix adder, zero-extended so that bit 12 is its carry,
   // because a plain + was built as a ripple chain behind the best select.
+  // The test for a difference of one takes one off each candidate's upper
+  // bits, which are registered, rather than adding one to the best's, whose
+  // carry chain was the longest part of this stage. The extra top bit keeps a
+  // candidate with zero upper bits from matching.
   always_comb begin
-    best_hi = {1'b0, best[SUM_W-1:METRIC_W]};
-    best_hi_next = best_hi + 1'b1;
+    best_hi = best[SUM_W-1:METRIC_W];
     for (int c = 0; c < NUM_CAND; c++) begin
+      cand_hi_less[c] = {1'b0, s1_cmet_r[c][SUM_W-1:METRIC_W]} - 1'b1;
       low_sum[c] = fast_add({{HI_W{1'b0}}, s1_cmet_r[c][METRIC_W-1:0]},
                             {{HI_W{1'b0}}, ~best[METRIC_W-1:0]}, 1'b1);
       low_diff[c] = low_sum[c][METRIC_W:0];
-      in_range[c] = ({1'b0, s1_cmet_r[c][SUM_W-1:METRIC_W]} == best_hi) ? low_diff[c][METRIC_W] :
-          ({1'b0, s1_cmet_r[c][SUM_W-1:METRIC_W]} == best_hi_next) && !low_diff[c][METRIC_W];
+      in_range[c] = (s1_cmet_r[c][SUM_W-1:METRIC_W] == best_hi) ? low_diff[c][METRIC_W] :
+          (cand_hi_less[c] == {1'b0, best_hi}) && !low_diff[c][METRIC_W];
       norm[c] = in_range[c] ? low_diff[c][METRIC_W-1:0] : PM_SAT;
     end
   end
@@ -338,6 +355,21 @@ module cmr_path_sorter
   a_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> chk_ahead_ok);
 
+  // Best mark against the registered order matrix
+  logic [NUM_CAND-1:0] chk_unbeaten;
+  always_comb begin
+    for (int c = 0; c < NUM_CAND; c++) begin
+      chk_unbeaten[c] = s1_compete_r[c];
+      for (int j = 0; j < NUM_CAND; j++) begin
+        if (s1_ahead_r[j][c]) chk_unbeaten[c] = 1'b0;
+      end
+    end
+  end
+
+  a_best_matrix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s1_valid_r |-> (is_best == chk_unbeaten));
+
   // Fixed two-cycle latency
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && s1_valid_r |=> o_valid);
@@ -358,7 +390,7 @@ module cmr_path_sorter
   a_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> chk_tag_ok);
 
-  // One best candidate from the compare matrix, and one when any competes
+  // One best candidate, and one when any competes
   a_best_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> $onehot0(is_best));
   a_best_present :
