@@ -286,8 +286,8 @@ held against the targets.
        2.5 ns.
      - medium
      - The best candidate is the row of the compare matrix that wins all its
-       comparisons, and its metric is subtracted in parallel with the rank
-       count, before compaction.
+       comparisons. Stage 1 marks it and registers the mark, and its metric is
+       subtracted in parallel with the rank count, before compaction.
      - synthesis of the sorter (doc/synthesis.rst), sorter proof
        sorter_select at L = 16, sorter: directed_l16, ties_l16, random_l16,
        sparse_l16

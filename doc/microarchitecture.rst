@@ -282,10 +282,14 @@ counts for each candidate the candidates that go ahead of it (31 inputs), which
 gives its rank, and places the candidate of rank r in survivor slot r. A
 31-input count, the compaction and a 12-bit subtract in series do not fit
 2.5 ns, so the normalization does not wait for rank 0. The best candidate is the
-competing one that no other candidate goes ahead of, which the compare matrix
-gives directly as a one-hot flag, and its metric is subtracted from every
-candidate metric while the ranks are counted. The compaction then moves the
-normalized metric and the tag of each survivor beside its candidate index.
+competing one that no other candidate goes ahead of. The first stage finds it
+from the compare results before they are registered and registers it as a
+one-hot mark in two halves, one for the candidates 0 to 15 that could go
+ahead and one for 16 to 31, and the second stage ANDs the halves. The second
+stage therefore starts its best-metric select from a register, and the metric
+is subtracted from every candidate metric while the ranks are counted. The
+compaction then moves the normalized metric and the tag of each survivor beside
+its candidate index.
 Slots from L upwards take no part in the sort whatever their inputs, so at L of
 8 or less candidates 2L to 31 are left out, and every output equals that of the
 eight-slot sorter of release 1.1 bit for bit. Absent survivors and the best

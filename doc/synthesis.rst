@@ -319,9 +319,11 @@ stage into ``surv_metric_r`` (+142.8 ps). The sorter alone has its worst path in
 stage 1, from ``i_metric`` through the 17-bit sum and the compare into
 ``s1_ahead_r`` (+62.2 ps). Its stage 2 is worst from ``s1_ahead_r`` through
 the best-candidate select and the normalization into ``surv_metric_r``, at
-+108.8 ps netlist and +62.9 ps estimate. The best candidate is the competing row
-of the compare matrix that no other candidate goes before, and its metric is
-subtracted from every candidate beside the rank count, before compaction. The
++108.8 ps netlist and +62.9 ps estimate. In that RTL the second stage took the
+best candidate from the registered compare matrix, as the competing row that no
+other candidate goes before, and subtracted its metric from every candidate
+beside the rank count, before compaction (see below for the mark that stage 1
+now registers). The
 eight-slot sorter of release 1.1 gave +79.2 ps and 7,614 cells with the same
 script.
 
@@ -474,6 +476,68 @@ CPU. Note that the phone build's margin is thin. The penalty select went from
 miss on it. The base-station run counts one
 register more than before the change (103,102 against 103,101), although
 the change adds none. We did not trace which register synthesis kept.
+
+Best mark in stage 1
+~~~~~~~~~~~~~~~~~~~~
+
+On the RTL before this change the phone build of the instance (``make
+synth``) missed 2.5 ns by 47.5 ps in the path sorter's second stage, from
+``s1_compete_r`` through the best-candidate select and the normalization into
+``surv_metric_r``, while the compare matrix ahead of it (``s1_ahead_r``) had
++208.5 ps. The second stage
+found the best candidate itself, with a 31-input reduction of the registered
+compare matrix per candidate, before it could select the best metric. In the
+sorter alone that path then crossed the select, whose bits drove 65 and 66
+loads, and a chain of three gates with 33 loads each, which the saturation
+test's increment of the best metric's upper bits fits.
+
+The first stage now finds the best candidate from its compare results before
+they are registered, and registers it as a one-hot mark in two halves of 32
+bits. Half 0 clears a candidate that one of candidates 0 to 15 goes ahead of,
+half 1 one that one of 16 to 31 goes ahead of, and the second stage selects
+the best metric with the AND of the halves. The saturation test compares the
+best metric's upper bits with each candidate's upper bits minus one, which
+come from a register, instead of adding one to the best's. The outputs, the
+two-cycle latency and the cycle behaviour are unchanged, and the sorter gains
+64 registers. A first form with the mark as one word of 32 bits made the
+reduction behind the compare the worst path of the base-station build
+(+36.5 ps into ``s1_best_r``, built as a chain of seven gates), and the sorter
+alone missed 2.5 ns by 1.3 ps on it. Splitting the mark halves the reduction
+that stage 1 carries.
+
+Netlist slacks in ps, each from one run (the sorter alone with ``make synth
+TOP=cmr_path_sorter SYNTH_F=rtl/scl/scl.f``, the instance with ``make synth``,
+one to three threads, which give the same netlist):
+
+====================== ============== ============= ================= ==========
+Run                    Into           Into          Into              Worst path
+                       ``s1_ahead_r`` ``s1_best_r`` ``surv_metric_r``
+====================== ============== ============= ================= ==========
+Sorter alone, before   +12.6          --            +25.1             +12.6
+Sorter alone, after    +138.3         +21.7         +562.8            +21.7
+Phone, before          +208.5         --            -47.5             -84.5
+Phone, after           +246.2         +27.6         +207.8            +27.6
+Base station, before   +152.6         --            +201.2            -14.5
+Base station, after    +269.8         +144.6        +353.0            +47.0
+====================== ============== ============= ================= ==========
+
+In the sorter alone the inputs arrive at 30% of the period, so its first stage
+is its worst path before and after. Before the change the phone build's worst
+path was the APB read data into ``u_regs.prdata_r`` (-84.5 ps), and the
+base-station build's was in the rate recovery, from the scheduler's
+``u_seq.next_r`` into ``u_rate_recovery.ypos_r`` (-14.5 ps), both outside the
+sorter. After it the phone build meets 2.5 ns with its worst path into the mark
+(+27.6 ps) and the read data next (+28.0 ps), so the phone build's margin now
+sits in the sorter's first stage and is thin. The base-station build's worst
+path runs from the controller's ``nodes_left_r`` into the LLR memory's
+``flip_hi_r`` (+47.0 ps). The second stage gains 255 ps in the phone build and
+152 ps in the base-station build. The mark path moves by about 110 ps between
+the two forms of the mark, in opposite directions in the two builds. The
+single-word mark gave +137.6 ps in the phone build and +36.5 ps in the
+base-station build, and the halves gave +27.6 and +144.6 ps. The phone build
+goes from 833,514 to 829,097 cells and from 125,303 to 125,051 um\ :sup:`2`,
+and the base-station build from 877,296 to 878,563 cells and from 135,820 to
+135,907 um\ :sup:`2`.
 
 What was not run
 ----------------

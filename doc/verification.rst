@@ -1930,6 +1930,15 @@ because in a strict total order exactly one candidate holds each rank below the
 number of competing candidates. The solver therefore never has to prove that
 counting argument.
 
+The second stage selects the best metric with the mark that the first stage
+registers in two halves. Its check holds only where the AND of the halves is
+the mark that the registered compare matrix gives (the competing candidate
+that no other goes ahead of), so the ``stage2`` tasks assume that, and the
+pipeline tasks take the second stage's logic as given only in such states.
+The pipeline tasks also prove the mark register against the mark computed from
+the inputs one cycle earlier, so the chain still covers every cycle with valid
+data. In simulation the sorter asserts the same agreement (``a_best_matrix``).
+
 At the package widths the second stage did not end within 13 minutes as one
 task, so we split off its 17-bit normalization. ``norm_full`` proves that each
 candidate's 12-bit metric is its sum minus the sorter's best metric, saturated
