@@ -227,26 +227,22 @@ Weaknesses
   does not pass through the channel interleaver or rate recovery.
 * A PC leaf keeps an empty sorter round to hold the schedule of a rate-0 leaf,
   which costs two cycles per leaf (six per PC code).
-* The path sorter's second stage, from ``s1_ahead_r`` through the
-  best-candidate select and the normalization into ``surv_metric_r``, was the
-  worst netlist path of the whole instance in both builds, and its slack moves
-  by some 350 ps with logic elsewhere while its RTL stays the same. The SCL
-  core alone with ``UCI_EN`` = 1, synthesized through a wrapper module kept
-  outside the project, missed 2.5 ns by 18.1 ps on 6 endpoints of this stage,
-  the phone build through the same wrapper gave +169.4 ps, and two trial
-  copies of the base-station RTL gave +72.3 ps and -115.5 ps (95 endpoints)
-  on it. On the RTL as integrated the whole instance (``make synth``, two
-  threads) missed by 0.166 ps at one endpoint of this stage in the phone
-  build, and met with +34.8 ps in the base-station build (``make synth
-  SYNTH_PARAMS=UCI_EN=1``). The low subtraction of the normalization now uses
-  the prefix adder (see the synthesis page). With it the stage has +49.8 ps in
-  the phone build and +201.3 ps in the base-station build, and the instance
-  meets 2.5 ns with +9.3 and +82.9 ps, its worst path in both builds now the
-  SCL node unit's penalty select into ``next_pen_r``. The phone build's
-  +9.3 ps is a thin margin on paths whose slack moves by tens of ps between
-  runs. Each figure is from one run. The base-station core has not been
-  synthesized alone since (``make synth TOP=cmr_scl_core
-  SYNTH_F=rtl/scl/scl.f SYNTH_PARAMS=UCI_EN=1``).
+* Synthesis meets 2.5 ns in both builds (``make synth``, commit 6e2049e) with
+  thin margins: +27.6 ps in the phone build, on a path from the node unit
+  into the path sorter's stage-1 best mark (``s1_best_r``), with the register
+  block's read path (``prdata_r``) next at +28.0 ps, and +47.0 ps in the
+  base-station build, from the SCL controller into the LLR memory. The
+  netlist slack is timed with ideal clocks and wires by fan-out, and
+  synthesis trades spare time for area against its own estimate of the
+  layout, so the worst paths move by tens to hundreds of ps with logic
+  elsewhere while their RTL stays the same. At commit 25cd963 the phone build
+  missed by 84.5 ps on the register block's read path and by 47.5 ps in the
+  sorter's second stage. With the stage-1 best mark both meet. A rewrite of
+  the register block's read select as a parallel AND-OR, tried on top of it,
+  shortened that path from 36 gates to 14 but left the base-station build
+  missing by 118.0 ps on the node unit's penalty select into ``next_pen_r``,
+  so it was not taken. Each figure is from one run, and runs of one RTL gave
+  the same worst slack with 1 to 8 threads.
 * In the base-station slot model, an ABORT during expansion is taken to find
   no decoded UCI record posted yet, only RANGE records at the head of the job
   list. This follows from the specification's timing and has been seen on the

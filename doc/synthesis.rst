@@ -12,15 +12,18 @@ macro's own Liberty view.
 Running it
 ----------
 
-``make synth`` synthesizes ``cmr_top`` from ``rtl/top/top.f``. A unit is run on
-its own by naming its top and file list, for example::
-
-    make synth TOP=cmr_scl_core SYNTH_F=rtl/scl/scl.f
-
-The base-station build is the same instance with the top parameter
-``UCI_EN`` set::
+``make synth`` synthesizes ``cmr_top`` from ``rtl/top/top.f`` in both builds,
+the phone build and then the base-station build, which is the same instance
+with the top parameter ``UCI_EN`` set. It fails if either netlist misses the
+clock: a negative netlist slack, a failing endpoint, an estimate that misses or
+a clock out of reach. One build alone is::
 
     make synth SYNTH_PARAMS=UCI_EN=1
+
+A unit is run on its own, in its default build, by naming its top and file
+list, for example::
+
+    make synth TOP=cmr_scl_core SYNTH_F=rtl/scl/scl.f
 
 ``SYNTH_PARAMS`` takes ``NAME=VALUE`` words for the top. A run with parameters
 writes to a folder named after them (``build/synth/cmr_top_UCI_EN1/``), so it

@@ -89,15 +89,19 @@ also pass `make release`.
 | `make bler` | the error-rate points (`BLER_ONLY=dci`, `pbch`, `dci16` or `uci` for one part) |
 | `make perf-full` | the full reconfiguration stress in both builds |
 | `make compare-builds` | the two builds' records of the shared cases, after `make test-full` |
-| `make synth` | synthesis of the instance or of a unit (`TOP`, `SYNTH_F`, `SYNTH_PARAMS=UCI_EN=1`) |
-| `make pnr` | synthesis, layout with OpenROAD-flow-scripts on ASAP7, the equivalence proof of each routed netlist, and the netlist tests (`PNR_PARAMS=UCI_EN=1` for the base-station build) |
+| `make synth` | synthesis of the instance in both builds, failing on a negative slack, or of one build (`SYNTH_PARAMS=UCI_EN=1`) or a unit (`TOP`, `SYNTH_F`) |
+| `make pnr` | for both builds: synthesis, layout with OpenROAD-flow-scripts on ASAP7, the equivalence proof of each routed netlist, the netlist tests and the sign-off check (`PNR_BUILDS=phone` or `base_station` for one) |
 
 `make pnr` takes every block from one `syn/config.mk` and `syn/cmr_top.sdc`.
-It lays out the whole instance (about 880,000 cells) as the timing sign-off of
-the paths between units, without a proof of its routed netlist, and signs off
-equivalence unit by unit: each unit is laid out alone and proved, the SCL core
-by its eight sub-units, and the core's glue on its synthesis netlist
-(`doc/layout.rst`). The verification page (`doc/verification.rst`, section
+The instance has about 880,000 cells, so the requirements' limit of 40,000
+allows it to be signed off unit by unit, and that is how its equivalence is
+signed off: each unit is laid out alone and proved, the SCL core by its eight
+sub-units, and the glue of the core and of the instance on their synthesis
+netlists with their units as black boxes. The whole instance is laid out too,
+as the timing sign-off of the paths between units, without a proof of its
+routed netlist. The base-station build lays out again only the units that
+`UCI_EN` changes (`doc/layout.rst`). The tools that run each step are listed
+in `tools/README.rst`. The verification page (`doc/verification.rst`, section
 Continuous integration) says what `make ci` leaves to `make release` and why.
 
 py3gpp 0.6.0 supplies the polar tables and the encoding chain where it covers
@@ -134,7 +138,7 @@ and a missed target's test is listed as an expected failure in
 | Formal proofs | 34 of 34 tasks passed (`make release`, commit ede1f71) | all pass | `make formal-full` |
 | Mutants | 68 killed, 3 proved equivalent (rows 3, 27, 41), 2 waived (rows 44, 48, whose tests ran and did not kill them) of 73, none surviving; row 21 has since left the table, its line gone with the screen's sequencer, and no row is drawn over the screen's lines yet | at most 2 waived, none surviving | `make mutants-full JOBS=3` (commit fc25df7, 27 minutes) |
 | CI time | 32.3 minutes on eight cores with an empty HOME (commit eb67021: 670 suite tests, 185 model tests, 27 proofs, coverage, 72 mutant rows); 93.7 minutes pinned to two CPUs (commit 90bf477, before the pre-screen and the one-cycle reset cases, not measured since), **above** the aim | about half an hour, and well inside 120 min on two CPUs | `.ci/run` (`make ci`) |
-| Synthesis at 2.5 ns, slow corner, phone / base-station build | +9.3 / +82.9 ps netlist worst slack, 785,696 / 834,418 cells | no negative slack | `make synth` (`SYNTH_PARAMS=UCI_EN=1`) |
+| Synthesis at 2.5 ns, slow corner, phone / base-station build | +27.6 / +47.0 ps netlist worst slack, no failing endpoint, 829,097 / 878,563 cells (commit 6e2049e) | no negative slack | `make synth` |
 | Layout sign-off, phone build | whole instance in one run: +428.2 ps WC setup, +48.2 ps WC hold, +695.2 ps BC setup, +8.5 ps BC hold, 0 DRC violations, every net routed, 881,263 cells and 90 macros; netlist tests passed; 13 changed units and the glue met every check and were proved in earlier block runs (the soft-bit buffer keeps its release 1.2 run) | every net routed, no DRC violation, no negative slack at WC and BC, each routed netlist proved | `make pnr PNR_TOPS=cmr_top` (commit fc25df7), unit figures from `make pnr` block runs |
 | Layout sign-off, base-station build | whole instance +462.0 ps WC setup, +4.7 ps BC hold, no DRC violation; 8 units and the glue met every check and were proved; netlist tests passed; from block runs on two RTL states | as for the phone build | `make pnr PNR_PARAMS=UCI_EN=1` (block runs and `pnr-check`) |
 | PBCH latency, L = 8 | 585 cycles at most | at most 1,000 | `make test` (`dv/perf` pbch_latency) |
