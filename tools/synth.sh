@@ -256,6 +256,7 @@ if [[ ${SYNTH_CHECK:-0} == 1 ]]; then
   grep -q 'the clock of 2500 ps ' <<<"$flow_note" || miss+=" the clock is not 2500 ps: $flow_note;"
   [[ $failing_ends == 0 ]] || miss+=" $failing_ends failing endpoints;"
   [[ $out_of_reach == no ]] || miss+=" clock out of reach (FLOW-042);"
+  [[ $estimate == met* ]] || miss+=" the estimate of the layout: $estimate;"
   [[ -z "$miss" ]] || fail "$top (${params[*]:-default build}) misses the clock:$miss see $out/summary.txt"
   echo "synth: $top (${params[*]:-default build}) meets the clock, worst slack $worst ps"
 fi
