@@ -24,16 +24,26 @@ Missed targets
   decode. No exact rule can stop a list before its CRC checks, so the target
   cannot be met while outputs stay bit-identical.
 * Equivalence of the routed instance (``make pnr``). The equivalence
-  sign-off is made unit by unit. Every unit and SCL sub-unit laid out alone
-  has a proof of its routed netlist, and the SCL core's glue is proved on its
-  synthesis netlist with the eight sub-units as black boxes. The routed netlist
-  of the whole instance, which is the timing layout of the paths between the
-  units, has no proof: three whole-instance runs of releases 1.0 and 1.1
-  (about 470,000 cells) ended without an answer within 3,000 s, the release 1.2
-  instance has 883,377 cells, and the SCL core alone had no answer on its synthesis
-  netlist (226,742 cells) after 2,700 s, with 0 of 4,194 compare points
-  decided. The glue is proved on a synthesis netlist only, because the core is
-  never laid out with its sub-units as boxes.
+  sign-off is made unit by unit, as the requirements allow past 40,000 cells.
+  Every unit and SCL sub-unit laid out alone has a proof of its routed
+  netlist, and the glue of the SCL core and of the instance is proved on its
+  synthesis netlist with its units as black boxes. The routed netlist of the
+  whole instance, which is the timing layout of the paths between the units,
+  has no proof: three whole-instance runs of releases 1.0 and 1.1 (about
+  470,000 cells) ended without an answer within 3,000 s, the instance now has
+  927,683 cells in the phone build and 993,803 in the base-station build, and
+  the SCL core alone had no answer on its synthesis netlist (226,742 cells)
+  after 2,700 s, with 0 of 4,194 compare points decided. The glue is proved on
+  a synthesis netlist only, because no block is laid out with its units as
+  boxes. The check fails no block on this, and prints that the instance's
+  routed netlist is not proved.
+* The sign-off check reads the equivalence checker's verdict, exit status,
+  compare-point and output counts, the hash of the netlist and the reference,
+  and prints the checker's claim, but it does not check which cells a unit's
+  proof compared only at their pins. In the phone build's run of the layout
+  page the claims name boxes only where the block has macros, as many as its
+  macros (42 in the soft-bit buffer, 48 in the LLR memory), and the eight
+  units of each glue. That was read from the printed claims, not checked.
 * CI time on two CPUs. A ``.ci/run`` of commit 90bf477 (a clean clone with an
   empty HOME, pinned to CPUs 0 and 1 with ``taskset -c 0,1``) passed in 5,624 s
   (93.7 minutes), inside the limit of 120 minutes but well above the aim of
@@ -90,18 +100,12 @@ Not built or not proved
   the thresholds changed, the proofs that every job yields exactly one record,
   that a rejected job never yields a DCI or enters the core after its verdict
   and that a buffer or table set is never refilled while a reader holds it,
-  mutant rows drawn over the new lines, ``make synth`` of both builds at
-  2.5 ns with the screen, and ``make pnr`` of both builds. Only the screen's
-  unit (``make synth TOP=cmr_screen``) and rate recovery were synthesized.
+  and mutant rows drawn over the new lines. Both builds with the screen meet
+  2.5 ns in ``make synth`` and every check of ``make pnr`` (see the layout
+  page).
 * A SCREENED record is a NO_DCI record with bit 57 set. Software that does not
   read bit 57 takes it for NO_DCI, with M and P in the RNTI and METRIC fields,
   which are 0 in an ordinary NO_DCI record.
-* The layout step of the release 1.2 instance ran in two parts. The kernel
-  stopped its clock tree stage for want of memory (10.4 GB in that process,
-  beside the unit layouts and simulations on the same machine), and the flow
-  was taken on from the placed design with its own stage targets and the same
-  settings. ``make pnr`` itself restarts a layout from the floorplan, so its
-  step record was written by hand as the sum of the two parts (4,971 s).
 * That a core token carries its slot's list code at the core start is proved
   by the scheduler proof to a depth of 18 cycles only. The unbounded tasks
   prove that the snapshot holds the slot's code, that every prepared token
@@ -144,22 +148,10 @@ Not built or not proved
   instance, and ``make release`` runs it in both. These parts are missing or
   weaker than release 1.2's:
 
-  * the layout sign-off of the phone build comes from two kinds of run. Its
-    whole instance and both netlist tests met every check in one ``make pnr
-    PNR_TOPS=cmr_top`` run, and its thirteen changed units and the glue met
-    every check and were proved in block runs (the soft-bit buffer keeps its
-    release 1.2 run), so no single ``make pnr`` run covers both. The
-    base-station build met every check of ``make pnr-check
-    PNR_PARAMS=UCI_EN=1`` over its whole instance, its eight units, the glue
-    and both netlist tests, but from block runs rather than one ``make pnr``
-    run, and from two states of the RTL (see the layout page). Its whole
-    instance and the node units of both builds were stopped part way, the
-    instance for time and the node units by a full disk, and were taken on
-    with the flow's own stage targets, so their layout records were written
-    by hand.
-    The code constructor met every check in both builds only at 30 %
-    utilization with a hold margin of 50 ps. The layout page gives every
-    figure. Both builds meet 2.5 ns in synthesis (see the synthesis page);
+  * both builds are laid out and checked by one ``make pnr`` (commit
+    6e2049e, see the layout page), but the base-station build lays out again
+    only the units that ``UCI_EN`` changes, and the phone build's runs stand
+    for the rest.
 * ``make ci`` leaves these runs to ``make release``. One ``make release``
   (``JOBS=6``, commit ede1f71) passed 34 of 34 proofs, 852 of 852 suite
   tests, 136 model tests, coverage of every test and ``make compare-builds``
@@ -328,22 +320,20 @@ Weaknesses
 * The result unit picks the path among 16 slots in one cycle. It meets 2.5 ns
   with +370.4 ps on that path in the unit alone, 240 ps less than at eight
   slots.
-* The code constructor laid out alone meets hold at BC only with a hold
-  margin of 50 ps, which adds about 26,000 hold buffers on its registered
-  outputs and 15 to 18 % to its area. Those outputs are timed against the
-  275 ps of ``i_clk_outputs`` while the unit's own tree reaches them at about
-  200 to 225 ps at BC, and inside the instance they never reach pins. At
-  30 % utilization and a margin of 20 ps they lost more than 28 ps of hold
-  slack at BC between global and detailed routing, which has not been
-  explained.
-* The base-station whole instance was laid out from a netlist of the RTL of
-  commit 001894b, as were its scheduler, result unit, rate recovery, register
-  block and SCL controller alone. The later RTL folds the scheduler's two
-  mother-code-length functions into one and adds an assertion to rate
-  recovery, and the scheduler and rate recovery of neither build have been
-  laid out from it. The
-  base-station node unit was laid out and proved from its synthesis of
-  001894b, whose SCL files are those of the later RTL.
+* The code constructor and the soft-bit buffer laid out alone meet hold at
+  BC only with a hold margin of 50 ps. In the code constructor that adds about
+  26,000 hold buffers on its registered outputs and 15 to 18 % to its area.
+  Those outputs are timed against the 275 ps of ``i_clk_outputs`` while the
+  unit's own tree reaches them at about 190 to 225 ps at BC, and inside the
+  instance they never reach pins. The flow repairs hold on wires estimated
+  from the global routes, which put the tree at BC some 20 ps later than the
+  extracted wires of the sign-off do (211.9 against 189.5 ps at the register
+  of the soft-bit buffer's ``o_disc_drop``), and an output loses all of that
+  between global and detailed routing. With 20 ps the soft-bit buffer missed
+  hold by 6.3 ps on ``o_disc_drop`` and ``o_disc_open``. The other units keep
+  margins of 0 or 20 ps, and several met hold at BC by under 10 ps (see the
+  layout page), so a change of their RTL or placement can make them miss in
+  the same way.
 * The netlist test's vector writer writes every case of the instance suite
   although ``make pnr-gate`` runs only ``regs``. It took 230 CPU seconds in
   the base-station build, and on two CPUs shared with other jobs it passed

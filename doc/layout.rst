@@ -412,6 +412,75 @@ clock edge too, and then checks for 64 cycles that ``o_pready``,
 Results
 -------
 
+Release 1.3 with the SC pre-screen
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One plain ``make pnr`` on a clean clone of commit 6e2049e signed off both
+builds, with the default settings (two blocks at a time, four threads each)
+on the eight-core machine. A Verilator run of the instance suite with two jobs
+shared the machine for the first 35 minutes. The phone build took 3,807 s and
+the base-station build 3,748 s. Every block met every check of
+``scripts/check_pnr.py``, and both netlist tests of each build passed.
+Slacks are in ps at the worst endpoint, areas in um\ :sup:`2` without fill
+and tap cells, and wall times in seconds. The phone build:
+
+======================== ======== ======= ======== ======= ======= ====== ======= ====== === ======== ================== ===========================
+Top                      WC setup WC hold BC setup BC hold Area    Util % Cells   Macros DRC Unrouted Equivalence        Wall synth / layout / proof
+======================== ======== ======= ======== ======= ======= ====== ======= ====== === ======== ================== ===========================
+``cmr_top``              393.5    37.9    668.8    13.8    134,345 42.6   927,683 90     0   0        not proved         286 / 2,186 / -
+``cmr_sched``            451.4    41.0    654.4    6.7     6,571   49.8   49,346  0      0   0        proved             13 / 146 / 43
+``cmr_result``           390.7    21.9    616.3    4.1     4,642   53.1   37,122  0      0   0        proved             14 / 509 / 23
+``cmr_rate_recovery``    123.1    57.6    468.4    6.9     9,627   48.2   74,632  0      0   0        proved             14 / 235 / 41
+``cmr_code_constructor`` 851.2    85.3    1,152.6  22.0    14,923  42.8   131,804 0      0   0        proved             25 / 265 / 34
+``cmr_regs``             683.4    21.1    757.8    4.8     2,202   38.4   17,011  0      0   0        proved             4 / 125 / 9
+``cmr_softbit_buf``      585.3    81.4    707.0    25.3    10,603  46.6   8,515   42     0   0        proved             3 / 109 / 3
+``cmr_screen``           967.0    21.4    1,247.6  9.7     3,870   49.6   29,000  0      0   0        proved             8 / 125 / 16
+``cmr_scl_ctrl``         340.7    43.6    595.1    15.0    181     39.5   1,626   0      0   0        proved             1 / 60 / 1
+``cmr_scl_llr_mem``      180.2    10.2    503.8    5.8     10,739  49.0   48,095  48     0   0        proved             9 / 179 / 13
+``cmr_scl_psum``         80.7     88.6    466.5    39.7    19,015  49.2   147,819 0      0   0        proved             28 / 383 / 222
+``cmr_scl_pe_array``     67.2     279.3   458.2    223.1   1,002   51.6   10,533  0      0   0        proved             2 / 65 / 14
+``cmr_scl_node``         180.5    51.4    508.8    19.8    41,115  49.9   327,853 0      0   0        proved             63 / 777 / 185
+``cmr_path_sorter``      262.2    15.4    820.2    5.2     4,192   49.9   34,209  0      0   0        proved             9 / 114 / 29
+``cmr_scl_info``         1,191.1  16.7    1,267.3  5.1     6,479   40.9   52,301  0      0   0        proved             10 / 199 / 29
+``cmr_crc_tracker``      719.5    27.4    771.1    1.9     4,703   53.4   38,683  0      0   0        proved             7 / 136 / 12
+``cmr_top`` glue         -        -       -        -       -       -      -       -      -   -        proved (synthesis) 2 / - / 2
+``cmr_scl_core`` glue    -        -       -        -       -       -      -       -      -   -        proved (synthesis) 7 / - / 17
+======================== ======== ======= ======== ======= ======= ====== ======= ====== === ======== ================== ===========================
+
+The base-station build (the units that ``UCI_EN`` changes):
+
+======================== ======== ======= ======== ======= ======= ====== ======= ====== === ======== ================== ===========================
+Top                      WC setup WC hold BC setup BC hold Area    Util % Cells   Macros DRC Unrouted Equivalence        Wall synth / layout / proof
+======================== ======== ======= ======== ======= ======= ====== ======= ====== === ======== ================== ===========================
+``cmr_top``              337.4    41.9    576.3    8.2     146,610 42.8   993,803 114    0   0        not proved         251 / 2,653 / -
+``cmr_sched``            406.0    34.1    647.5    7.3     9,864   49.4   73,109  0      0   0        proved             11 / 157 / 43
+``cmr_result``           308.2    20.5    581.3    7.9     4,750   53.1   37,564  0      0   0        proved             11 / 396 / 26
+``cmr_rate_recovery``    116.4    35.5    470.3    5.5     14,604  47.1   80,655  24     0   0        proved             19 / 288 / 54
+``cmr_code_constructor`` 1,005.5  87.1    1,185.3  16.9    15,977  39.4   139,674 0      0   0        proved             38 / 296 / 50
+``cmr_regs``             664.5    40.2    749.3    2.0     3,618   38.9   26,469  0      0   0        proved             5 / 152 / 12
+``cmr_scl_ctrl``         340.5    44.6    595.3    15.1    182     39.5   1,651   0      0   0        proved             1 / 59 / 2
+``cmr_scl_llr_mem``      205.9    17.6    519.9    6.8     10,694  48.7   47,411  48     0   0        proved             11 / 205 / 13
+``cmr_scl_node``         140.3    62.3    491.4    22.7    41,691  50.3   333,605 0      0   0        proved             71 / 1,158 / 329
+``cmr_top`` glue         -        -       -        -       -       -      -       -      -   -        proved (synthesis) 2 / - / 3
+``cmr_scl_core`` glue    -        -       -        -       -       -      -       -      -   -        proved (synthesis) 13 / - / 22
+======================== ======== ======= ======== ======= ======= ====== ======= ====== === ======== ================== ===========================
+
+The tables were read from the reports of that run by the check after it
+was mended to print its note on the whole instance, which it had left out.
+Every routed netlist was proved with exit 0 and no reset named to the
+checker. The pre-screen was laid out alone for the first time here, with pins
+on every track (about 4,200 ports), and the glue of the instance for the first
+time proved. Two settings changed for this run. The soft-bit buffer's hold
+repair aims 50 ps further (it was 20 ps): with 20 ps it missed hold at BC by
+6.3 ps on ``o_disc_drop`` and ``o_disc_open`` on this RTL, because the flow
+repairs hold on wires estimated from the global routes, which put its tree at
+BC 22 ps later than the extracted wires do (211.9 against 189.5 ps at the
+register of ``o_disc_drop``). The stage databases before the final layout
+are now deleted when a block's layout ends, because the run of both builds
+filled the disk without it.
+
+The runs of the earlier states follow.
+
 Release 1.3 in development
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -367,21 +367,21 @@ def main():
 
         # Sign-off rules
         for corner in CORNERS:
-            for kind in CHECKS:
-                slack = figures.get("slack", {}).get((corner, kind), "missing")
+            for path_check in CHECKS:
+                slack = figures.get("slack", {}).get((corner, path_check), "missing")
                 if slack == "missing":
-                    check.miss(top, f"no {kind} slack at {corner}")
+                    check.miss(top, f"no {path_check} slack at {corner}")
                     continue
                 if slack is None:
-                    check.miss(top, f"no timed {kind} path at {corner}")
+                    check.miss(top, f"no timed {path_check} path at {corner}")
                     continue
                 # The failing count is taken at -0.0001 ps, so it also catches a
                 # slack that rounds to zero in the report.
-                failing = figures["failing"].get((corner, kind))
+                failing = figures["failing"].get((corner, path_check))
                 if failing is None:
-                    check.miss(top, f"no failing {kind} count at {corner}")
+                    check.miss(top, f"no failing {path_check} count at {corner}")
                 elif slack < 0 or failing > 0:
-                    check.miss(top, f"{kind} slack {slack:.3f} ps at {corner}, {failing} ends")
+                    check.miss(top, f"{path_check} slack {slack:.3f} ps at {corner}, {failing} ends")
         for key in ("cell_area", "macro_area", "core_area", "utilization", "cells", "macros", "routed_nets", "unrouted_nets",
                     "wiring_faults", "untimed_ports", "slew_violations", "cap_violations", "fanout_violations"):
             if key not in figures:

@@ -139,8 +139,8 @@ and a missed target's test is listed as an expected failure in
 | Mutants | 68 killed, 3 proved equivalent (rows 3, 27, 41), 2 waived (rows 44, 48, whose tests ran and did not kill them) of 73, none surviving; row 21 has since left the table, its line gone with the screen's sequencer, and no row is drawn over the screen's lines yet | at most 2 waived, none surviving | `make mutants-full JOBS=3` (commit fc25df7, 27 minutes) |
 | CI time | 32.3 minutes on eight cores with an empty HOME (commit eb67021: 670 suite tests, 185 model tests, 27 proofs, coverage, 72 mutant rows); 93.7 minutes pinned to two CPUs (commit 90bf477, before the pre-screen and the one-cycle reset cases, not measured since), **above** the aim | about half an hour, and well inside 120 min on two CPUs | `.ci/run` (`make ci`) |
 | Synthesis at 2.5 ns, slow corner, phone / base-station build | +27.6 / +47.0 ps netlist worst slack, no failing endpoint, 829,097 / 878,563 cells (commit 6e2049e) | no negative slack | `make synth` |
-| Layout sign-off, phone build | whole instance in one run: +428.2 ps WC setup, +48.2 ps WC hold, +695.2 ps BC setup, +8.5 ps BC hold, 0 DRC violations, every net routed, 881,263 cells and 90 macros; netlist tests passed; 13 changed units and the glue met every check and were proved in earlier block runs (the soft-bit buffer keeps its release 1.2 run) | every net routed, no DRC violation, no negative slack at WC and BC, each routed netlist proved | `make pnr PNR_TOPS=cmr_top` (commit fc25df7), unit figures from `make pnr` block runs |
-| Layout sign-off, base-station build | whole instance +462.0 ps WC setup, +4.7 ps BC hold, no DRC violation; 8 units and the glue met every check and were proved; netlist tests passed; from block runs on two RTL states | as for the phone build | `make pnr PNR_PARAMS=UCI_EN=1` (block runs and `pnr-check`) |
+| Layout sign-off, phone build | whole instance +393.5 ps WC setup, +37.9 ps WC hold, +668.8 ps BC setup, +13.8 ps BC hold, 0 DRC violations, every net routed, 927,683 cells and 90 macros; 15 units laid out alone and the 2 glues met every check and were proved (least BC hold +1.9 ps, `cmr_crc_tracker`); netlist tests passed | every net routed, no DRC violation, no negative slack at WC and BC, each routed netlist proved | `make pnr` (commit 6e2049e, 3,807 s) |
+| Layout sign-off, base-station build | whole instance +337.4 ps WC setup, +8.2 ps BC hold, 0 DRC violations, 993,803 cells and 114 macros; the 8 units that `UCI_EN` changes and the 2 glues met every check and were proved (least BC hold +2.0 ps, `cmr_regs`); netlist tests passed | as for the phone build | `make pnr` (commit 6e2049e, 3,748 s) |
 | PBCH latency, L = 8 | 585 cycles at most | at most 1,000 | `make test` (`dv/perf` pbch_latency) |
 | PBCH decode in the SCL core, L = 8 | 469 cycles at most | within 650 | `make test` (`dv/unit/scl` pbch_budget) |
 | Code constructor with known bits | 108 to 114 cycles | at most 120 | `make test` (`dv/unit/code` pbch_cycles) |
